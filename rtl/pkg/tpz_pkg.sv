@@ -667,6 +667,7 @@ package tpz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RT_WR_HI       = 12'h120;
   localparam logic [APB_ADDR_W-1:0] REG_FLUSHES        = 12'h124;
   localparam logic [APB_ADDR_W-1:0] REG_FENCE_LOG      = 12'h128;
+  localparam logic [APB_ADDR_W-1:0] REG_FENCE_COUNT    = 12'h12C;
 
   // Descriptor staging
   localparam logic [APB_ADDR_W-1:0] DESC_FRAME         = 12'h400;
