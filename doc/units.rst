@@ -186,3 +186,7 @@ own traffic class. Clients keep their bursts INCR, inside one 4 KB page, and
 at the full data width of their port. The fabric routes each response by
 the class field of its ID. Every client reports an ``SLVERR`` or ``DECERR``
 on ``err_o`` for one clock, with the address of the burst.
+
+A client presents each write address without waiting for its write data to
+be accepted, because the fabric passes write data strictly in the order of
+the addresses it has granted.

@@ -4,7 +4,15 @@
 package tpz_pkg;
 
   import tpz_cfg_pkg::*;
-  export tpz_cfg_pkg::*;
+  export tpz_cfg_pkg::WIDE;
+  export tpz_cfg_pkg::QUADS_PER_CLK;
+  export tpz_cfg_pkg::LANES;
+  export tpz_cfg_pkg::TILE_TESTS;
+  export tpz_cfg_pkg::MAX_TARGETS;
+  export tpz_cfg_pkg::MAX_SAMPLES_LOG;
+  export tpz_cfg_pkg::BANK_BYTES;
+  export tpz_cfg_pkg::RT_DATA_W;
+  export tpz_cfg_pkg::RT_READS_MAX;
 
   // ---------------------------------------------------------------------------
   // Widths

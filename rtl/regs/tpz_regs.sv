@@ -144,7 +144,8 @@ module tpz_regs
   logic [31:0] stage_word;
   logic        stage_hit;
 
-  assign stage_word = desc_read(stage_q, apb_paddr_i, stage_hit);
+  assign stage_word = desc_read(stage_q, apb_paddr_i);
+  assign stage_hit  = desc_hit(apb_paddr_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,8 +6,8 @@ package tpz_regs_desc_pkg;
   import tpz_pkg::*;
 
   // Word image of one staging register; hit is low for an unmapped offset
-  function automatic logic [31:0] desc_read(pass_desc_t d, logic [APB_ADDR_W-1:0] addr,
-                                            output logic hit);
+  function automatic logic [31:0] desc_read(pass_desc_t d, logic [APB_ADDR_W-1:0] addr);
+    logic                  hit;
     logic [31:0]           word;
     logic [APB_ADDR_W-1:0] rt_offset;
     int unsigned           rt_index;
@@ -65,6 +65,27 @@ package tpz_regs_desc_pkg;
       end
     endcase
     return word;
+  endfunction
+
+  // Mapped staging offsets
+  function automatic logic desc_hit(logic [APB_ADDR_W-1:0] addr);
+    logic [APB_ADDR_W-1:0] rt_offset;
+    unique case (addr)
+      DESC_FRAME, DESC_MODE, DESC_SCISSOR_X, DESC_SCISSOR_Y, DESC_SAMPLE_POS_LO,
+      DESC_SAMPLE_POS_HI, DESC_BLEND_CONST, DESC_BLEND_CONST + 12'h4,
+      DESC_BLEND_CONST + 12'h8, DESC_BLEND_CONST + 12'hC, DESC_DS_BASE_LO,
+      DESC_DS_BASE_HI, DESC_DS_PITCH, DESC_DS_FORMAT, DESC_DS_CLEAR, DESC_DS_CONTROL,
+      DESC_STENCIL_FRONT, DESC_STENCIL_FRONT_MASK, DESC_STENCIL_BACK,
+      DESC_STENCIL_BACK_MASK: return 1'b1;
+      default: begin
+        if (addr >= DESC_RT_BASE &&
+            addr < DESC_RT_BASE + APB_ADDR_W'(MAX_TARGETS) * DESC_RT_STRIDE) begin
+          rt_offset = (addr - DESC_RT_BASE) & (DESC_RT_STRIDE - 1'b1);
+          return rt_offset <= RT_RESOLVE_PITCH && rt_offset[1:0] == 2'b00;
+        end
+        return 1'b0;
+      end
+    endcase
   endfunction
 
   // Descriptor with one staging word replaced
