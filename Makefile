@@ -1,0 +1,60 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and model checking
+# =============================================================================
+TPZ_ROOT := $(CURDIR)
+export TPZ_ROOT
+
+BUILDS   := base wide
+BUILD    := $(TPZ_ROOT)/build
+
+include $(TPZ_ROOT)/tools/tools.mk
+
+.PHONY: ci lint lint-verilator lint-slang test test-unit test-scene elab model rates clean
+
+ci: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  verilator --lint-only -Wall --top-module tpz_top_$$b \
+	    $(TPZ_ROOT)/syn/lint/verilator.vlt -f $(TPZ_ROOT)/rtl/tpz_$$b.f || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint slang $$b"; \
+	  slang --quiet --top tpz_top_$$b -f $(TPZ_ROOT)/rtl/tpz_$$b.f || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/ci.list
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  if ! $(call ELAB_CMD,$$b) > $(BUILD)/elab/$$b.log 2>&1 || \
+	     grep -q -E '^(ERROR|Error)' $(BUILD)/elab/$$b.log; then \
+	    grep -E '^(ERROR|Error|Warning)' $(BUILD)/elab/$$b.log | head -40; exit 1; \
+	  fi; \
+	done
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+model:
+	@bash $(TPZ_ROOT)/dv/protocol/run_models.sh
+
+clean:
+	rm -rf $(BUILD)
