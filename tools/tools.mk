@@ -1,0 +1,10 @@
+# =============================================================================
+# tools.mk : commands of the team's simulator and synthesis tools
+# =============================================================================
+
+# Event simulator, one testbench per call: FILELIST TOP SEED [+args]
+SIM_RUN  := $(TPZ_ROOT)/tools/sim.sh
+
+# Structural check of the whole design: no latch, loop, undriven or multiply
+# driven net
+ELAB_CMD  = gatesyn lint --top tpz_top_$(1) --rules chip --no-latches -f $(TPZ_ROOT)/rtl/tpz_$(1).f
