@@ -1,0 +1,332 @@
+.. ============================================================================
+.. verification.rst : reference model, scene files and checks
+.. ============================================================================
+
+================
+8 Verification
+================
+
+The top-level testbench is checked against a transaction-level reference
+model written in Python and NumPy (``dv/model/tpz_model``). The model is
+written from the numerics chapter and the register map alone. It renders
+every pass of a scene into memory images and computes the render-target
+byte count, and the checker compares both with what the testbench dumps.
+
+8.1 Flow
+========
+
+A scene is a JSON file in ``dv/tests/cases``. The generator runs the model
+and writes the stimulus and the expected images into an output folder, the
+testbench runs the stimulus with ``+SCENE_DIR`` set to that folder, and the
+checker compares the results.
+
+.. code-block:: text
+
+   python3 dv/model/gen_scene.py dv/tests/cases/NAME.json --build base --out DIR
+   (testbench run with +SCENE_DIR=DIR)
+   python3 dv/model/check_scene.py DIR
+
+The checker prints ``NAME: N passed, M failed`` and exits with 1 on any
+failure, including a missing or unparsable file. The files in the folder
+are listed in the table below. Addresses and data are hexadecimal without a
+prefix.
+
+.. table:: Scene folder
+
+   =============  ==========  ==================================================
+   File           Written by  Contents
+   =============  ==========  ==================================================
+   apb.txt        generator   software program (``W``, ``R``, ``POLL``, ``END``)
+   geom.txt       generator   triangles per pass (``PASS``, ``T``, ``EOP``)
+   mem_init.txt   generator   initial surface contents, ``addr word32``
+   dump.txt       generator   regions to dump, ``D addr bytes``
+   plusargs.txt   generator   testbench plusargs, one per line
+   expect.txt     generator   expected words, ``addr word32 mask32``
+   scene.json     generator   copy of the scene
+   meta.json      generator   build, addresses and the unfenced byte count
+   mem_out.txt    testbench   every dumped word, ``addr word32``
+   apb_log.txt    testbench   every register read, ``addr data``
+   tb_status.txt  testbench   ``PASS`` or ``FAIL reason``, and the cycle count
+   =============  ==========  ==================================================
+
+8.2 Scene Format
+================
+
+A scene names its surfaces (render targets in memory) and its passes. The
+top-level fields are listed in the table below. Every field other than
+``name``, ``surfaces`` and ``passes`` is optional, and an unknown field is an
+error.
+
+.. table:: Scene fields
+
+   ===============  ===========================================================
+   Field            Meaning
+   ===============  ===========================================================
+   name             short scene name, used in the checker's summary line
+   description      one line of text
+   builds           builds the scene runs in (default ``["base", "wide"]``)
+   heap             ``pages`` (a count or ``"unlimited"``), ``low_mark``,
+                    ``resume_mark`` and ``vertex_cap`` (defaults 4, 8 and 4)
+   plusargs         testbench plusargs by name, for example ``{"MEM_LAT": 200}``
+   shade_alpha      ``false`` forces the shader's alpha to 1.0 (default true)
+   shade_discard    ``true`` enables shader discards (default false)
+   fence_log_reads  reads of ``REG_FENCE_LOG`` at the end (default 16)
+   surfaces         surfaces by name, see below
+   passes           passes in submission order, see below
+   ===============  ===========================================================
+
+An unlimited heap is sized by the generator to hold the lists and vertex
+records of every pass of the scene at once, with a margin, so no pass should
+fence.
+
+Surfaces
+--------
+
+The fields of a surface are listed in the table below. The pitch is the
+row's bytes rounded up to 64, plus ``pitch_pad``.
+
+.. table:: Surface fields
+
+   =========  ==============================================================
+   Field      Meaning
+   =========  ==============================================================
+   format     RGBA8, RGB10A2, RGBA16F, R32F, D16, D24S8, D32F or S8
+   width      pixels per row
+   height     rows
+   samples    samples per pixel (default 1)
+   init       ``{"seed": n}`` random bytes, or ``{"fill": "hex"}`` one
+              pixel value repeated. Without it the surface is not written
+              to memory and its bytes are undefined.
+   pitch_pad  extra bytes per row, a multiple of 64 (default 0)
+   =========  ==============================================================
+
+Passes
+------
+
+The fields of a pass are listed in the table below. The pass identity is its
+index in ``passes``, which matches the order of submission from reset.
+
+.. table:: Pass fields
+
+   ================  ==========================================================
+   Field             Meaning
+   ================  ==========================================================
+   frame             ``[width, height]`` in pixels
+   samples           1, 2, 4 or 8 (default 1)
+   cull              ``none``, ``cw`` or ``ccw`` (default ``none``)
+   front_ccw         counter-clockwise triangles are front-facing
+   scissor           ``[x0, y0, x1, y1]``, maxima exclusive (default off)
+   sample_pos        ``[[sx, sy], ...]`` in 1/16 pixel (default table below)
+   blend_const       four numbers, or binary32 bits as hex strings
+   targets           colour targets, in order
+   depth             depth and stencil attachment
+   triangles         list of three ``[x, y, z]`` vertices, or objects with
+                     ``v`` and ``seq``
+   random_triangles  ``count``, ``seed``, ``size`` range, ``z`` range and
+                     ``area`` rectangle, appended after ``triangles``
+   seq_start         first sequence number (default 0)
+   seq_step          sequence step (default 1)
+   ================  ==========================================================
+
+Coordinates are in pixels and are rounded to the nearest 1/256 pixel (ties
+to even). A depth is a number, rounded to binary32, or exact bits as a hex
+string (``"3f000000"``). Sequence numbers must increase.
+
+The default sample positions are listed in the table below.
+
+.. table:: Default sample positions
+
+   =======  ==================================================================
+   Samples  Positions ``(sx, sy)``
+   =======  ==================================================================
+   1        (8, 8)
+   2        (4, 4) (12, 12)
+   4        (6, 2) (14, 6) (2, 10) (10, 14)
+   8        (9, 5) (7, 11) (13, 9) (5, 3) (3, 13) (1, 7) (11, 15) (15, 1)
+   =======  ==================================================================
+
+The fields of a colour target are listed in the table below.
+
+.. table:: Target fields
+
+   ==========  ===============================================================
+   Field       Meaning
+   ==========  ===============================================================
+   surface     surface name, with the pass's sample count
+   load        ``clear``, ``load`` or ``dontcare`` (default ``clear``)
+   store       ``store``, ``resolve`` or ``dontcare`` (default ``store``)
+   resolve     single-sample surface of the same format, for ``resolve``
+   clear       memory-format bits as hex, or four channel values
+   write_mask  letters of ``rgba`` or a 4-bit number (default ``rgba``)
+   blend       ``src_rgb``, ``dst_rgb``, ``src_alpha``, ``dst_alpha``,
+               ``op_rgb``, ``op_alpha``, by the lower-case enumeration name
+               without its prefix (``one_minus_src_alpha``, ``rev_sub``).
+               Without it blending is off.
+   ==========  ===============================================================
+
+The fields of the depth and stencil attachment are listed in the table
+below. Stencil faces take ``func``, ``fail``, ``zfail``, ``zpass``, ``ref``,
+``read_mask`` and ``write_mask``, and ``back`` defaults to ``front``.
+
+.. table:: Depth fields
+
+   ==============  ===========================================================
+   Field           Meaning
+   ==============  ===========================================================
+   surface         surface name, with the pass's sample count
+   load            depth load action (default ``clear``)
+   stencil_load    stencil load action (default ``clear``)
+   store           depth store action (default ``store``)
+   stencil_store   stencil store action (default ``store``)
+   clear           clear depth, a number or hex bits (default 1.0)
+   clear_stencil   clear stencil (default 0)
+   test            depth test enable (default false)
+   func            depth function, ``never`` to ``always`` (default ``less``)
+   write           depth write enable (default true)
+   mode            ``early`` or ``late`` (default ``early``)
+   stencil_test    stencil test enable (default false)
+   front, back     stencil faces
+   ==============  ===========================================================
+
+A scene is rejected when a depth or stencil test reads a don't-care load,
+because its outcome is undefined, and when a pass exceeds the build's
+targets or samples.
+
+8.3 Stimulus
+============
+
+The generator places the heap and its bookkeeping at ``10_0000_0000`` and
+the surfaces from ``20_0000_0000``, each region 4 KB aligned with one spare
+page between surfaces. Both contexts get a tile table and a stored bitmap
+sized for the largest pass of the scene, and page logs of four bytes per
+heap page. The addresses are recorded in ``meta.json``.
+
+The software program reads ``REG_ID``, writes the heap and context
+registers, starts heap initialization and polls for heap ready. For each
+pass it writes the descriptor staging registers and ``REG_SUBMIT``. From the
+fifth pass on it first polls ``REG_DONE_PASS`` until the pass four places
+back is done. It then polls until every pass is done, checks the last pass
+identity and the aborted bit, and checks that ``REG_HEAP_FREE`` equals the
+heap's page count, so a leaked page fails the run. It reads the error and
+traffic registers and ``REG_FENCE_COUNT``, reads the fence log
+``fence_log_reads`` times and ends.
+
+8.4 Model Scope
+===============
+
+The model follows the numerics chapter for binning, coverage, the depth
+plane, depth and stencil, blending, format conversion, clear, load, store,
+resolve and the byte count. Each pass is rendered as its partial renders and
+its final render, given the fence points of the pass. Every render loads and
+stores only the tiles it visits and keeps the stored bit of each tile, so
+the byte count follows the visits exactly. Triangles are drawn in sequence
+order, sample by sample, which is the order that the ordering buffer and the
+depth unit must reproduce.
+
+The model does not model the heap, the tile lists, the page logs, the
+interrupt, bus errors, aborts, resets, per-tile depth bounds or any timing.
+The tile shape is taken as the largest shape whose tile
+fits one bank at four bytes per sample word (eight for RGBA16F), for every
+attachment.
+
+Expected images
+---------------
+
+Every expected byte carries a defined flag. A byte is undefined when its
+surface has no ``init``, after a don't-care load that no later write
+overwrites, or after a blend whose destination was undefined. At the end of
+a pass, every in-frame byte of an attachment that the final store does not
+write is marked undefined, because a partial store may have written it.
+That covers don't-care stores, the multisample image of a resolved target
+and the stencil byte of a depth-only D24S8 store. Undefined bytes are masked
+out of ``expect.txt``.
+
+8.5 Checks
+==========
+
+The checks made for a scene are listed in the table below.
+
+.. table:: Scene checks
+
+   ==================================  ========================================
+   Check                               Passes when
+   ==================================  ========================================
+   testbench status                    ``tb_status.txt`` starts with ``PASS``
+   one check per surface               every dumped word is present and equals
+                                       the expected word under its mask
+   fence log                           every entry names a pass of the scene
+   render-target bytes read            ``REG_RT_RD`` equals the model's count
+                                       for the logged fence points
+   render-target bytes written         ``REG_RT_WR`` equals the model's count
+   model image independent of fences   with fences logged, the model's image
+                                       for them equals the unfenced image on
+                                       every byte defined in both
+   ==================================  ========================================
+
+The fence points are taken from the fence log, ``{pass[31:24], seq[23:0]}``
+per entry, in the order read. The number of entries is the last value read
+from ``REG_FENCE_COUNT``, and fewer log reads than entries fail the check.
+
+8.6 Scenes
+==========
+
+The scenes are listed in the table below. Each runs in both builds.
+
+.. table:: Scenes
+
+   ===================  =======================================================
+   Scene                Contents
+   ===================  =======================================================
+   first_light          one pass, 64x64 RGBA8, three opaque triangles, clear
+                        load and store
+   depth_d24s8          interpenetrating triangles, D24S8 less test and write
+   translucent_overlap  128 overlapping translucent triangles over a loaded
+                        target, four of them one-quad triangles at one position
+   two_pass_reload      pass 1 loads the colour and D32F depth of pass 0
+   frame_1x1            a one-pixel frame with hits, edge touches and misses
+   odd_frame            77x45 RGBA16F and D16, triangles across the edges
+   scissor              large triangles under a scissor over loaded contents
+   cull_faces           clockwise and counter-clockwise culling, zero area
+   blend_modes          four formats, most factors, every operation, masks
+   stencil_ops          two-sided stencil on D24S8, then S8 with masks
+   depth_modes          the same discarding triangles in early and late mode
+   msaa_resolve         4x samples at programmed positions, box resolve
+   full_hd              1920x1080, depth and blending, 1002 triangles
+   ===================  =======================================================
+
+8.7 Model Tests
+===============
+
+``dv/model/test_model.py`` checks the model against values worked out by
+hand: binary32 rounding and flushing at the 2^-126 boundary, integer
+conversion, the reciprocal seed, normalized and binary16 conversions, the
+fill rule on both windings, shared edges, culling and facing, binning on
+8-pixel tiles, the depth plane of a known ramp, blend factors and
+operations, stencil operations, resolve, the shading function, the byte
+count with and without fences, and the checker's failure on a corrupted
+image, a wrong byte count and a missing status file. It runs with
+``python3 dv/model/test_model.py`` and ends with a ``N passed, M failed``
+line.
+
+8.8 Known Limitations
+=====================
+
+The limitations of the model and the flow are listed in the table below.
+
+.. table:: Known limitations
+
+   =========================================  ====================================
+   Limitation                                 Reason
+   =========================================  ====================================
+   queue wait polls for an exact done count   ``POLL`` tests equality only, so a
+                                              scene of more than four passes can
+                                              miss the value if two passes finish
+                                              between reads
+   frames near 16384x16384                    the model holds whole-frame buffers
+                                              and the expected image is written
+                                              word by word, so such scenes need a
+                                              reduced dump
+   no heap-size fractions                     ``pages`` is a count, and fractions of
+                                              an unlimited heap must be given as
+                                              counts
+   =========================================  ====================================

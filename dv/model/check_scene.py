@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_scene.py : compare a testbench run with the reference model
+# =============================================================================
+import argparse
+import json
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tpz_model import render, scene as scene_mod  # noqa: E402
+from tpz_model.regs import (REG_FENCE_COUNT, REG_FENCE_LOG, REG_RT_RD_HI, REG_RT_RD_LO,  # noqa: E402
+                            REG_RT_WR_HI, REG_RT_WR_LO)
+
+MAX_REPORTED = 8
+
+
+class Report:
+    def __init__(self, name):
+        self.name = name
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, ok, what, detail=""):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            print("FAIL %s%s" % (what, (": " + detail) if detail else ""))
+        return ok
+
+
+def read_pairs(path):
+    """Lines of 'addr value' in hex. Raises ValueError on a line that does not parse."""
+    pairs = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 2:
+                raise ValueError("%s line %d: '%s'" % (os.path.basename(path), number, line.strip()))
+            pairs.append((int(fields[0], 16), int(fields[1], 16)))
+    return pairs
+
+
+def check_status(report, directory):
+    path = os.path.join(directory, "tb_status.txt")
+    if not os.path.exists(path):
+        return report.check(False, "testbench status", "tb_status.txt missing")
+    with open(path) as handle:
+        text = handle.read().strip()
+    return report.check(text.split()[:1] == ["PASS"], "testbench status", text.splitlines()[0] if text else "empty")
+
+
+def read_expected(directory):
+    expected = {}
+    with open(os.path.join(directory, "expect.txt")) as handle:
+        for line in handle:
+            addr, word, mask = (int(f, 16) for f in line.split())
+            expected[addr] = (word, mask)
+    return expected
+
+
+def check_memory(report, directory, meta, expected):
+    out_path = os.path.join(directory, "mem_out.txt")
+    if not os.path.exists(out_path):
+        report.check(False, "memory image", "mem_out.txt missing")
+        return
+    try:
+        seen = dict(read_pairs(out_path))
+    except ValueError as error:
+        report.check(False, "memory image", str(error))
+        return
+    for name, surface in meta["surfaces"].items():
+        base, size, pitch = surface["base"], surface["size"], surface["pitch"]
+        missing = [a for a in range(base, base + size, 4) if a not in seen]
+        if missing:
+            report.check(False, "surface %s" % name, "%d dumped words missing, first %010x" % (len(missing), missing[0]))
+            continue
+        bad = []
+        for addr in range(base, base + size, 4):
+            if addr in expected:
+                word, mask = expected[addr]
+                if (seen[addr] ^ word) & mask:
+                    bad.append(addr)
+        for addr in bad[:MAX_REPORTED]:
+            offset = addr - base
+            word, mask = expected[addr]
+            print("  %s row %d byte %d: %08x expected %08x mask %08x"
+                  % (name, offset // pitch, offset % pitch, seen[addr], word, mask))
+        report.check(not bad, "surface %s" % name, "%d words differ" % len(bad) if bad else "")
+
+
+def parse_log(directory):
+    """Last read of each register, and the fence entries by pass."""
+    pairs = read_pairs(os.path.join(directory, "apb_log.txt"))
+    last = {}
+    for addr, data in pairs:
+        last[addr] = data
+    count_index = max((i for i, (addr, _) in enumerate(pairs) if addr == REG_FENCE_COUNT), default=None)
+    if count_index is None:
+        raise ValueError("no read of the fence count")
+    count = pairs[count_index][1] & 0x1F
+    entries = [data for addr, data in pairs[count_index + 1:] if addr == REG_FENCE_LOG]
+    if count > len(entries):
+        raise ValueError("%d fence entries but only %d reads of the log" % (count, len(entries)))
+    fences = {}
+    for data in entries[:count]:
+        fences.setdefault(data >> 24, []).append(data & 0xFFFFFF)
+    return last, fences
+
+
+def check_traffic(report, directory, scene, expected):
+    try:
+        last, fences = parse_log(directory)
+    except (OSError, ValueError) as error:
+        report.check(False, "register log", str(error))
+        return
+    for needed in (REG_RT_RD_LO, REG_RT_RD_HI, REG_RT_WR_LO, REG_RT_WR_HI):
+        if needed not in last:
+            report.check(False, "register log", "no read of %03x" % needed)
+            return
+    unknown = [p for p in fences if p >= len(scene.passes)]
+    if not report.check(not unknown, "fence log", "fence for unknown pass %s" % unknown if unknown else ""):
+        return
+    memory, counters = render.run_scene(scene, fences)
+    read_bytes = last[REG_RT_RD_HI] << 32 | last[REG_RT_RD_LO]
+    write_bytes = last[REG_RT_WR_HI] << 32 | last[REG_RT_WR_LO]
+    summary = ", ".join("pass %d at %s" % (p, fences[p]) for p in sorted(fences)) or "no fence"
+    print("fences: %s" % summary)
+    report.check(read_bytes == counters.read_bytes, "render-target bytes read",
+                 "design %d, model %d" % (read_bytes, counters.read_bytes))
+    report.check(write_bytes == counters.write_bytes, "render-target bytes written",
+                 "design %d, model %d" % (write_bytes, counters.write_bytes))
+    if fences:
+        # The expected image was made without fences, so the two must agree
+        differ = []
+        for name, surface in scene.surfaces.items():
+            words = memory.data[name].reshape(-1, 4).view("<u4")[:, 0].tolist()
+            masks = memory.defined[name].reshape(-1, 4)
+            for i, word in enumerate(words):
+                entry = expected.get(surface.base + 4 * i)
+                if entry is None:
+                    continue
+                mask = entry[1] & sum(0xFF << (8 * b) for b in range(4) if masks[i, b])
+                if (word ^ entry[0]) & mask:
+                    differ.append(name)
+                    break
+        report.check(not differ, "model image independent of fences", ", ".join(differ))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check a testbench run of a scene against the model.")
+    parser.add_argument("directory")
+    args = parser.parse_args()
+    directory = args.directory
+    try:
+        with open(os.path.join(directory, "meta.json")) as handle:
+            meta = json.load(handle)
+    except (OSError, ValueError) as error:
+        print("FAIL stimulus: %s" % error)
+        print("%s: 0 passed, 1 failed" % os.path.basename(os.path.normpath(directory)))
+        return 1
+    report = Report(meta["scene"])
+    scene = scene_mod.load(os.path.join(directory, "scene.json"), meta["build"])
+    for name, surface in scene.surfaces.items():
+        surface.base = meta["surfaces"][name]["base"]
+
+    expected = read_expected(directory)
+    check_status(report, directory)
+    check_memory(report, directory, meta, expected)
+    check_traffic(report, directory, scene, expected)
+    print("%s: %d passed, %d failed" % (report.name, report.passed, report.failed))
+    return 1 if report.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

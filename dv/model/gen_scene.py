@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_scene.py : scene stimulus and expected images for the testbench
+# =============================================================================
+import argparse
+import json
+import os
+import shutil
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tpz_model import render, scene as scene_mod  # noqa: E402
+from tpz_model.regs import *  # noqa: E402,F401,F403
+
+HEAP_REGION = 0x10_0000_0000
+SURFACE_REGION = 0x20_0000_0000
+PAGE = 4096
+
+
+def align(value, step=PAGE):
+    return -(-value // step) * step
+
+
+# -----------------------------------------------------------------------------
+# Memory layout
+# -----------------------------------------------------------------------------
+def heap_pages(scene):
+    """Heap pages for a heap that never runs low: every pass's lists and vertices at once."""
+    total = 0
+    for p in scene.passes:
+        bins = [tri.tiles(p.clip, p.tile_w, p.tile_h) if not tri.culled_by_mode(p.cull)
+                and tri.pixel_box(p.clip) is not None else None for tri in p.triangles]
+        entries = sum(len(b[0]) for b in bins if b is not None)
+        tiles = len({(int(x), int(y)) for b in bins if b is not None for x, y in zip(*b)})
+        list_bytes = 2 * tiles * 64 + entries * 8 * 64 // 60
+        total += -(-list_bytes // PAGE) + 2 + -(-len(p.triangles) // 128) + 1
+    return 2 * total + 64
+
+
+def layout(scene):
+    heap = scene.heap
+    pages = heap.get("pages", "unlimited")
+    pages = heap_pages(scene) if pages == "unlimited" else int(pages)
+    cfg = {
+        "pages": pages,
+        "low_mark": int(heap.get("low_mark", 4)),
+        "resume_mark": int(heap.get("resume_mark", 8)),
+        "vertex_cap": int(heap.get("vertex_cap", 4)),
+        "heap_base": HEAP_REGION,
+    }
+    cursor = align(HEAP_REGION + pages * PAGE)
+    cfg["stack_base"] = cursor
+    cursor = align(cursor + 4 * pages)
+    max_tiles = max(p.tiles_x * p.tiles_y for p in scene.passes)
+    cfg["contexts"] = []
+    for _ in range(2):
+        ctx = {}
+        for name, size in (("table", 32 * max_tiles), ("bitmap", align(-(-max_tiles // 8), 64)),
+                           ("list_log", 4 * pages), ("vertex_log", 4 * pages)):
+            ctx[name] = cursor
+            cursor = align(cursor + size)
+        cfg["contexts"].append(ctx)
+    cursor = SURFACE_REGION
+    for surface in scene.surfaces.values():
+        surface.base = cursor
+        cursor = align(cursor + surface.size) + PAGE
+    return cfg
+
+
+# -----------------------------------------------------------------------------
+# Software program
+# -----------------------------------------------------------------------------
+class Program:
+    def __init__(self):
+        self.lines = []
+
+    def write(self, addr, data):
+        self.lines.append("W %03x %08x" % (addr, data & 0xFFFFFFFF))
+
+    def write64(self, addr_lo, addr_hi, value):
+        self.write(addr_lo, value & 0xFFFFFFFF)
+        self.write(addr_hi, value >> 32)
+
+    def read(self, addr, expect=0, mask=0):
+        self.lines.append("R %03x %08x %08x" % (addr, expect, mask))
+
+    def poll(self, addr, value, mask):
+        self.lines.append("POLL %03x %08x %08x" % (addr, value, mask))
+
+
+def descriptor(program, p):
+    program.write(DESC_FRAME, p.width | p.height << 16)
+    program.write(DESC_MODE, p.samples_log2 | len(p.targets) << 4 | p.cull << 8
+                  | int(p.front_ccw) << 10 | int(p.scissor_en) << 11)
+    sx0, sy0, sx1, sy1 = p.scissor
+    program.write(DESC_SCISSOR_X, sx0 | sx1 << 16)
+    program.write(DESC_SCISSOR_Y, sy0 | sy1 << 16)
+    positions = [(y << 4) | x for x, y in p.sample_pos] + [0] * (8 - p.samples)
+    program.write(DESC_SAMPLE_POS_LO, sum(v << (8 * i) for i, v in enumerate(positions[:4])))
+    program.write(DESC_SAMPLE_POS_HI, sum(v << (8 * i) for i, v in enumerate(positions[4:])))
+    for i, value in enumerate(p.blend_const):
+        program.write(DESC_BLEND_CONST + 4 * i, value)
+
+    ds = p.ds
+    if ds:
+        program.write64(DESC_DS_BASE_LO, DESC_DS_BASE_HI, ds.surface.base)
+        program.write(DESC_DS_PITCH, ds.surface.pitch)
+        program.write(DESC_DS_FORMAT, ds.format_word())
+        program.write(DESC_DS_CLEAR, ds.clear_depth)
+        program.write(DESC_DS_CONTROL, ds.control_word())
+        program.write(DESC_STENCIL_FRONT, ds.front.ops_word())
+        program.write(DESC_STENCIL_FRONT_MASK, ds.front.mask_word())
+        program.write(DESC_STENCIL_BACK, ds.back.ops_word())
+        program.write(DESC_STENCIL_BACK_MASK, ds.back.mask_word())
+    else:
+        program.write(DESC_DS_FORMAT, 0)
+        program.write(DESC_DS_CONTROL, 0)
+
+    for i, t in enumerate(p.targets):
+        base = DESC_RT_BASE + i * DESC_RT_STRIDE
+        program.write64(base + RT_BASE_LO, base + RT_BASE_HI, t.surface.base)
+        program.write(base + RT_PITCH, t.surface.pitch)
+        program.write(base + RT_FORMAT, t.format_word())
+        program.write(base + RT_BLEND, t.blend_word())
+        program.write64(base + RT_CLEAR_LO, base + RT_CLEAR_HI, t.clear)
+        resolve = t.resolve
+        program.write64(base + RT_RESOLVE_LO, base + RT_RESOLVE_HI, resolve.base if resolve else 0)
+        program.write(base + RT_RESOLVE_PITCH, resolve.pitch if resolve else 0)
+
+
+def apb_program(scene, cfg):
+    program = Program()
+    program.read(REG_ID, TPZ_ID_VALUE, 0xFFFFFFFF)
+
+    program.write64(REG_HEAP_BASE_LO, REG_HEAP_BASE_HI, cfg["heap_base"])
+    program.write(REG_HEAP_PAGES, cfg["pages"])
+    program.write64(REG_STACK_BASE_LO, REG_STACK_BASE_HI, cfg["stack_base"])
+    program.write(REG_LOW_MARK, cfg["low_mark"])
+    program.write(REG_RESUME_MARK, cfg["resume_mark"])
+    program.write(REG_VERTEX_CAP, cfg["vertex_cap"])
+    for c, ctx in enumerate(cfg["contexts"]):
+        base = REG_CTX_BASE + c * REG_CTX_STRIDE
+        program.write64(base + CTX_TABLE_LO, base + CTX_TABLE_HI, ctx["table"])
+        program.write64(base + CTX_BITMAP_LO, base + CTX_BITMAP_HI, ctx["bitmap"])
+        program.write64(base + CTX_LIST_LOG_LO, base + CTX_LIST_LOG_HI, ctx["list_log"])
+        program.write64(base + CTX_VERTEX_LOG_LO, base + CTX_VERTEX_LOG_HI, ctx["vertex_log"])
+    program.write(REG_CTRL, 1)
+    program.poll(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY)
+
+    for p in scene.passes:
+        if p.pass_id >= QUEUE_DEPTH:
+            # Keep the queue from overflowing: wait for the pass four places back
+            program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
+        descriptor(program, p)
+        program.write(REG_SUBMIT, 1)
+
+    count = len(scene.passes)
+    program.poll(REG_DONE_PASS, count << 16, 0xFFFF0000)
+    program.read(REG_DONE_PASS, (count << 16) | ((count - 1) & 0xFF), 0xFFFF01FF)
+    program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
+    for addr in (REG_ERR_INFO, REG_RT_RD_LO, REG_RT_RD_HI, REG_RT_WR_LO, REG_RT_WR_HI,
+                 REG_FLUSHES, REG_FENCE_COUNT):
+        program.read(addr)
+    for _ in range(scene.fence_log_reads):
+        program.read(REG_FENCE_LOG)
+    program.lines.append("END")
+    return program.lines
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+def geometry(scene):
+    lines = []
+    for p in scene.passes:
+        lines.append("PASS %d" % p.pass_id)
+        for tri in p.triangles:
+            fields = ["T", "%06x" % tri.seq]
+            for x, y, z in zip(tri.x, tri.y, tri.z):
+                fields += ["%06x" % (x & 0xFFFFFF), "%06x" % (y & 0xFFFFFF), "%08x" % z]
+            lines.append(" ".join(fields))
+        lines.append("EOP")
+    return lines
+
+
+def surface_words(data):
+    return data.reshape(-1, 4).view("<u4")[:, 0]
+
+
+def write_lines(path, lines):
+    with open(path, "w") as handle:
+        handle.write("".join(line + "\n" for line in lines))
+
+
+def generate(scene_path, build, out):
+    scene = scene_mod.load(scene_path, build)
+    cfg = layout(scene)
+    memory, counters = render.run_scene(scene)
+    os.makedirs(out, exist_ok=True)
+
+    write_lines(os.path.join(out, "apb.txt"), apb_program(scene, cfg))
+    write_lines(os.path.join(out, "geom.txt"), geometry(scene))
+
+    init_lines, dump_lines, expect_lines = [], [], []
+    initial = render.Memory(scene)
+    for name, surface in scene.surfaces.items():
+        if surface.init is not None:
+            words = surface_words(initial.data[name])
+            init_lines += ["%010x %08x" % (surface.base + 4 * i, w) for i, w in enumerate(words.tolist())]
+        dump_lines.append("D %010x %x" % (surface.base, surface.size))
+        words = surface_words(memory.data[name]).tolist()
+        masks = memory.defined[name].reshape(-1, 4).astype(np.uint32)
+        masks = (masks * np.array([0xFF, 0xFF00, 0xFF0000, 0xFF000000], dtype=np.uint32)).sum(axis=1).tolist()
+        for i, (word, mask) in enumerate(zip(words, masks)):
+            if mask:
+                expect_lines.append("%010x %08x %08x" % (surface.base + 4 * i, word & mask, mask))
+    write_lines(os.path.join(out, "mem_init.txt"), init_lines)
+    write_lines(os.path.join(out, "dump.txt"), dump_lines)
+    write_lines(os.path.join(out, "expect.txt"), expect_lines)
+
+    plusargs = dict(scene.plusargs)
+    plusargs.setdefault("SHADE_ALPHA", int(scene.shade_alpha))
+    plusargs.setdefault("SHADE_DISCARD", int(scene.shade_discard))
+    write_lines(os.path.join(out, "plusargs.txt"), ["+%s=%s" % (k, v) for k, v in plusargs.items()])
+
+    shutil.copyfile(scene_path, os.path.join(out, "scene.json"))
+    meta = {
+        "scene": scene.name,
+        "build": build,
+        "heap": {k: v for k, v in cfg.items() if k != "contexts"},
+        "contexts": cfg["contexts"],
+        "surfaces": {name: {"base": s.base, "pitch": s.pitch, "size": s.size} for name, s in scene.surfaces.items()},
+        "tiles": [[p.tile_w, p.tile_h] for p in scene.passes],
+        "unfenced_bytes": {"read": counters.read_bytes, "write": counters.write_bytes},
+    }
+    with open(os.path.join(out, "meta.json"), "w") as handle:
+        json.dump(meta, handle, indent=1)
+    return scene, counters
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the stimulus and expected images of a scene.")
+    parser.add_argument("scene")
+    parser.add_argument("--build", choices=("base", "wide"), default="base")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    try:
+        scene, counters = generate(args.scene, args.build, args.out)
+    except scene_mod.SceneError as error:
+        print("%s: %s" % (args.scene, error), file=sys.stderr)
+        return 2
+    print("%s: %d passes, %d triangles, %d bytes read and %d written without a fence"
+          % (scene.name, len(scene.passes), sum(len(p.triangles) for p in scene.passes),
+             counters.read_bytes, counters.write_bytes))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

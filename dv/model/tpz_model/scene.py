@@ -1,0 +1,380 @@
+# =============================================================================
+# scene.py : scene files and pass descriptors
+# =============================================================================
+import json
+from fractions import Fraction
+
+import numpy as np
+
+from . import formats as fm
+from . import fp
+from .raster import Triangle
+
+
+class SceneError(ValueError):
+    pass
+
+
+BUILDS = {
+    "base": {"max_targets": 4, "max_samples": 4, "bank_bytes": 32768},
+    "wide": {"max_targets": 8, "max_samples": 8, "bank_bytes": 65536},
+}
+
+TILE_SHAPES = ((32, 32), (32, 16), (16, 16), (16, 8), (8, 8))
+
+COLOUR_FORMATS = {"rgba8": fm.FMT_RGBA8, "rgb10a2": fm.FMT_RGB10A2,
+                  "rgba16f": fm.FMT_RGBA16F, "r32f": fm.FMT_R32F}
+DS_FORMATS = {"d16": fm.DS_D16, "d24s8": fm.DS_D24S8, "d32f": fm.DS_D32F, "s8": fm.DS_S8}
+LOAD_ACTIONS = {"clear": 0, "load": 1, "dontcare": 2}
+STORE_ACTIONS = {"store": 0, "resolve": 1, "dontcare": 2}
+CULL_MODES = {"none": 0, "cw": 1, "ccw": 2}
+COMPARE = {"never": 0, "less": 1, "equal": 2, "lequal": 3,
+           "greater": 4, "notequal": 5, "gequal": 6, "always": 7}
+STENCIL_OPS = {"keep": 0, "zero": 1, "replace": 2, "incr_sat": 3,
+               "decr_sat": 4, "invert": 5, "incr_wrap": 6, "decr_wrap": 7}
+BLEND_FACTORS = {name: code for code, name in enumerate((
+    "zero", "one", "src_color", "one_minus_src_color", "dst_color", "one_minus_dst_color",
+    "src_alpha", "one_minus_src_alpha", "dst_alpha", "one_minus_dst_alpha",
+    "const_color", "one_minus_const_color", "const_alpha", "one_minus_const_alpha",
+    "src_alpha_saturate"))}
+BLEND_OPS = {"add": 0, "sub": 1, "rev_sub": 2, "min": 3, "max": 4}
+
+LOAD_CLEAR, LOAD_LOAD, LOAD_DONTCARE = 0, 1, 2
+STORE_STORE, STORE_RESOLVE, STORE_DONTCARE = 0, 1, 2
+
+
+def _pick(table, name, what):
+    key = str(name).lower()
+    if key not in table:
+        raise SceneError("unknown %s '%s'" % (what, name))
+    return table[key]
+
+
+def _known(obj, allowed, where):
+    extra = set(obj) - set(allowed)
+    if extra:
+        raise SceneError("%s: unknown field(s) %s" % (where, ", ".join(sorted(extra))))
+
+
+def fixed_coord(value):
+    """Pixels to 16.8 fixed point, rounded to nearest even."""
+    scaled = Fraction(str(value)) * 256 if isinstance(value, float) else Fraction(value) * 256
+    result = round(scaled)
+    if not -(1 << 23) <= result < (1 << 23):
+        raise SceneError("coordinate %s outside 16.8 range" % value)
+    return result
+
+
+def float_bits(value):
+    if isinstance(value, str):
+        return int(value, 16) & 0xFFFFFFFF
+    return fp.bits(value)
+
+
+# -----------------------------------------------------------------------------
+# Surfaces
+# -----------------------------------------------------------------------------
+class Surface:
+    def __init__(self, name, spec):
+        _known(spec, ("format", "width", "height", "samples", "init", "pitch_pad"), "surface " + name)
+        self.name = name
+        fmt_name = str(spec["format"]).lower()
+        if fmt_name in COLOUR_FORMATS:
+            self.colour = True
+            self.fmt = COLOUR_FORMATS[fmt_name]
+            self.bpp = fm.COLOUR_BYTES[self.fmt]
+        elif fmt_name in DS_FORMATS:
+            self.colour = False
+            self.fmt = DS_FORMATS[fmt_name]
+            self.bpp = fm.DS_BYTES[self.fmt]
+        else:
+            raise SceneError("surface %s: unknown format %s" % (name, spec["format"]))
+        self.width = int(spec["width"])
+        self.height = int(spec["height"])
+        self.samples = int(spec.get("samples", 1))
+        pad = int(spec.get("pitch_pad", 0))
+        if pad % 64:
+            raise SceneError("surface %s: pitch_pad must be a multiple of 64" % name)
+        self.pitch = -(-self.width * self.samples * self.bpp // 64) * 64 + pad
+        self.size = self.pitch * self.height
+        self.init = spec.get("init")
+        self.base = None
+
+    def initial(self):
+        """Initial bytes and their defined flags."""
+        data = np.zeros((self.height, self.pitch), dtype=np.uint8)
+        if self.init is None:
+            return data, np.zeros(data.shape, dtype=bool)
+        if "seed" in self.init:
+            rng = np.random.default_rng(int(self.init["seed"]))
+            data[:] = rng.integers(0, 256, size=data.shape, dtype=np.uint8)
+        elif "fill" in self.init:
+            word = int(self.init["fill"], 16)
+            pattern = fm.from_word(np.uint64(word), self.bpp)
+            data[:] = np.resize(pattern, self.pitch)[None, :]
+        else:
+            raise SceneError("surface %s: init needs seed or fill" % self.name)
+        return data, np.ones(data.shape, dtype=bool)
+
+
+# -----------------------------------------------------------------------------
+# Passes
+# -----------------------------------------------------------------------------
+class Face:
+    def __init__(self, spec):
+        spec = spec or {}
+        _known(spec, ("func", "fail", "zfail", "zpass", "ref", "read_mask", "write_mask"), "stencil face")
+        self.func = _pick(COMPARE, spec.get("func", "always"), "compare function")
+        self.fail = _pick(STENCIL_OPS, spec.get("fail", "keep"), "stencil op")
+        self.zfail = _pick(STENCIL_OPS, spec.get("zfail", "keep"), "stencil op")
+        self.zpass = _pick(STENCIL_OPS, spec.get("zpass", "keep"), "stencil op")
+        self.ref = int(spec.get("ref", 0)) & 0xFF
+        self.read_mask = int(spec.get("read_mask", 0xFF)) & 0xFF
+        self.write_mask = int(spec.get("write_mask", 0xFF)) & 0xFF
+
+    def ops_word(self):
+        return self.func | self.fail << 4 | self.zfail << 8 | self.zpass << 12
+
+    def mask_word(self):
+        return self.ref | self.read_mask << 8 | self.write_mask << 16
+
+
+class Target:
+    def __init__(self, spec, surfaces, samples, index):
+        where = "target %d" % index
+        _known(spec, ("surface", "load", "store", "clear", "write_mask", "blend", "resolve"), where)
+        self.surface = surfaces[spec["surface"]]
+        if not self.surface.colour:
+            raise SceneError("%s: surface %s is not a colour format" % (where, self.surface.name))
+        if self.surface.samples != samples:
+            raise SceneError("%s: surface sample count differs from the pass" % where)
+        self.fmt = self.surface.fmt
+        self.bpp = self.surface.bpp
+        self.load = _pick(LOAD_ACTIONS, spec.get("load", "clear"), "load action")
+        self.store = _pick(STORE_ACTIONS, spec.get("store", "store"), "store action")
+        clear = spec.get("clear", "0")
+        if isinstance(clear, str):
+            self.clear = int(clear, 16) & ((1 << (8 * self.bpp)) - 1)
+        else:
+            self.clear = int(fm.encode(self.fmt, np.array([float_bits(c) for c in clear], dtype=np.uint32)))
+        mask = spec.get("write_mask", "rgba")
+        if isinstance(mask, str):
+            self.write_mask = sum(1 << "rgba".index(ch) for ch in mask.lower())
+        else:
+            self.write_mask = int(mask) & 0xF
+        blend = spec.get("blend")
+        self.blend = blend is not None
+        blend = blend or {}
+        _known(blend, ("src_rgb", "dst_rgb", "src_alpha", "dst_alpha", "op_rgb", "op_alpha"), where + " blend")
+        self.src_rgb = _pick(BLEND_FACTORS, blend.get("src_rgb", "one"), "blend factor")
+        self.dst_rgb = _pick(BLEND_FACTORS, blend.get("dst_rgb", "zero"), "blend factor")
+        self.src_alpha = _pick(BLEND_FACTORS, blend.get("src_alpha", "one"), "blend factor")
+        self.dst_alpha = _pick(BLEND_FACTORS, blend.get("dst_alpha", "zero"), "blend factor")
+        self.op_rgb = _pick(BLEND_OPS, blend.get("op_rgb", "add"), "blend op")
+        self.op_alpha = _pick(BLEND_OPS, blend.get("op_alpha", "add"), "blend op")
+        self.resolve = None
+        if self.store == STORE_RESOLVE:
+            if "resolve" not in spec:
+                raise SceneError("%s: resolve store needs a resolve surface" % where)
+            self.resolve = surfaces[spec["resolve"]]
+            if self.resolve.fmt != self.fmt or self.resolve.samples != 1 or not self.resolve.colour:
+                raise SceneError("%s: resolve surface must be single-sample and of the same format" % where)
+
+    def format_word(self):
+        return self.fmt | self.load << 4 | self.store << 8 | self.write_mask << 12 | int(self.blend) << 16
+
+    def blend_word(self):
+        return (self.src_rgb | self.dst_rgb << 4 | self.src_alpha << 8 | self.dst_alpha << 12
+                | self.op_rgb << 16 | self.op_alpha << 20)
+
+
+class DepthStencil:
+    def __init__(self, spec, surfaces, samples):
+        _known(spec, ("surface", "load", "stencil_load", "store", "stencil_store", "clear", "clear_stencil",
+                      "test", "func", "write", "mode", "stencil_test", "front", "back"), "depth")
+        self.surface = surfaces[spec["surface"]]
+        if self.surface.colour:
+            raise SceneError("depth: surface %s is a colour format" % self.surface.name)
+        if self.surface.samples != samples:
+            raise SceneError("depth: surface sample count differs from the pass")
+        self.fmt = self.surface.fmt
+        self.bpp = self.surface.bpp
+        self.depth_load = _pick(LOAD_ACTIONS, spec.get("load", "clear"), "load action")
+        self.stencil_load = _pick(LOAD_ACTIONS, spec.get("stencil_load", "clear"), "load action")
+        self.depth_store = _pick(STORE_ACTIONS, spec.get("store", "store"), "store action")
+        self.stencil_store = _pick(STORE_ACTIONS, spec.get("stencil_store", "store"), "store action")
+        if STORE_RESOLVE in (self.depth_store, self.stencil_store):
+            raise SceneError("depth: depth and stencil have no resolve")
+        self.clear_depth = float_bits(spec.get("clear", 1.0))
+        self.clear_stencil = int(spec.get("clear_stencil", 0)) & 0xFF
+        self.depth_test = bool(spec.get("test", False))
+        self.depth_func = _pick(COMPARE, spec.get("func", "less"), "compare function")
+        self.depth_write = bool(spec.get("write", True))
+        mode = str(spec.get("mode", "early")).lower()
+        if mode not in ("early", "late"):
+            raise SceneError("depth: mode must be early or late")
+        self.late = mode == "late"
+        self.stencil_test = bool(spec.get("stencil_test", False))
+        self.front = Face(spec.get("front"))
+        self.back = Face(spec.get("back", spec.get("front")))
+
+    @property
+    def has_depth(self):
+        return self.fmt in fm.HAS_DEPTH
+
+    @property
+    def has_stencil(self):
+        return self.fmt in fm.HAS_STENCIL
+
+    def format_word(self):
+        return (self.fmt | self.depth_load << 4 | self.stencil_load << 6
+                | self.depth_store << 8 | self.stencil_store << 10)
+
+    def control_word(self):
+        return (self.clear_stencil | int(self.depth_test) << 8 | self.depth_func << 9
+                | int(self.depth_write) << 12 | int(self.late) << 13 | int(self.stencil_test) << 14)
+
+
+class Pass:
+    def __init__(self, spec, surfaces, build, pass_id):
+        where = "pass %d" % pass_id
+        _known(spec, ("frame", "samples", "cull", "front_ccw", "scissor", "sample_pos", "blend_const",
+                      "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step"), where)
+        limits = BUILDS[build]
+        self.pass_id = pass_id
+        self.width, self.height = (int(v) for v in spec["frame"])
+        if not (1 <= self.width <= 16384 and 1 <= self.height <= 16384):
+            raise SceneError("%s: frame outside 1 to 16384" % where)
+        self.samples = int(spec.get("samples", 1))
+        if self.samples not in (1, 2, 4, 8) or self.samples > limits["max_samples"]:
+            raise SceneError("%s: %d samples not supported in the %s build" % (where, self.samples, build))
+        self.samples_log2 = self.samples.bit_length() - 1
+        self.cull = _pick(CULL_MODES, spec.get("cull", "none"), "cull mode")
+        self.front_ccw = bool(spec.get("front_ccw", False))
+        scissor = spec.get("scissor")
+        self.scissor_en = scissor is not None
+        self.scissor = tuple(int(v) for v in (scissor or (0, 0, 0, 0)))
+        if self.scissor_en:
+            sx0, sy0, sx1, sy1 = self.scissor
+            if sx0 >= sx1 or sy0 >= sy1 or max(self.scissor) > 16384 or min(self.scissor) < 0:
+                raise SceneError("%s: the scissor must be a non-empty rectangle of 0 to 16384" % where)
+            self.clip = (max(0, sx0), max(0, sy0), min(self.width, sx1), min(self.height, sy1))
+        else:
+            self.clip = (0, 0, self.width, self.height)
+        default_pos = {1: [[8, 8]], 2: [[4, 4], [12, 12]], 4: [[6, 2], [14, 6], [2, 10], [10, 14]],
+                       8: [[9, 5], [7, 11], [13, 9], [5, 3], [3, 13], [1, 7], [11, 15], [15, 1]]}
+        self.sample_pos = [tuple(int(c) & 0xF for c in p) for p in spec.get("sample_pos", default_pos[self.samples])]
+        if len(self.sample_pos) < self.samples:
+            raise SceneError("%s: fewer sample positions than samples" % where)
+        self.sample_pos = self.sample_pos[:self.samples]
+        self.blend_const = [float_bits(c) for c in spec.get("blend_const", [0.0, 0.0, 0.0, 0.0])]
+
+        self.targets = [Target(t, surfaces, self.samples, i) for i, t in enumerate(spec.get("targets", []))]
+        if len(self.targets) > limits["max_targets"]:
+            raise SceneError("%s: more targets than the %s build has" % (where, build))
+        self.ds = DepthStencil(spec["depth"], surfaces, self.samples) if spec.get("depth") else None
+        for att in self.attachments():
+            if att.surface.width < self.width or att.surface.height < self.height:
+                raise SceneError("%s: surface %s smaller than the frame" % (where, att.surface.name))
+        if self.ds and (self.ds.depth_load == LOAD_DONTCARE and self.ds.has_depth and self.ds.depth_test
+                        or self.ds.stencil_load == LOAD_DONTCARE and self.ds.has_stencil and self.ds.stencil_test):
+            raise SceneError("%s: a test on a don't-care load has no defined result" % where)
+
+        self.tile_w, self.tile_h = self._tile_shape(limits["bank_bytes"], where)
+        self.tiles_x = -(-self.width // self.tile_w)
+        self.tiles_y = -(-self.height // self.tile_h)
+        self.triangles = self._triangles(spec, where)
+
+    def attachments(self):
+        return self.targets + ([self.ds] if self.ds else [])
+
+    def _tile_shape(self, bank_bytes, where):
+        # Every tile-buffer word is 32 bits, two for RGBA16F
+        words = sum(2 if t.fmt == fm.FMT_RGBA16F else 1 for t in self.targets) + (1 if self.ds else 0)
+        per_pixel = 4 * words * self.samples
+        for tile_w, tile_h in TILE_SHAPES:
+            if tile_w * tile_h * per_pixel <= bank_bytes:
+                return tile_w, tile_h
+        raise SceneError("%s: %d bytes per pixel fit no tile" % (where, per_pixel))
+
+    def _triangles(self, spec, where):
+        start = int(spec.get("seq_start", 0))
+        step = int(spec.get("seq_step", 1))
+        raw = list(spec.get("triangles", []))
+        random_spec = spec.get("random_triangles")
+        if random_spec:
+            raw += random_triangles(random_spec, self.width, self.height)
+        triangles = []
+        last = -1
+        for i, item in enumerate(raw):
+            if isinstance(item, dict):
+                seq = int(item.get("seq", start + i * step))
+                verts = item["v"]
+            else:
+                seq = start + i * step
+                verts = item
+            verts = list(verts)
+            if len(verts) == 9:
+                verts = [verts[0:3], verts[3:6], verts[6:9]]
+            if len(verts) != 3 or any(len(v) != 3 for v in verts):
+                raise SceneError("%s: triangle %d needs three (x, y, z) vertices" % (where, i))
+            if not last < seq < (1 << 24):
+                raise SceneError("%s: sequence numbers must increase below 2^24" % where)
+            last = seq
+            xy = [(fixed_coord(v[0]), fixed_coord(v[1])) for v in verts]
+            z = [float_bits(v[2]) for v in verts]
+            triangles.append(Triangle(seq, xy, z))
+        return triangles
+
+
+def random_triangles(spec, width, height):
+    _known(spec, ("count", "seed", "size", "z", "area"), "random_triangles")
+    rng = np.random.default_rng(int(spec.get("seed", 1)))
+    count = int(spec["count"])
+    low, high = spec.get("size", [1, 32])
+    z_low, z_high = spec.get("z", [0.0, 1.0])
+    x0, y0, x1, y1 = spec.get("area", [0, 0, width, height])
+    result = []
+    for _ in range(count):
+        cx = rng.uniform(x0, x1)
+        cy = rng.uniform(y0, y1)
+        size = rng.uniform(low, high)
+        verts = []
+        for _ in range(3):
+            x = round((cx + rng.uniform(-size, size)) * 256) / 256
+            y = round((cy + rng.uniform(-size, size)) * 256) / 256
+            verts.append([x, y, float(np.float32(rng.uniform(z_low, z_high)))])
+        result.append(verts)
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Scene
+# -----------------------------------------------------------------------------
+class Scene:
+    def __init__(self, spec, build):
+        _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
+                      "surfaces", "passes", "fence_log_reads"), "scene")
+        if build not in BUILDS:
+            raise SceneError("unknown build %s" % build)
+        self.name = spec["name"]
+        self.build = build
+        self.builds = spec.get("builds", ["base", "wide"])
+        if build not in self.builds:
+            raise SceneError("scene %s does not run in the %s build" % (self.name, build))
+        self.heap = dict(spec.get("heap", {}))
+        _known(self.heap, ("pages", "low_mark", "resume_mark", "vertex_cap"), "heap")
+        self.plusargs = dict(spec.get("plusargs", {}))
+        self.shade_alpha = bool(spec.get("shade_alpha", True))
+        self.shade_discard = bool(spec.get("shade_discard", False))
+        self.fence_log_reads = int(spec.get("fence_log_reads", 16))
+        self.surfaces = {name: Surface(name, s) for name, s in spec["surfaces"].items()}
+        self.passes = [Pass(p, self.surfaces, build, i) for i, p in enumerate(spec["passes"])]
+        if not self.passes:
+            raise SceneError("scene has no pass")
+
+
+def load(path, build):
+    with open(path) as handle:
+        spec = json.load(handle)
+    return Scene(spec, build)
