@@ -1,0 +1,308 @@
+.. ============================================================================
+.. testbench.rst : top-level testbench and its models
+.. ============================================================================
+
+=============
+9 Testbench
+=============
+
+The top-level testbench ``tb_top`` holds one top of the block and models of
+everything around it: the software on the APB port, the geometry stage, the
+shader cores and the memory behind each AXI4 manager port. The Base top is
+built by default and the Wide top when ``TPZ_WIDE`` is defined, from the file
+lists ``dv/tb/tb_base.f`` and ``dv/tb/tb_wide.f``. A run executes one scene,
+a folder of stimulus files written by the scene generator, and writes the
+memory regions named by the scene back into that folder, where the scene
+checker compares them with the reference model. The same sources run in the
+event simulator and in Verilator. Every model draws its random choices from
+its own generator, seeded from ``+SEED`` and a fixed salt, so a seed gives the
+same stimulus in both simulators.
+
+9.1 Structure
+=============
+
+The instances of ``tb_top`` are listed in the table below. Shared state (the
+plusargs, the memory image, the colour targets of each pass and the error
+count) is kept in the package ``tb_pkg``.
+
+=====================  ===============  ==================================================
+Instance               Module           Function
+=====================  ===============  ==================================================
+u_dut                  tpz_top_base     design under test, or ``tpz_top_wide``
+u_apb                  tb_apb_driver    runs ``apb.txt``, drives ``rst_ni``, APB checks
+u_geom                 tb_geom          runs ``geom.txt`` on the page port and triangle input
+u_shader               tb_shader        accepts quads and returns results
+u_mem                  tb_axi_mem       memory of the Base build's 128-bit port
+u_mem_hp, u_mem_rt     tb_axi_mem       memories of the Wide build's 128-bit and 256-bit ports
+=====================  ===============  ==================================================
+
+The memory models of one build share a single sparse image, so both Wide
+ports see the same address space.
+
+9.2 Scene Files
+===============
+
+The files of a scene folder are listed in the table below. Addresses and data
+are hexadecimal without a prefix. Pass identities in ``geom.txt`` and the
+cycle counts of ``IDLE`` and ``RESET`` are decimal. Blank lines and lines
+starting with ``#`` are skipped, and any other line that does not parse fails
+the test.
+
+==============  ==========  =====================================================
+File            Written by  Content
+==============  ==========  =====================================================
+apb.txt         generator   software program, section 9.4
+geom.txt        generator   ``PASS id``, ``T seq x0 y0 z0 x1 y1 z1 x2 y2 z2``, ``EOP``
+mem_init.txt    generator   ``addr word32``, initial memory
+dump.txt        generator   ``D addr bytes``, regions read back at the end
+plusargs.txt    generator   one plusarg per line, section 9.3
+expect.txt      generator   expected bytes, read only by the checker
+mem_out.txt     testbench   ``addr word32`` for every word overlapping a region
+apb_log.txt     testbench   ``addr data`` for every logged read
+tb_status.txt   testbench   ``PASS`` or ``FAIL reason``, then ``cycles N``
+shade_log.txt   self-test   shader results, section 9.9
+==============  ==========  =====================================================
+
+9.3 Plusargs
+============
+
+The plusargs are listed in the table below. A percentage is the share of
+clocks in which a ready is low or a valid is withheld. The scene runner
+refuses a plusarg name that is not in this table.
+
+==================  =========  =================================================================
+Plusarg             Default    Function
+==================  =========  =================================================================
++SCENE_DIR=path     ``.``      scene folder
++SEED=n             1          seed of every model's generator
++WATCHDOG=n         2000000    clocks after which the test fails
++MEM_LAT=n          200        clocks from a burst's acceptance to its response
++MEM_BP=p           10         AWREADY, WREADY, ARREADY low and BVALID, RVALID gaps
++MEM_REORDER=1      0          responses of different IDs in random order, latency up to 1.5 times
++MEM_INTERLEAVE=1   0          read beats of different IDs interleaved
++MEM_FILL=zero      hash       value of words never written, section 9.6
++ERR_CLASS=c        none       traffic class that gets one error response
++ERR_NTH=k          1          the k-th burst of class ``c``, counted from 1, gets the error
++ERR_RESP=r         2          error response, 2 (SLVERR) or 3 (DECERR)
++SHADER_MIN=a       1          shortest result latency in clocks
++SHADER_MAX=b       400        longest result latency in clocks
++SHADER_ORDER=o     random     ``random`` or ``newest``, section 9.7
++SHADER_BP=p        10         ``quad_ready_i`` low
++SHADE_ALPHA=0      1          alpha forced to 1.0
++SHADE_DISCARD=1    0          shader discards enabled
++GEOM_AHEAD=n       2          vertex pages the geometry stage may hold ahead, section 9.5
++GEOM_GAP=p         10         ``tri_valid_i`` withheld and ``page_rsp_ready_i`` low
+==================  =========  =================================================================
+
+9.4 Reset and the Software Program
+==================================
+
+``rst_ni`` is high at time zero and falls one time unit later, so the design
+sees an edge on its asynchronous reset whatever its initial state. It stays
+low for 16 rising edges and is released two time units after the last of
+them, together with the setup phase of a read of ``ID``, so the first clock
+out of reset carries an APB access. That read must return 0x54505A01 and is not
+logged.
+
+The commands of ``apb.txt`` run in order and are listed in the table below.
+
+======================  ==========================================================================
+Command                 Action
+======================  ==========================================================================
+W addr data             APB write with all strobes set
+R addr expect mask      APB read, logged, which fails when ``(data & mask) != (expect & mask)``
+POLL addr value mask    APB reads 8 clocks apart until ``(data & mask) == value``, the last logged
+WAIT_IRQ                wait until ``irq_o`` is high
+IDLE n                  wait n clocks
+RESET n                 ``rst_ni`` asserted in mid-clock for n rising edges and released as above
+END                     end of the test
+======================  ==========================================================================
+
+The driver samples its inputs on the rising edge and drives its outputs one
+time unit later. After each write of ``SUBMIT[0]`` it reads ``SUBMIT_STATUS``
+(not logged) and records the colour-target count of the accepted pass under
+its identity, which the shader model needs to know how many beats to return.
+A refused submission is printed. ``PSLVERR`` is counted and printed but is
+not a failure, because the register map refuses some accesses by design. A
+program without ``END`` fails.
+
+At a ``RESET`` every model drops its in-flight state. The geometry source
+restarts ``geom.txt`` from its first line, the shader model forgets its quads,
+and the memory models abandon their bursts, including writes whose response
+was not yet taken. Memory contents are kept.
+
+9.5 Geometry Source
+===================
+
+The geometry model walks ``geom.txt`` ahead of the triangle input. For each
+triangle it writes the 32-byte position record (``vertex_rec_t``, section
+2.9) into its current vertex page through a back door and queues the beat,
+with ``attr`` set to the record address. Records fill a page from offset 0,
+128 to a page. A new page is requested with the pass identity when a pass
+starts a triangle without a page or the page is full. At most one request is
+open, and it is made only while the new page would be at most
+``+GEOM_AHEAD`` pages beyond the page of the oldest queued beat. Up to four
+records are written per clock, so the queue runs ahead of the design and
+into the next pass.
+
+An end-of-pass marker is a beat with ``eop`` set and every other field zero.
+On a ``PAGE_ABORTED`` response the model queues the marker of that pass and
+skips to the next ``PASS`` line. Beats of that pass that were already queued
+are still presented before the marker.
+
+Before each beat is presented ``tri_valid_i`` is withheld for a clock with
+the probability ``+GEOM_GAP``, and ``page_rsp_ready_i`` is low with the same
+probability. A page address that is not 4 KB aligned, or a response without a
+request, fails the test.
+
+9.6 Memory Model
+================
+
+Each ``tb_axi_mem`` instance serves one manager port with unlimited bursts
+outstanding. A burst's response becomes due ``+MEM_LAT`` clocks after it is
+accepted (after its last data beat for a write). Without ``+MEM_REORDER`` the
+responses of each channel leave in acceptance order. With it, each due burst
+that is the oldest of its ID may go next, chosen at random, and each latency
+is lengthened by up to half of ``+MEM_LAT``. Responses of one ID always keep
+their order. Read bursts are sent whole unless ``+MEM_INTERLEAVE`` is set.
+Write data is matched to write addresses in order and may arrive first.
+
+A write lands in memory in the clock its response is taken, and read data is
+taken from memory as each beat is sent. A read that does not wait for an
+overlapping write's response can therefore see either value, as on a real
+interconnect. A word never written reads as
+``mix32(a[31:0] ^ mix32(a[39:32] ^ 0x5a5a0000))`` for its byte address ``a``
+(``mix32`` of section 7.11), or as zero with ``+MEM_FILL=zero``, so that
+reliance on uninitialized memory shows.
+
+For error injection the bursts of each traffic class (ID bits 5:3) are
+counted in acceptance order, write addresses before read addresses in one
+clock, across both ports of the Wide build and across resets. The
+``+ERR_NTH``-th burst of class ``+ERR_CLASS`` gets ``+ERR_RESP`` on its write
+response or on every read beat, and an erroneous write is not applied.
+
+9.7 Shader Model
+================
+
+The shader model takes quads while its ready is high and gives each a
+latency drawn evenly from ``+SHADER_MIN`` to ``+SHADER_MAX``. With
+``random`` order, each free result lane takes a random quad among those whose
+latency has passed. With ``newest``, results are held until no quad has been
+issued for ``+SHADER_MIN`` clocks, and then the most recent quad goes first,
+so neighbouring quads come back reversed. In that mode a quad that has waited
+``+SHADER_MAX`` clocks goes first.
+
+A quad returns one beat per colour target of its pass (one beat when the pass
+has none), target 0 upwards, with ``last`` on the final beat. All beats of a
+quad use one lane in consecutive transfers of that lane. In the Wide build
+the two lanes return different quads independently. Colours and discard bits
+follow section 7.11 for every pixel of the quad, whatever ``pix_mask`` says.
+
+9.8 Checks
+==========
+
+Every check reports the clock, the instance and its name. A model check that
+fails, or a read that does not match, counts as an error. The checks are
+listed in the table below. "In reset" means a rising edge that samples
+``rst_ni`` low or is one of the first two after its release, while the core
+is held by its synchronizer (section 2.2).
+
+=================  ==========================================================================
+Port               Check
+=================  ==========================================================================
+APB                ``PREADY`` low in reset
+APB                setup phase before every access phase, ``PENABLE`` only with ``PSEL``
+APB                address, control and data stable while ``PREADY`` is low
+APB                ``PRDATA`` and ``PSLVERR`` known when a transfer completes
+APB                ``ID`` read right after each reset, and every ``R`` command
+irq_o              known out of reset
+Triangle input     ``tri_ready_o`` low in reset and known, beat held while not ready
+Page port          ``page_req_ready_o`` and ``page_rsp_valid_o`` low in reset
+Page port          response held stable while not ready, with known fields
+Page port          page address 4 KB aligned, one response per request
+Shader ports       ``quad_valid_o`` and ``result_ready_o`` low in reset
+Shader ports       ``result_ready_o`` high from the fourth edge after release
+Shader ports       issue beat held stable while not ready, with at least one quad
+Shader ports       fields of valid quads known, tags distinct within a beat
+Shader ports       no tag issued while it is in flight, no result sent in reset
+AXI address        valid low in reset and known, payload held stable while not ready
+AXI address        INCR, full data width, no lock, cache 0011, prot 000
+AXI address        QoS 8 for ``RT_LOAD`` and ``RT_STORE`` and 0 for the other classes
+AXI address        class allowed on the port (Wide: 0 to 4 on ``m_axi_hp``, 5 and 6 on
+                   ``m_axi_rt``)
+AXI address        burst inside one 4 KB page
+AXI write data     valid low in reset and known, payload held stable while not ready
+AXI write data     strobes and ``WLAST`` known, strobed bytes known
+AXI write data     ``WLAST`` exactly on the last beat of each burst
+AXI responses      ``BREADY`` and ``RREADY`` known
+=================  ==========================================================================
+
+The ``result_ready_o`` check allows one clock of slack after the core leaves
+reset, for a registered ready.
+
+A test ends at ``END``, at the watchdog (``+WATCHDOG`` clocks) or at the
+twentieth error. The regions of ``dump.txt`` are then written to
+``mem_out.txt`` and the status to ``tb_status.txt``. A failed test finishes
+with ``$fatal``, so the simulator exits non-zero.
+
+9.9 Running
+===========
+
+``dv/run_scene.sh SCENE`` runs one scene, given as ``dv/tests/cases/NAME.json``,
+as a folder of stimulus files, or by name. The options ``--build base|wide``,
+``--sim event|verilator`` and ``--seed n`` select the build, the simulator and
+a seed that overrides the scene's ``+SEED``. A JSON scene is generated into
+``build/scenes/NAME/BUILD/``, run, and then compared by the scene checker. A
+run fails when the generator fails, a plusarg is unknown, the simulator exits
+non-zero, the status is not ``PASS``, or the checker reports a mismatch. A
+hand-written folder without ``expect.txt`` is run and its status checked, and
+the runner says that the memory image was not compared. Verilator builds
+with ``--x-assign unique --x-initial unique`` and runs with
+``+verilator+rand+reset+2``, and the event simulator starts from a random
+two-state initial state, so every run leaves reset from random state.
+
+``dv/run_scene.sh --selftest`` checks the memory and shader models against
+drivers in ``dv/tb/selftest/``, without the design. Two AXI4 managers (128
+and 256 bits) issue random bursts with random strobes and random valid and
+ready gaps into preloaded windows, keep a shadow copy of memory, and compare
+every read beat, each response code, ``RLAST``, the order of responses per
+ID and the minimum latency. A quad driver issues random quads and checks each
+result's tag, target order, ``last`` flag, discard bits and minimum latency.
+``check_shade.py`` recomputes every logged result with its own Python version
+of section 7.11. One reset is applied in mid-traffic. The runs are listed in
+the table below.
+
+===========  =========================================================  ========================
+Run          Settings                                                   Passes when
+===========  =========================================================  ========================
+reorder      reordering, DECERR on burst 5 of class 3, discards         clean, one error seen,
+                                                                        responses reordered
+in_order     in order, 30% backpressure, newest-first shader,           clean, none reordered,
+             alpha forced, SLVERR on burst 3 of class 5                 most quads reversed
+interleave   reordering and interleaving, zero fill, short latencies    clean
+fault_4k     one burst crosses a 4 KB boundary                          ``*_inside_4k`` reported
+fault_wlast  ``WLAST`` on the first beat of longer bursts               WLAST error reported
+fault_hold   one ``AWVALID`` dropped before ``AWREADY``                 ``aw_hold`` reported
+fault_tag    one quad reuses a tag in flight                            tag error reported
+===========  =========================================================  ========================
+
+The four ``fault_*`` runs apply deliberate stimulus faults in the self-test
+drivers, never in the design, to show that the model checks can fail.
+
+9.10 Limitations
+================
+
+The testbench does not check the following, and the items are open:
+
+* Page ownership. A page granted twice while held, or a page never returned,
+  is seen only through ``HEAP_FREE`` and the context page counts that the
+  software program reads.
+* Addresses of AXI bursts against the regions of the scene.
+* Exclusive accesses. The model has none and flags ``AWLOCK`` or ``ARLOCK``.
+* Performance. Throughput figures come from the block's own counters read by
+  the software program, and the testbench measures none itself.
+* Coverage points. No functional coverage is collected.
+* Strobed write data that is unknown, and other unknown values, are seen only
+  in the four-state event simulator.
+* Results for pixels outside ``pix_mask`` are returned like the others, and
+  no test returns beats of one quad on different lanes.

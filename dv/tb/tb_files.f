@@ -1,0 +1,7 @@
++incdir+${TPZ_ROOT}/dv/tb
+${TPZ_ROOT}/dv/tb/tb_pkg.sv
+${TPZ_ROOT}/dv/tb/tb_axi_if.sv
+${TPZ_ROOT}/dv/tb/tb_axi_mem.sv
+${TPZ_ROOT}/dv/tb/tb_shader.sv
+${TPZ_ROOT}/dv/tb/tb_geom.sv
+${TPZ_ROOT}/dv/tb/tb_apb_driver.sv

@@ -1,0 +1,291 @@
+// =============================================================================
+// tb_geom.sv : geometry source model, page port and triangle input
+// =============================================================================
+`include "tb_assert.svh"
+
+module tb_geom
+  import tpz_pkg::*;
+  import tb_pkg::*;
+#(
+    parameter int unsigned SALT = 10
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    output logic      tri_valid_o,
+    input  logic      tri_ready_i,
+    output tri_beat_t tri_o,
+    output logic      page_req_valid_o,
+    input  logic      page_req_ready_i,
+    output page_req_t page_req_o,
+    input  logic      page_rsp_valid_i,
+    output logic      page_rsp_ready_o,
+    input  page_rsp_t page_rsp_i,
+    output logic      program_done_o
+);
+
+  localparam int unsigned RECORDS_PER_PAGE = PAGE_BYTES / 32;
+  localparam int unsigned STEPS_PER_CLOCK = 4;
+
+  typedef enum {
+    CMD_PASS,
+    CMD_TRIANGLE,
+    CMD_EOP
+  } command_e;
+
+  typedef struct {
+    command_e             kind;
+    logic [PASS_ID_W-1:0] pass;
+    logic [SEQ_W-1:0]     seq;
+    vertex_t [2:0]        v;
+  } command_t;
+
+  typedef struct {
+    tri_beat_t beat;
+    longint    page;
+  } queued_t;
+
+  tb_random                    rng;
+  command_t                    commands           [$];
+  bit                          program_ok;
+
+  // Producer
+  int                          pc;
+  logic        [PASS_ID_W-1:0] pass;
+  bit                          pass_open;
+  bit                          have_page;
+  logic        [   ADDR_W-1:0] page_addr;
+  int unsigned                 page_used;
+  bit                          request_open;
+  longint                      pages_obtained;
+  queued_t                     queue              [$];
+
+  longint                      stat_triangles = 0;
+  longint                      stat_pages = 0;
+  longint                      stat_aborted = 0;
+
+  // ---------------------------------------------------------------------------
+  // Program
+  // ---------------------------------------------------------------------------
+  // geom.txt: PASS id | T seq x0 y0 z0 x1 y1 z1 x2 y2 z2 | EOP, with the pass
+  // identity in decimal and the triangle fields in hexadecimal
+  function automatic bit load_program(string path);
+    int              fd;
+    int              line_number = 0;
+    string           line;
+    string           words           [ $];
+    logic     [63:0] value           [10];
+    longint          pass_id;
+    bit              ok;
+    command_t        command;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (blank_line(line)) continue;
+      split_words(line, words);
+      command.kind = CMD_EOP;
+      command.pass = '0;
+      command.seq  = '0;
+      command.v    = '0;
+      ok           = 1'b0;
+      if (words[0] == "PASS" && words.size() == 2) begin
+        ok = parse_decimal(words[1], pass_id) && pass_id < 256;
+        command.kind = CMD_PASS;
+        command.pass = PASS_ID_W'(pass_id);
+      end else if (words[0] == "T" && words.size() == 11) begin
+        ok = 1'b1;
+        for (int i = 0; i < 10; i++) ok &= parse_hex(words[i+1], value[i]);
+        ok &= value[0] < (1 << SEQ_W);
+        for (int i = 0; i < 3; i++)
+        ok &= value[1+3*i] < (1 << COORD_W) && value[2+3*i] < (1 << COORD_W) &&
+                value[3+3*i] < (64'h1 << 32);
+        command.kind = CMD_TRIANGLE;
+        command.seq  = value[0][SEQ_W-1:0];
+        for (int i = 0; i < 3; i++) begin
+          command.v[i].x = value[1+3*i][COORD_W-1:0];
+          command.v[i].y = value[2+3*i][COORD_W-1:0];
+          command.v[i].z = value[3+3*i][31:0];
+        end
+      end else if (words[0] == "EOP" && words.size() == 1) begin
+        ok = 1'b1;
+        command.kind = CMD_EOP;
+      end
+      if (!ok) begin
+        tb_error($sformatf("%s:%0d: cannot parse '%s'", path, line_number, trim(line)));
+        $fclose(fd);
+        return 1'b0;
+      end
+      commands.push_back(command);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  initial begin
+    tb_config::load();
+    rng = new(tb_config::seed, SALT);
+    program_ok = load_program(join_path(tb_config::scene_dir, "geom.txt"));
+    $display("geometry: %0d commands", commands.size());
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  // Vertex i goes to xy[i][0] (x) and xy[i][1] (y), little-endian in memory
+  function automatic void write_record(logic [ADDR_W-1:0] addr, vertex_t [2:0] v);
+    vertex_rec_t record;
+    record = '0;
+    for (int i = 0; i < 3; i++) begin
+      record.xy[i][0] = v[i].x;
+      record.xy[i][1] = v[i].y;
+      record.z[i]     = v[i].z;
+    end
+    for (int word = 0; word < 8; word++)
+    memory.write_word(addr + ADDR_W'(4 * word), record[32*word+:32], 4'hf);
+  endfunction
+
+  function automatic void push_eop();
+    queued_t entry;
+    entry.beat     = '0;
+    entry.beat.eop = 1'b1;
+    entry.page     = pages_obtained;
+    queue.push_back(entry);
+  endfunction
+
+  // A new page may be at most GEOM_AHEAD pages beyond the page of the oldest
+  // beat not yet presented.
+  function automatic bit may_request();
+    longint front = queue.size() > 0 ? queue[0].page : pages_obtained;
+    return pages_obtained - front <= longint'(tb_config::geom_ahead);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Producer and presenter
+  // ---------------------------------------------------------------------------
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tri_valid_o      <= 1'b0;
+      tri_o            <= '0;
+      page_req_valid_o <= 1'b0;
+      page_req_o       <= '0;
+      page_rsp_ready_o <= 1'b0;
+      queue.delete();
+      pc             = 0;
+      pass           = '0;
+      pass_open      = 1'b0;
+      have_page      = 1'b0;
+      page_used      = 0;
+      request_open   = 1'b0;
+      pages_obtained = 0;
+    end else begin
+      queued_t  entry;
+      command_t command;
+
+      // Page port
+      if (page_req_valid_o && page_req_ready_i) page_req_valid_o <= 1'b0;
+      if (page_rsp_valid_i && page_rsp_ready_o) begin
+        if (!request_open) begin
+          tb_error("geometry: page response without a request");
+        end else if (page_rsp_i.status == PAGE_ABORTED) begin
+          $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
+          stat_aborted++;
+          push_eop();
+          pass_open = 1'b0;
+          pc++;
+          while (pc < commands.size() && commands[pc].kind != CMD_PASS) pc++;
+        end else begin
+          if (page_rsp_i.addr[11:0] != 0)
+            tb_error($sformatf("geometry: page %010h is not 4 KB aligned", page_rsp_i.addr));
+          have_page = 1'b1;
+          page_addr = page_rsp_i.addr;
+          page_used = 0;
+          pages_obtained++;
+          stat_pages++;
+        end
+        request_open = 1'b0;
+      end
+
+      // Records ahead of the triangle input
+      for (int step = 0; step < STEPS_PER_CLOCK; step++) begin
+        if (!program_ok || pc >= commands.size() || request_open) break;
+        command = commands[pc];
+        if (command.kind == CMD_PASS) begin
+          pass      = command.pass;
+          pass_open = 1'b1;
+          have_page = 1'b0;
+          pc++;
+        end else if (command.kind == CMD_EOP) begin
+          push_eop();
+          pass_open = 1'b0;
+          pc++;
+        end else if (!pass_open) begin
+          tb_error("geometry: triangle outside a pass");
+          pc++;
+        end else if (have_page && page_used < RECORDS_PER_PAGE) begin
+          entry.beat.eop  = 1'b0;
+          entry.beat.seq  = command.seq;
+          entry.beat.attr = page_addr + ADDR_W'(32 * page_used);
+          entry.beat.v    = command.v;
+          entry.page      = pages_obtained - 1;
+          write_record(entry.beat.attr, command.v);
+          queue.push_back(entry);
+          page_used++;
+          stat_triangles++;
+          pc++;
+        end else begin
+          if (may_request()) begin
+            page_req_valid_o <= 1'b1;
+            page_req_o.pass  <= pass;
+            request_open = 1'b1;
+          end
+          break;
+        end
+      end
+
+      // Triangle input with random gaps
+      if (!tri_valid_o || tri_ready_i) begin
+        if (queue.size() > 0 && !rng.chance(tb_config::geom_gap)) begin
+          entry = queue.pop_front();
+          tri_valid_o <= 1'b1;
+          tri_o       <= entry.beat;
+        end else begin
+          tri_valid_o <= 1'b0;
+        end
+      end
+
+      page_rsp_ready_o <= !rng.chance(tb_config::geom_gap);
+    end
+  end
+
+  assign program_done_o = program_ok && pc >= commands.size() && queue.size() == 0 && !tri_valid_o;
+
+  final begin
+    $display("geometry: %0d triangles, %0d pages, %0d passes aborted", stat_triangles, stat_pages,
+             stat_aborted);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port checks
+  // ---------------------------------------------------------------------------
+  `TB_CORE_RESET
+
+  `TB_ASSERT_LOW_IN_RESET(tri_ready_in_reset, tri_ready_i)
+  `TB_ASSERT_LOW_IN_RESET(page_req_ready_in_reset, page_req_ready_i)
+  `TB_ASSERT_LOW_IN_RESET(page_rsp_valid_in_reset, page_rsp_valid_i)
+
+  `TB_ASSERT_KNOWN(tri_ready_known, tri_ready_i)
+  `TB_ASSERT_KNOWN(page_req_ready_known, page_req_ready_i)
+  `TB_ASSERT_KNOWN(page_rsp_valid_known, page_rsp_valid_i)
+  `TB_ASSERT(page_rsp_known, page_rsp_valid_i |-> !$isunknown(page_rsp_i))
+
+  `TB_ASSERT_HOLD(tri_hold, tri_valid_o, tri_ready_i, tri_o)
+  `TB_ASSERT_HOLD(page_req_hold, page_req_valid_o, page_req_ready_i, page_req_o)
+  `TB_ASSERT_HOLD(page_rsp_hold, page_rsp_valid_i, page_rsp_ready_o, page_rsp_i)
+
+endmodule
