@@ -1,0 +1,423 @@
+=================================
+5 Passes, overflow and contexts
+=================================
+
+The block bins and renders render passes in submission order on two binning
+contexts. A context holds one pass from binding to the return of its last
+page. While pass k renders, pass k+1 bins in the other context, and pass k+2
+waits for a context to become free. The heap is shared by both contexts, and
+the back end never allocates from it.
+
+5.1 Pass life cycle
+===================
+
+Software submits a descriptor into the 4-entry queue. The oldest unbound pass
+is bound to a free context at once, without waiting for its first triangle,
+so that the geometry stage can obtain vertex pages for it. A pass is known on
+the page port and in every log by its pass identity, the 8-bit submission
+number.
+
+A context moves through the states listed in the table below.
+
+============  ===========================================================
+State         Meaning
+============  ===========================================================
+IDLE          no pass
+BOUND         pass bound, page port open, input not yet at this pass
+BIN           binning, input taken into the replay buffer
+WAIT_OLDER    overflow raised, waiting for the older pass to finish
+PARTIAL       fenced at N, tail flush and partial render running
+FREEING       list pages and vertex pages below the kept page being freed
+ENDING        end-of-pass marker reached the list writer, tail flush
+QUEUED        final render waiting for the back end
+FINAL         final render running
+RELEASE       every page of the pass being freed
+ABORT         error, input dropped up to the marker, transfers draining
+============  ===========================================================
+
+A bound pass enters BIN when the first beat of that pass is presented and the
+other context has left ENDING. The input of pass k+1 is therefore taken only
+after the tail flush of pass k's marker has been acknowledged. Passes are
+rendered strictly in submission order, and every render is a memory barrier.
+A render starts only after every render-target write of the render before it
+has been acknowledged. A pass is done when its final render has been stored
+and acknowledged and all its pages are back on the free stack.
+
+5.2 Page port and binding
+=========================
+
+The page port has a request channel that carries the pass identity and a
+response channel that carries a status and a page address. The response
+fields are listed in the table below.
+
+========  ===================================================
+Field     Meaning
+========  ===================================================
+status    OK (0) or ABORTED (1)
+page      page address, valid with OK only
+========  ===================================================
+
+A request is answered as follows:
+
+- a request for a pass that is not bound waits;
+- a request for a pass whose context is in ABORT is answered ABORTED at once,
+  with no page;
+- a request for a pass in BOUND or BIN is granted from the free stack when
+  the heap is not faulted, the stack is not empty and the vertex cap allows
+  it, and the page is written to that context's vertex-page log;
+- a request for a pass in any other state waits.
+
+The vertex cap limits the pages that a context holds beyond the page of its
+oldest uncommitted primitive to VERTEX_CAP. The oldest uncommitted primitive
+is N as defined in section 5.4, and for a BOUND pass it is the pass's first
+primitive, so a BOUND pass holds at most VERTEX_CAP + 1 vertex pages.
+
+After an ABORTED response the geometry stage writes no more vertex data for
+that pass and presents its end-of-pass marker next. Without the ABORTED
+status the geometry stage waits on the port forever, its marker is never sent,
+and the aborted pass can never return its pages (finding M1-2).
+
+5.3 Overflow and watermarks
+===========================
+
+The binning context overflows when the free count is below the low watermark,
+or when a list-page allocation finds the stack empty. A grant on the page port
+can also take the free count below the low watermark, and the binning context
+then overflows although its own input did not ask for a page. Input stops at
+once.
+
+The watermark rules are as follows:
+
+- RESUME_WATERMARK must be at least LOW_WATERMARK;
+- the low watermark does not trigger while the first primitive after a flush
+  is binned, and an empty stack during that primitive aborts the pass with
+  the heap-too-small error;
+- the low watermark does not trigger while the end-of-pass marker is the
+  oldest entry of the replay buffer, because the marker needs no page and its
+  final render frees the whole pass;
+- the resume watermark is consulted only after waiting for an older pass.
+
+When the context overflows and an older pass is still queued, rendering,
+releasing or aborting, the context waits for that pass to return its pages.
+If the free count has then reached the resume watermark, binning continues
+with no fence. Otherwise, or when no older pass was pending, the context
+fences.
+
+5.4 Fence
+=========
+
+N is the fence point. When the replay buffer holds a triangle, N is the
+sequence number of its oldest entry, and the vertex pages from the page that
+holds N's record onward are kept. When the replay buffer is empty, no
+triangle is uncommitted and N has no record, so N is the last committed
+sequence number plus one. The vertex pages from the page that holds the last
+committed triangle's record onward are then kept, and all of them if no
+triangle of the pass has committed. The heap does not know where the next
+record will be written, and it can be in the last committed triangle's page
+(finding M1-1b). The fence never waits for a triangle to arrive, because input
+has stopped (finding M1-1). Sequence numbers only increase, so the filter
+"below N" stays exact when they have gaps.
+
+The steps of a fence are as follows.
+
+1. The pipeline behind setup is emptied without writing. Beats from N on,
+   end-of-pass markers included, stay in the replay buffer.
+2. The tail cache is flushed, including any entries of N, in the order of
+   section 5.5.
+3. The partial render visits every tile whose first sequence number is below
+   N, and the fence filter drops entries at or above N.
+4. Every rendered tile stores full samples of every attachment and sets its
+   stored bit.
+5. The context's list pages, and its vertex pages below the kept page, are
+   freed once every list write of the context has been acknowledged. The
+   epoch advances.
+6. When the frees are complete, the replay buffer is replayed from N and
+   input resumes. The vertex cap then applies from N's page.
+
+The partial render needs no page, so it never waits on the heap. Entries of a
+triangle that were partly written at the fence are dropped by the filter and
+binned again from the replay buffer.
+
+5.5 Flush start
+===============
+
+At the fence the sequencer grants a slot to the first eligible tile that is
+resident in the tail cache or the victim buffer, and starts that tile's load
+action at once. The tail cache writes that tile's chunk and table entry ahead
+of every other tile, and the list reader fetches the tile's list only after
+the write responses of those beats (finding M1-3). The other tiles follow in
+render order, each tile's list fetch waiting for its own write responses.
+Flush writes use one AXI ID, so their responses return in issue order and one
+response counter tells which tiles are written. A tile starts when its first
+clear write into the slot, or its first reload read, is issued.
+
+The budget for a 200-cycle memory latency and a 128-bit heap port is given in
+the table below, in cycles after the fence.
+
+=====================================================  =======  =======
+Step                                                   Start    End
+=====================================================  =======  =======
+overflow seen, input stopped, pipeline dropped         0        4
+first eligible resident tile chosen, slot granted      4        8
+clear writes into the slot (stored bit clear)          8
+stored-bitmap word read (a later flush only)           8        213
+first reload read issued (stored bit set)              213      215
+first tile's tail, 4 chunk beats and 2 table beats     8        14
+first tile's write responses                           14       214
+first tile's chunk read                                215      420
+=====================================================  =======  =======
+
+The first tile starts by cycle 8 under a clear action and by cycle 215 under a
+reload, within the requirement of 300 cycles. The rest of the tail (about
+600 beats at one beat per clock) drains behind the first tile and never
+delays its start. The step counts are design targets, and the flush-start
+measurement must confirm them.
+
+5.6 End of pass
+===============
+
+The end-of-pass marker enters the replay buffer like a triangle. When it
+reaches the list writer the context enters ENDING and flushes its tail cache.
+When every write response is back, the marker leaves the replay buffer and
+the final render is queued. The final render visits every tile of the frame,
+with the loads and stores of the load and store selection table. When its
+stores are acknowledged, every list page and every vertex page of the pass is
+freed, and the context returns to IDLE.
+
+5.7 Errors and abort
+====================
+
+An SLVERR or DECERR aborts the pass that owns the transfer. The aborted
+context does the following:
+
+- drops the replay buffer and its tail cache, and waits for list writes
+  already issued;
+- abandons its render, waiting for stores already issued;
+- answers ABORTED on the page port for its pass;
+- drops input of its pass up to and including the end-of-pass marker;
+- frees every page of its pass, only after the marker has arrived and every
+  transfer has completed.
+
+The other context continues. A HEAP-class error aborts every context that
+holds a pass, including a BOUND pass, and stops allocation and freeing. The
+manager rebuilds the free stack from the configured page count once every
+aborted context has its marker and no transfer outstanding, and that returns
+every page. A rebuild before the markers lets the geometry stage write vertex
+records into pages that are free again (finding M1-6). Binding resumes after
+the rebuild.
+
+5.8 Reset and the tile table
+============================
+
+An entry whose epoch differs from the context's current epoch is an empty
+list. Epoch zero is never a current epoch. The sequencer clears a context's
+tile table before its first pass after a reset, and after any change of the
+table base, and the epoch counter then starts at one. Without the clear, a
+reset with memory kept restarts the epoch at a value that stale entries still
+carry, and the final render follows freed chunks. This rule is not in the
+message model.
+
+5.9 Minimum heap
+================
+
+The minimum heap is given by the formula below, in 4 KB pages.
+
+.. code-block:: text
+
+   HEAP_MIN = ceil(T_MAX / 64) + 2 * VERTEX_CAP + 3
+
+T_MAX is the number of tiles that one primitive can touch (the tiles of the
+scissor rectangle), and a page holds 64 list chunks. After a fence the
+binning context holds at most VERTEX_CAP + 2 vertex pages (the last committed
+triangle's page, N's page and the capped pages), and the other context, which
+can only hold a BOUND pass at that point, holds at most VERTEX_CAP + 1. The
+first primitive after the flush then finds ceil(T_MAX / 64) pages on the
+stack. The watermarks are not part of the minimum, because the first
+primitive after a flush ignores them. A heap below HEAP_MIN can abort a pass
+with the heap-too-small error, and that pass still returns every page.
+
+5.10 Protocol model results
+===========================
+
+Two Murphi models were checked with rumur, and `make model` builds and runs
+both, together with the modified copies described below. The figures in this
+section were measured by the runs that `make model` performs, on an 8-thread
+host shared with other jobs, so the times are upper bounds. The models explore every
+interleaving at the sizes given, and nothing is claimed outside those sizes.
+
+Message model
+-------------
+
+The message model (tpz_overflow.m) contains two binning contexts, the heap
+manager (free stack, list and vertex page logs, watermarks, the page port
+with pass identity and status, and the vertex cap), the list writer (tail
+cache entries, evictions and write responses, list-page allocation), the back
+end (partial and final renders in submission order, render barrier, store
+responses), the geometry source, which writes vertex records ahead into the
+next pass and presents beats in order, and errors on a pass's transfers and
+on heap bookkeeping. Every message handler names the states in which it is
+expected, and any other state is an error. The sizes are listed in the table
+below.
+
+=====================================  =======
+Size                                   Value
+=====================================  =======
+contexts                               2
+passes per run                         2
+triangles per pass                     3
+tiles                                  2
+pages                                  6, 5, and 4 with cap 0
+vertex records per page                2
+list entries per page                  2
+replay buffer entries                  2
+vertex cap                             1, and 0 with 4 pages
+low and resume watermarks              1, 2
+errors per run                         1
+=====================================  =======
+
+The properties checked are the following:
+
+- every page is held exactly once across the free stack and the four logs,
+  and the free count matches, including after an abort and a rebuild;
+- the geometry stage writes a record only into a page held by its own pass;
+- a render reads vertex records only from held pages;
+- every primitive-tile pair is rendered at most once, and exactly once by the
+  end of its final render, across any number of flushes;
+- a partial render never waits on the heap, which holds by construction
+  because no guard of the partial render or the tail flush reads the heap,
+  and a partial render with the free stack empty is a cover point;
+- no pass aborts as too small when the heap is at least HEAP_MIN, which is 6
+  at cap 1 and 4 at cap 0;
+- no deadlock, and from every state the run of passes can finish (liveness);
+- cover points: a fence with an empty replay buffer, a fence mid-triangle, a
+  fence with the marker in the replay buffer, an overflow that waits for the
+  older render, a second flush in one pass, the geometry stage writing the
+  next pass while one bins, an ABORTED response, a partial render with the
+  free stack empty and a pending rebuild.
+
+The results are listed in the table below.
+
+=====================  ===========  ========  ===============================
+Run                    States       Time      Result
+=====================  ===========  ========  ===============================
+6 pages, cap 1         1,675,777    174 s     no error, one cover not hit
+5 pages, cap 1         1,731,292    183 s     no error, every cover hit
+4 pages, cap 0         240,142      10 s      no error, one cover not hit
+=====================  ===========  ========  ===============================
+
+At 6 pages a second flush in one pass is never reached, and at 5 pages the
+heap-too-small abort is reached and still returns every page. With three
+triangles per pass a cap of 1 never binds, so the cap and HEAP_MIN (4 pages
+at cap 0) are checked in the 4-page run.
+
+The model leaves out the following: sequence-number gaps, the stored bitmap
+and load and store selection, the contents of the tile table and victim
+buffer (a tile's entries are tracked as unwritten, in flight or in memory),
+the free-stack cache and its spills, more than one error per run, errors
+during a rebuild, reset, and a third pass waiting for a context.
+
+Pipeline model
+--------------
+
+The pipeline model (tpz_order_pipe.m) steps the ordering buffer one clock at
+a time. Quads enter through the early depth pipeline, take a tag, return
+results in any order, retire one per clock through the per-position order
+table, and pass through the late depth and blend write pipelines. Every stage
+reads the state registered at the start of the clock, and a read in the clock
+of a write to the same entry returns the old value. The only stalls are those
+of the architecture's ordering rule: a quad retires when its result is in and
+no older quad at its position is waiting or has a depth or blend write in a
+pipeline, early depth holds a quad while an older quad at its position is in
+the early depth pipeline, and the early depth pipeline holds when no tag is
+free. There is no bypass. The pipeline depths assumed are listed in the table
+below. The rule holds for any depth because it waits for the write itself,
+and the RTL must count a write as pending up to and including its write clock.
+
+========================  ==================  ===============
+Pipeline                  Read                Write
+========================  ==================  ===============
+early depth, 2 stages     stage 0             stage 1
+late depth, 2 stages      clock of retire     stage 1
+blend, 3 stages           clock of retire     stage 2
+========================  ==================  ===============
+
+The sizes are 2 positions, 3 tags, 6 quads and 2 slots of 3 quads, in early
+and late depth mode. The properties are retire order per position, no
+destination or depth read before every older write at its position, a slot
+reported drained only when none of its writes is pending, agreement of the
+order table with the tags, no deadlock, and liveness. The run explored
+526,184 states in 26 s with no error and every cover hit. The model
+leaves out coverage masks (two quads at one position always overlap), shader
+discards, more than one retire per clock, and the store itself.
+
+Findings and counterexamples
+----------------------------
+
+Each finding below was shown by removing one rule from a copy of a model.
+`make model` reruns every copy and fails if a copy no longer reports its
+error. Every counterexample must become the directed test named in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 30 40
+
+   * - #
+     - Rule removed (copy)
+     - Counterexample
+     - Directed test: stimulus and expected outcome
+   * - M1-1
+     - The fence waits for an entry when the replay buffer is empty (overflow_fence_waits_for_entry).
+     - Deadlock. Every triangle of the pass is committed and the marker is not yet presented when a grant takes the free count below the low watermark. Input has stopped, so no entry arrives.
+     - dv/tests/cases/fence_empty_replay: the geometry source writes records ahead into two pages and is granted a third with nothing presented, taking the free count below the low watermark. The fence completes with N equal to the last committed sequence number plus one, and the images match the model.
+   * - M1-1b
+     - Vertex pages are kept from the page after the last committed triangle's page (overflow_no_empty_fence_rule, 5 pages).
+     - Triangle 0 is committed and triangle 1's record is written into the same page but not presented. The fence with an empty buffer frees that page, and the next partial render reads triangle 1's record from a freed page.
+     - dv/tests/cases/fence_empty_replay_shared_page: as above, with the next record in the last committed triangle's page. The images match the model.
+   * - M1-2
+     - No ABORTED status on the page port (overflow_no_aborted_status).
+     - Deadlock in three steps. The geometry source requests a page for pass 0, the pass is bound, and a HEAP error aborts it. The request waits forever, so the marker is never sent.
+     - dv/tests/cases/abort_page_wait: the geometry source waits on the page port when a HEAP error aborts its pass. ABORTED is returned, the marker follows, every page returns, and the next pass is clean.
+   * - M1-3
+     - A tile's list is read when its tail is written but before its write responses (overflow_list_read_before_ack).
+     - The partial render reads a list while the tile's write is in flight and misses its entries. The epoch advance then drops them, and the pair is never rendered.
+     - dv/tests/cases/flush_first_tile: a fence with a full tail cache while the memory model delays write responses. The images match the model and the first tile starts within 300 cycles.
+   * - M1-4
+     - The low watermark is active for the first primitive after a flush (overflow_watermark_on_first, 5 pages).
+     - Liveness fails. Every replayed first triangle crosses the watermark again and fences with nothing below N.
+     - dv/tests/cases/overflow_first_after_flush: a heap of HEAP_MIN pages with the geometry source at its cap. The pass finishes and the images match the model.
+   * - M1-5
+     - No vertex cap (overflow_no_vertex_cap, 4 pages, cap 0).
+     - A pass aborts as too small at HEAP_MIN pages while the geometry source runs ahead in both contexts.
+     - dv/tests/cases/heap_min_geometry_ahead: a heap of HEAP_MIN pages with the geometry source running ahead into the next pass. No heap-too-small error is reported.
+   * - M1-6
+     - The free stack is rebuilt before the aborted passes' markers (overflow_rebuild_before_marker).
+     - The geometry source writes a record of the aborted pass after the rebuild has returned that pass's pages.
+     - dv/tests/cases/heap_error_geometry_ahead: a HEAP error while the geometry source writes ahead into the next pass. No write lands in a rebuilt page and every page is free afterwards.
+   * - M2-1
+     - Retire ignores pending writes at the position (order_retire_ignores_writes).
+     - A newer quad reads the destination while the older quad's blend write is still in the pipeline.
+     - dv/tests/cases/order_translucent_newest_first: one-quad translucent triangles at one position, results returned newest first and back to back, in early and late depth mode. The images match the model.
+   * - M2-2
+     - The write stage is not counted as pending in the clock of its write (order_same_cycle_write).
+     - The read and the older write fall in one clock, and the read returns the old value.
+     - dv/tests/cases/order_translucent_back_to_back: two quads at one position whose results return one clock apart, the newer exactly when the older reaches the blend write stage.
+   * - M2-3
+     - Early depth does not hold a quad behind an older one at its position (order_early_depth_no_hold).
+     - Back-to-back quads at one position, and the newer reads depth before the older has written it.
+     - dv/tests/cases/order_early_depth_back_to_back: opaque triangles covering one quad, presented back to back in early depth mode. Depth and color match the model.
+   * - M2-4
+     - The slot count drops at retire instead of at the blend write (order_drain_at_retire).
+     - The slot is reported drained while its last blend write is still in the pipeline.
+     - dv/tests/cases/order_store_after_last_retire: a tile whose last quad retires as the slot's store becomes ready. The stored image contains that quad's blend.
+
+Decisions
+---------
+
+The models needed the following decisions, which the sections above make
+rules: N and the kept page for an empty replay buffer (section 5.4), no
+overflow while the marker is the oldest entry (section 5.3), the ABORTED
+status and the marker-first release of an aborted pass (sections 5.2 and
+5.7), a BOUND pass aborting on a HEAP error (section 5.7), the next pass's
+input taken after the previous marker's flush (section 5.1), per-tile flush
+ordering at the fence (section 5.5), and the write stage counting as pending
+in the clock of its write.
