@@ -137,3 +137,277 @@ The findings of the first review are listed in the table below.
      - The append loop forwards from every stage between its state read and
        write, and the specification states the loop depth.
      - not yet run
+
+2 Second review
+===============
+
+A second review worked five further cases through the revised plan without
+running anything. Every case showed a fault of the plan, and each is listed
+in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - SR-1
+     - Geometry is slower than the binner. Every presented triangle has been
+       committed, so the replay buffer is empty, while records of later
+       triangles already sit in vertex pages. A fence then has no oldest
+       uncommitted triangle to call N. Freeing the whole vertex log destroys
+       records still to be presented, and waiting for the next triangle
+       hangs because input is stopped. A marker as the oldest entry has no
+       sequence number either.
+     - high
+     - With no uncommitted triangle, N is the last committed sequence number
+       plus one, and the vertex pages from the last committed triangle's page
+       onward are kept (all of them if none has committed). A marker as the
+       oldest entry is handled as in section 5.
+     - not yet run
+   * - SR-2
+     - A pass is aborted while geometry still has triangles to send. Geometry
+       must write a record before presenting a triangle and waits at the page
+       port, which grants nothing, so the end-of-pass marker never arrives and
+       the aborted context never drains.
+     - high
+     - The page port answers an aborted pass with ``PAGE_ABORTED``. Geometry
+       then stops writing records for the pass and presents its marker, and
+       the pass's pages are returned only after the marker.
+     - not yet run
+   * - SR-3
+     - The block is reset while memory keeps its contents. The epoch counter
+       restarts, an old tile-table entry matches the restarted epoch, and the
+       final render follows a stale list into freed pages.
+     - high
+     - The sequencer clears a context's tile table before its first pass
+       after reset or after a change of table base, and epoch zero is never
+       used.
+     - not yet run
+   * - SR-4
+     - At a fence with a full tail cache the flush needs about 600 write beats
+       and the list reads wait for its acknowledgement, so the first partial
+       tile starts after about 1,200 cycles against the 300 required.
+     - high
+     - At the fence the first eligible resident tile is given a slot and its
+       clear or reload starts at once, its own tail is flushed first, and its
+       list is read after its own write responses.
+     - not yet run
+   * - SR-5
+     - Single-tile triangles that visit more tiles than the tail cache holds
+       evict a line each. An eviction writes the 32-byte table entry and a
+       partial chunk, three write beats on the 128-bit port, which limits
+       binning to about 0.33 triangles per clock against 0.9.
+     - high
+     - The binning budget counts eviction and refill beats. See the known
+       issues for the rate reached on scattered single-tile triangles.
+     - not yet run
+
+3 Review of the changes
+=======================
+
+The changes that answer SR-1 to SR-5, with the pass life cycle, context
+alternation, minimum heap and watermark rules of section 5, were reviewed
+from the specification alone and without running anything, and the cases
+that failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - CR-1
+     - Base, a 64x64 frame in 32x32 tiles (T_MAX of 4), VERTEX_CAP 4,
+       watermarks 4 and 8 and a heap of HEAP_MIN (12 pages). The geometry
+       stage holds five pages for the bound next pass and runs ahead in the
+       binning one, and a page grant takes the free count below the low
+       watermark while every presented triangle has committed. After the
+       flush at most two pages are free and no primitive is being binned, so
+       the watermark of section 5.3 is still on. The context overflows again
+       at once with nothing to render or free, and input is stopped in every
+       clock in which it could resume.
+     - high
+     - ``low_mark_off`` is set when the frees of a flush complete and is
+       cleared when the first primitive after the flush commits, whether or
+       not the replay buffer held one. Section 5.9 then holds as written.
+     - not yet run
+   * - CR-2
+     - VERTEX_CAP 0. Every record in page P has been presented and
+       committed, so the replay buffer is empty, and the geometry stage asks
+       for page P+1 for its next record. Section 5.2 counts the cap from N's
+       page, which N does not have here. Counted from the last committed
+       triangle's page, the page that section 5.4 keeps, P+1 exceeds the cap
+       and the request is held, so no triangle can be presented and the pass
+       hangs.
+     - medium
+     - With the replay buffer empty a context may hold VERTEX_CAP + 1 pages
+       beyond the last committed triangle's page, one of them for N. This is
+       the count that section 5.9 already uses.
+     - not yet run
+   * - CR-3
+     - Step 5 of section 5.4 frees the list pages and the vertex pages below
+       N once every list write is acknowledged, about 800 cycles after a
+       fence with a full tail cache, while a partial render of 500 tiles is
+       still reading chunks and vertex records. The free stack returns the
+       last freed page first, so the next grant to the bound pass of the
+       other context gives the geometry stage a list page whose chunks are
+       still to be read. The state table puts FREEING after PARTIAL but does
+       not say when PARTIAL ends.
+     - medium
+     - The frees start when the list reader has read the last chunk and
+       vertex record of the partial render, and PARTIAL ends there.
+     - not yet run
+   * - CR-4
+     - 1080p in 32x32 tiles (2,040 tiles) with a tail cache of about 100
+       lines, as the 600-beat flush of section 5.5 implies. Triangles 0 to 99
+       lie in tile 2,039. Triangle 100 touches the 600 tiles of rows 0 to 9,
+       and a list-page allocation at its 400th entry crosses the low
+       watermark. Tile 2,039 was evicted as triangle 100 filled the cache and
+       its write was acknowledged long before the fence, and every resident
+       line has a first sequence number of 100, so no eligible tile is
+       resident. The scan reaches tile 2,039 after 4,080 read beats, and the
+       first tile starts after about 4,300 cycles against 300. Overflow
+       during a 16384-pixel-wide triangle gives the same.
+     - high
+     - The list writer keeps, for the binning context, the index of the last
+       tile it evicted whose first entry is older than the primitive at the
+       append stage, and clears it at an epoch change. When no eligible tile
+       is resident, the sequencer starts that tile first and reads its list
+       after the write response of its eviction.
+     - not yet run
+   * - CR-5
+     - Tiles 10 and 20 are resident and eligible, and tile 10 is started
+       first. Section 4.3 has the list reader scan from tile 0 with no wait
+       on flush writes, so tile 20's entry is read at about cycle 50 and its
+       flush write is acknowledged near cycle 220. A tile first touched in
+       this epoch then reads as empty, is never visited and loses its
+       entries at the epoch advance. If tile 10 had been evicted earlier in
+       the epoch, the scan finds it again and renders it twice, and a
+       translucent triangle is blended twice.
+     - high
+     - ``scan_cmd_t`` names the tile already started, which the scan skips,
+       and the scan starts after ``tail_flush_done``. Section 4.3 states
+       both. The first tile covers the wait.
+     - not yet run
+   * - CR-6
+     - Tile 10's chunk c fills three clocks before the fence, and its write
+       uses a sub-ID other than the flush ID, whose response memory returns
+       at cycle 400. Tile 10 is started first, its flush writes are
+       acknowledged at 214, and its chunk read at 215 may return the old
+       bytes of chunk c with a stale link. Section 5.5 waits only for the
+       first tile's flush beats and puts only flush writes on one ID, and
+       section 2.6 adds only the table writes.
+     - high
+     - Every LIST_WRITE write uses the one ID, so the response counter also
+       covers every earlier list write of the tile.
+     - not yet run
+   * - CR-7
+     - Section 5.5 counts a tile as started at its first clear write or
+       reload read. By the section's own table the first chunk returns at
+       about cycle 420 and the vertex record at about 620, so the first quad
+       reaches the rasterizer at about cycle 650 under a clear action, and
+       later after a reload. The requirement's "starts" is given this reading
+       without saying so.
+     - medium
+     - State the reading in the budget as an interpretation of the
+       requirement, and have the flush-start measurement also report the
+       cycle of the first rasterized quad.
+     - not yet run
+   * - CR-8
+     - Pass k in context 0 bins tiles 0 to 99 at epoch e with no flush, is
+       rendered and frees its pages. Pass k+2 in context 0 bins at epoch e
+       as well, because section 5 advances the epoch only at a flush. Its
+       final render finds valid entries for tiles 0 to 99 and follows chunks
+       in reused pages. The eviction filter is not cleared either, so a tile
+       that pass k evicted is refilled from its stale entry. After an abort
+       the refill can even forward from the other context's victim entry.
+     - high
+     - A context's epoch advances, with ``epoch_change``, when a pass enters
+       BIN as well as at every flush. An advance at binding would clear the
+       eviction filter while the other context still bins.
+     - not yet run
+   * - CR-9
+     - Before a reset, context 0 ran 1080p passes in 32x32 tiles up to epoch
+       57, and memory is kept. The first pass after the reset is 64x64, so
+       the clear covers four entries and the epoch restarts at one. After 56
+       further passes and flushes a 1080p pass runs at epoch 57, and tiles 4
+       to 2,039 still hold entries of epoch 57. A later pass with a smaller
+       tile shape reaches uncleared entries in the same way.
+     - high
+     - The sequencer keeps per context the number of entries cleared since
+       the reset or the last base change, and clears the entries beyond it
+       before a pass with more tiles enters BIN.
+     - not yet run
+   * - CR-10
+     - The clear writes are of the BITMAP class and the list writer's table
+       writes of the LIST_WRITE class, so the one-ID rule of section 2.6
+       does not order them. If the first pass takes input while clear writes
+       are outstanding, an early eviction of tile t can complete before the
+       clear write of entry t, which then erases the list. If a clear write
+       returns SLVERR the pass aborts, and the next pass of the context is no
+       longer the first after the reset, so entry t is never cleared.
+     - high
+     - A pass takes no input until every clear write of its context has an
+       OKAY response. An error during the clear leaves the context marked
+       uncleared, and the clear is repeated before its next pass.
+     - not yet run
+   * - CR-11
+     - Software writes EPOCH with 0xFFFFFFFE while the context is unbound,
+       and a pass flushes twice. Section 5.8 forbids epoch zero but gives no
+       rule for the wrap, so the counter moves to one, and entries written at
+       epoch one by the first pass after the reset match again. A written
+       zero makes every cleared entry valid.
+     - medium
+     - An advance past 0xFFFFFFFF clears the table and restarts at one. A
+       write of EPOCH also causes a clear before the next pass, and a written
+       zero is stored as one.
+     - not yet run
+   * - CR-12
+     - A HEAP error aborts pass k, which is binning in context 0, and the
+       bound pass k+1 in context 1. The geometry stage has already asked for
+       a page for pass k+2, which waits because binding stops until the
+       rebuild, and the rebuild waits for the marker of pass k+1. A geometry
+       stage that presents nothing while a page request is held never sends
+       that marker, and section 2.4 does not forbid it.
+     - medium
+     - Section 2.4 requires the geometry stage to keep presenting beats whose
+       records are written while a page request is held, and the testbench's
+       geometry model holds a request while it presents.
+     - not yet run
+   * - CR-13
+     - A DECERR on a HEAP-class write of the free-stack rebuild. Section 5.7
+       gives no outcome. A retry repeats the error and binding waits for the
+       rebuild, so queued passes and held page requests wait forever, and
+       section 2.10 allows a heap initialization only while STATUS[7] is
+       set, which a non-empty queue may prevent.
+     - medium
+     - A failed rebuild leaves the heap faulted (STATUS[4]) with the error
+       captured and no pass bound, and CTRL[0] is allowed while no pass is
+       bound, whatever the queue holds.
+     - not yet run
+   * - CR-14
+     - The fix of SR-5 refers to a binning budget with eviction and refill
+       beats and to a known issue, and neither is in the specification. On
+       scattered single-tile triangles an eviction writes the table entry
+       (two beats) and the new bytes of the partial chunk (one beat, or two
+       when the entry crosses a 16-byte boundary, as a long entry at offset
+       10 does), so the write channel limits binning to 0.25 to 0.33
+       triangles per clock. The two refill read beats bind only at 0.5.
+       Section 5.1 also holds the next pass's input until the marker's flush
+       is acknowledged, at least one 200-cycle round trip, so a pass of
+       1,000 triangles in one tile averages 1,000 / (1,111 + 200), or 0.76.
+     - medium
+     - Add the binning budget, with these beats and the pass gap, to section
+       5, and list the scattered rate and the pass gap as known issues with
+       the figures measured by the binning-rate test and its make target.
+     - not yet run
+
+Twenty-eight cases were worked through the changed chapters, and the
+thirteen that are not listed above held.
