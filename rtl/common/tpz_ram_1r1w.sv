@@ -35,7 +35,7 @@ module tpz_ram_1r1w #(
 
   assign rd_data_o = rd_data_q;
 
-  `TPZ_ASSERT(a_ram_rd_addr_range, rd_en_i |-> rd_addr_i < ADDR_W'(DEPTH))
-  `TPZ_ASSERT(a_ram_wr_addr_range, wr_en_i |-> wr_addr_i < ADDR_W'(DEPTH))
+  `TPZ_ASSERT(a_ram_rd_addr_range, rd_en_i |-> int'(rd_addr_i) < DEPTH)
+  `TPZ_ASSERT(a_ram_wr_addr_range, wr_en_i |-> int'(wr_addr_i) < DEPTH)
 
 endmodule

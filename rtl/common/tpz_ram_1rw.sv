@@ -32,6 +32,6 @@ module tpz_ram_1rw #(
 
   assign rd_data_o = rd_data_q;
 
-  `TPZ_ASSERT(a_ram_addr_range, en_i |-> addr_i < ADDR_W'(DEPTH))
+  `TPZ_ASSERT(a_ram_addr_range, en_i |-> int'(addr_i) < DEPTH)
 
 endmodule

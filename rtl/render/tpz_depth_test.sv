@@ -1,0 +1,293 @@
+// =============================================================================
+// tpz_depth_test.sv : ordered depth and stencil test of quad beats
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_depth_test
+  import tpz_pkg::*;
+  import tpz_depth_pkg::*;
+#(
+    parameter int unsigned PAYLOAD_W = 64
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  ds_desc_t                      ds_i,
+    input  logic        [            1:0] samples_log2_i,
+    input  sample_pos_t [            7:0] sample_pos_i,
+    input  logic        [SLICE_CNT_W-1:0] slot_slices_i,
+    input  logic        [SLICE_CNT_W-1:0] att_base_i,
+    // Beats in order; a test beat carries its rows' data
+    input  logic                          in_valid_i,
+    output logic                          in_ready_o,
+    input  logic        [  PAYLOAD_W-1:0] in_payload_i,
+    input  logic                          in_test_i,
+    input  logic        [     SLOT_W-1:0] in_slot_i,
+    input  logic        [ DS_GROUP_W-1:0] in_group_i,
+    input  ds_half_t    [  DS_HALVES-1:0] in_half_i,
+    input  ds_cov_t                       in_cov_i,
+    // Beats in the same order, with the coverage that passed
+    output logic                          out_valid_o,
+    input  logic                          out_ready_i,
+    output logic        [  PAYLOAD_W-1:0] out_payload_o,
+    output logic                          out_test_o,
+    output ds_cov_t                       out_cov_o,
+    // Tile buffer
+    output logic                          tb_rd_valid_o,
+    output tb_rd_t                        tb_rd_o,
+    input  logic        [    SLICE_W-1:0] tb_rd_data_i,
+    output logic                          tb_wr_valid_o,
+    output tb_wr_t                        tb_wr_o
+);
+
+  // Deep enough to keep one row per clock through the test latency
+  localparam int unsigned PAYLOAD_DEPTH = 48;
+  localparam int unsigned RESULT_DEPTH = 40;
+  localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
+  logic                   payload_ready;
+  logic                   seq_busy_q;
+  logic [DS_SAMPLE_W-1:0] seq_sample_q;
+  logic                   seq_last;
+  logic                   seq_free;
+  logic [   CREDIT_W-1:0] credits_q;
+  logic                   accept;
+  logic                   accept_test;
+  logic                   result_pop;
+
+  assign seq_last    = seq_busy_q && (seq_sample_q == DS_SAMPLE_W'((1 << samples_log2_i) - 1));
+  assign seq_free    = !seq_busy_q || seq_last;
+  assign in_ready_o  = active_q && payload_ready && (!in_test_i || (seq_free && credits_q != '0));
+  assign accept      = in_valid_i && in_ready_o;
+  assign accept_test = accept && in_test_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= CREDIT_W'(RESULT_DEPTH);
+    end else begin
+      credits_q <= credits_q - CREDIT_W'(accept_test) + CREDIT_W'(result_pop);
+    end
+  end
+
+  // ===========================================================================
+  // Payload queue
+  // ===========================================================================
+  logic               payload_valid;
+  logic [PAYLOAD_W:0] payload_head;
+
+  tpz_raster_fifo #(
+      .WIDTH(PAYLOAD_W + 1),
+      .DEPTH(PAYLOAD_DEPTH)
+  ) u_payload (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept),
+      .in_ready_o (payload_ready),
+      .in_data_i  ({in_test_i, in_payload_i}),
+      .out_valid_o(payload_valid),
+      .out_ready_i(out_valid_o && out_ready_i),
+      .out_data_o (payload_head)
+  );
+
+  // ===========================================================================
+  // Row sequencer, one tile-buffer row per sample
+  // ===========================================================================
+  logic     [    SLOT_W-1:0] seq_slot_q;
+  logic     [DS_GROUP_W-1:0] seq_group_q;
+  ds_half_t [ DS_HALVES-1:0] seq_half_q;
+  ds_cov_t                   seq_cov_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_busy_q <= 1'b0;
+    end else if (accept_test) begin
+      seq_busy_q <= 1'b1;
+    end else if (seq_last) begin
+      seq_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_test) begin
+      seq_sample_q <= '0;
+      seq_slot_q   <= in_slot_i;
+      seq_group_q  <= in_group_i;
+      seq_half_q   <= in_half_i;
+      seq_cov_q    <= in_cov_i;
+    end else if (seq_busy_q) begin
+      seq_sample_q <= seq_sample_q + 1'b1;
+    end
+  end
+
+  // Row of the depth attachment: group * S + sample
+  ds_row_t row_d, row_q;
+  logic                   row_valid_q;
+  logic [   DS_ROW_W-1:0] row_index;
+  logic [SLICE_IDX_W-1:0] slot_base;
+
+  always_comb begin
+    row_index = (DS_ROW_W'(seq_group_q) << samples_log2_i) | DS_ROW_W'(seq_sample_q);
+    slot_base = (seq_slot_q[0] ? SLICE_IDX_W'(SLICES_PER_BANK) : '0)
+              + (seq_slot_q[1] ? SLICE_IDX_W'(slot_slices_i) : '0);
+
+    row_d.half = seq_half_q;
+    row_d.ctrl.last = seq_last;
+    row_d.ctrl.sample = seq_sample_q;
+    row_d.ctrl.slice     = slot_base + SLICE_IDX_W'(att_base_i)
+                         + SLICE_IDX_W'(row_index >> SLICE_ADDR_W);
+    row_d.ctrl.addr = row_index[SLICE_ADDR_W-1:0];
+    for (int h = 0; h < DS_HALVES; h++) begin
+      row_d.ctrl.back_face[h] = seq_half_q[h].back_face;
+      for (int p = 0; p < 4; p++) begin
+        row_d.ctrl.active[4*h+p] = seq_cov_q[h][p][seq_sample_q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= seq_busy_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_q <= row_d;
+  end
+
+  // ===========================================================================
+  // Depth of every lane at the row's sample
+  // ===========================================================================
+  logic [LANES-1:0]       value_valid;
+  logic [LANES-1:0][31:0] value;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    tpz_depth_eval u_eval (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .fmt_i  (ds_i.fmt),
+        .valid_i(row_valid_q),
+        .plane_i(row_q.half[lane/4].plane),
+        .x_i    (row_q.half[lane/4].x + FRAME_W'(lane % 2)),
+        .y_i    (row_q.half[lane/4].y + FRAME_W'((lane % 4) / 2)),
+        .pos_i  (sample_pos_i[row_q.ctrl.sample]),
+        .valid_o(value_valid[lane]),
+        .value_o(value[lane])
+    );
+  end
+
+  logic         ctrl_valid;
+  ds_row_ctrl_t ctrl;
+
+  tpz_raster_delay #(
+      .WIDTH ($bits(ds_row_ctrl_t)),
+      .STAGES(DS_EVAL_LAT)
+  ) u_ctrl_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .valid_i(row_valid_q),
+      .data_i (row_q.ctrl),
+      .valid_o(ctrl_valid),
+      .data_o (ctrl)
+  );
+
+  // ===========================================================================
+  // Read, test and write
+  // ===========================================================================
+  logic                   result_valid;
+  logic                   result_last;
+  logic [DS_SAMPLE_W-1:0] result_sample;
+  logic [      LANES-1:0] result_pass;
+
+  tpz_depth_rmw u_rmw (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ds_i           (ds_i),
+      .row_valid_i    (ctrl_valid),
+      .row_i          (ctrl),
+      .value_i        (value),
+      .tb_rd_valid_o  (tb_rd_valid_o),
+      .tb_rd_o        (tb_rd_o),
+      .tb_rd_data_i   (tb_rd_data_i),
+      .tb_wr_valid_o  (tb_wr_valid_o),
+      .tb_wr_o        (tb_wr_o),
+      .result_valid_o (result_valid),
+      .result_last_o  (result_last),
+      .result_sample_o(result_sample),
+      .result_pass_o  (result_pass)
+  );
+
+  // ===========================================================================
+  // Coverage per beat
+  // ===========================================================================
+  ds_cov_t gathered_q;
+  ds_cov_t gathered;
+  logic    result_ready;
+  logic    cov_valid;
+  ds_cov_t cov_head;
+  logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+
+  always_comb begin
+    gathered = (result_sample == '0) ? '0 : gathered_q;
+    for (int h = 0; h < DS_HALVES; h++) begin
+      for (int p = 0; p < 4; p++) begin
+        gathered[h][p][result_sample] = result_pass[4*h+p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid) begin
+      gathered_q <= gathered;
+    end
+  end
+
+  tpz_fifo #(
+      .WIDTH($bits(ds_cov_t)),
+      .DEPTH(RESULT_DEPTH)
+  ) u_result (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (result_valid && result_last),
+      .in_ready_o (result_ready),
+      .in_data_i  (gathered),
+      .out_valid_o(cov_valid),
+      .out_ready_i(result_pop),
+      .out_data_o (cov_head),
+      .count_o    (result_count)
+  );
+
+  // ===========================================================================
+  // Output in arrival order
+  // ===========================================================================
+  assign out_test_o    = payload_head[PAYLOAD_W];
+  assign out_payload_o = payload_head[PAYLOAD_W-1:0];
+  assign out_cov_o     = cov_head;
+  assign out_valid_o   = payload_valid && (!out_test_o || cov_valid);
+  assign result_pop    = out_valid_o && out_ready_i && out_test_o;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  `TPZ_ASSERT(a_test_result_room, result_valid && result_last |-> result_ready)
+  `TPZ_ASSERT(a_test_eval_aligned, value_valid == {LANES{ctrl_valid}})
+  `TPZ_ASSERT(a_test_credit_range, credits_q + CREDIT_W'(result_count) <= CREDIT_W'(RESULT_DEPTH))
+  `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !in_ready_o)
+  `TPZ_ASSERT_KNOWN(a_test_in_known, in_test_i, in_valid_i)
+
+endmodule
