@@ -1,0 +1,711 @@
+// =============================================================================
+// tb_list_reader.sv : list reader against an independent list model
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_list_reader;
+
+  import tpz_pkg::*;
+  import tb_lr_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Memory map of the test
+  // ---------------------------------------------------------------------------
+  localparam longint unsigned HEAP_BASE = 40'h20_0000_0000;
+  localparam longint unsigned TABLE_BASE = 40'h30_0000_0000;
+  localparam longint unsigned TABLE_STEP = 40'h00_1000_0000;
+  localparam longint unsigned REC_BASE = 35'h6_4000_0000;
+  localparam int MAX_TILES = 64;
+  localparam int WATCHDOG = 400000;
+
+  typedef enum int {
+    ERR_NONE_INJ,
+    ERR_TABLE_INJ,
+    ERR_CHUNK_INJ,
+    ERR_VERTEX_INJ
+  } inject_e;
+
+  typedef struct {
+    bit              tile_end;
+    int              tile_x;
+    int              tile_y;
+    int unsigned     seq;
+    longint unsigned rec;
+  } item_t;
+
+  typedef struct {
+    int tile;
+    int tile_x;
+    int tile_y;
+    bit has_list;
+    bit last;
+  } visit_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  heap_cfg_t                  heap_cfg;
+  ctx_cfg_t     [NUM_CTX-1:0] ctx_cfg;
+  partition_t   [NUM_CTX-1:0] ctx_part;
+  logic         [  CTX_W-1:0] render_ctx;
+  logic                       scan_valid;
+  logic                       scan_ready;
+  scan_cmd_t                  scan;
+  logic                       scan_done;
+  logic                       found_valid;
+  logic                       found_ready;
+  tile_found_t                found;
+  logic                       go_valid;
+  logic                       go_ready;
+  logic         [ SLOT_W-1:0] go_slot;
+  logic                       idle;
+  logic                       prim_valid;
+  logic                       prim_ready;
+  raster_prim_t               prim;
+  axi_hp_req_t                list_req;
+  axi_hp_rsp_t                list_rsp;
+  axi_hp_req_t                vtx_req;
+  axi_hp_rsp_t                vtx_rsp;
+  err_report_t                err;
+
+  tpz_list_reader u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .heap_cfg_i   (heap_cfg),
+      .ctx_cfg_i    (ctx_cfg),
+      .ctx_part_i   (ctx_part),
+      .render_ctx_i (render_ctx),
+      .scan_valid_i (scan_valid),
+      .scan_ready_o (scan_ready),
+      .scan_i       (scan),
+      .scan_done_o  (scan_done),
+      .found_valid_o(found_valid),
+      .found_ready_i(found_ready),
+      .found_o      (found),
+      .go_valid_i   (go_valid),
+      .go_ready_o   (go_ready),
+      .go_slot_i    (go_slot),
+      .idle_o       (idle),
+      .prim_valid_o (prim_valid),
+      .prim_ready_i (prim_ready),
+      .prim_o       (prim),
+      .list_req_o   (list_req),
+      .list_rsp_i   (list_rsp),
+      .vtx_req_o    (vtx_req),
+      .vtx_rsp_i    (vtx_rsp),
+      .err_o        (err)
+  );
+
+  tb_lr_axi_port u_list_port (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (list_req),
+      .rsp_o (list_rsp)
+  );
+
+  tb_lr_axi_port u_vtx_port (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (vtx_req),
+      .rsp_o (vtx_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scene model
+  // ---------------------------------------------------------------------------
+  tb_mem           mem;
+  int              passed = 0;
+  int              failed = 0;
+  int              tiles_x;
+  int              tiles_y;
+  int              scene_ctx;
+  int unsigned     epoch;
+  bit              used_chunk     [int unsigned];
+  bit              tile_match     [MAX_TILES];
+  int unsigned     tile_first_seq [MAX_TILES];
+  longint unsigned tile_table_addr[MAX_TILES];
+  int unsigned     tile_seq       [MAX_TILES]    [$];
+  longint unsigned tile_rec       [MAX_TILES]    [$];
+  int              tile_chunk_ord [MAX_TILES]    [$];
+  longint unsigned tile_chunk_addr[MAX_TILES]    [$];
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_list_reader: %s", what);
+    end
+  endfunction
+
+  function automatic int unsigned new_chunk();
+    int unsigned c;
+    do begin
+      c = $urandom_range(32'h3FFFF);
+    end while (used_chunk.exists(
+        c
+    ));
+    used_chunk[c] = 1'b1;
+    return c;
+  endfunction
+
+  function automatic longint unsigned chunk_addr(int unsigned c);
+    return HEAP_BASE + longint'(c) * 64;
+  endfunction
+
+  function automatic void write_record(longint unsigned rec);
+    longint unsigned addr;
+    addr = rec * 32;
+    if (!mem.data.exists(addr)) begin
+      for (int i = 0; i < 32; i++) begin
+        mem.wr(addr + longint'(i), 8'($urandom));
+      end
+    end
+  endfunction
+
+  // Writes one list with the entry and chunk format of the specification
+  function automatic void encode_list(int t, output int unsigned head, output int unsigned tail,
+                                      output int tail_offset);
+    int unsigned     chunk;
+    int              offset;
+    int              ord;
+    int unsigned     prev_seq;
+    longint unsigned prev_rec;
+    chunk  = new_chunk();
+    head   = chunk;
+    offset = 0;
+    ord    = 0;
+    tile_chunk_addr[t].push_back(chunk_addr(chunk));
+    for (int i = 0; i < tile_seq[t].size(); i++) begin
+      int unsigned     seq;
+      longint unsigned rec;
+      longint          seq_delta;
+      longint          rec_delta;
+      bit              use_long;
+      int              size;
+      seq = tile_seq[t][i];
+      rec = tile_rec[t][i];
+      seq_delta = longint'(seq) - longint'(prev_seq);
+      rec_delta = longint'(rec) - longint'(prev_rec);
+      use_long  = (i == 0) || (seq_delta < 1) || (seq_delta > 127) || (rec_delta < 0)
+               || (rec_delta > 127) || ((rec >> 7) != (prev_rec >> 7))
+               || ($urandom_range(9) == 0);
+      size = use_long ? 8 : 2;
+      if (offset + size > 60) begin
+        int unsigned next;
+        for (int b = offset; b < 60; b++) begin
+          mem.wr(chunk_addr(chunk) + longint'(b), 8'h00);
+        end
+        next = new_chunk();
+        mem.wr32(chunk_addr(chunk) + 60, next);
+        chunk  = next;
+        offset = 0;
+        ord++;
+        tile_chunk_addr[t].push_back(chunk_addr(chunk));
+      end
+      if (use_long) begin
+        longint unsigned word;
+        word        = 64'h0;
+        word[7]     = 1'b1;
+        word[6:0]   = rec[34:28];
+        word[31:8]  = seq[23:0];
+        word[59:32] = rec[27:0];
+        mem.wr64(chunk_addr(chunk) + longint'(offset), word);
+      end else begin
+        mem.wr(chunk_addr(chunk) + longint'(offset), 8'(seq_delta));
+        mem.wr(chunk_addr(chunk) + longint'(offset) + 1, 8'(rec_delta));
+      end
+      tile_chunk_ord[t].push_back(ord);
+      offset += size;
+      prev_seq = seq;
+      prev_rec = rec;
+    end
+    // Bytes past the tail offset are left as junk, which must never be read
+    for (int b = offset; b < 64; b++) begin
+      mem.wr(chunk_addr(chunk) + longint'(b), 8'($urandom_range(255, 1)));
+    end
+    tail        = chunk;
+    tail_offset = offset;
+  endfunction
+
+  function automatic void build_scene(int ctx, int max_len);
+    mem.clear();
+    used_chunk.delete();
+    scene_ctx = ctx;
+    tiles_x   = $urandom_range(8, 1);
+    tiles_y   = $urandom_range(MAX_TILES / tiles_x, 1);
+    if (tiles_y > 6) begin
+      tiles_y = 6;
+    end
+    epoch = $urandom_range(32'hFFFF_FFFF, 1);
+    ctx_part[ctx].tiles_x = TILE_COORD_W'(tiles_x);
+    ctx_part[ctx].tiles_y = TILE_COORD_W'(tiles_y);
+    for (int t = 0; t < tiles_x * tiles_y; t++) begin
+      longint unsigned entry_addr;
+      int unsigned     head;
+      int unsigned     tail;
+      int              tail_offset;
+      int unsigned     seq;
+      longint unsigned rec;
+      int              count;
+      tile_seq[t].delete();
+      tile_rec[t].delete();
+      tile_chunk_ord[t].delete();
+      tile_chunk_addr[t].delete();
+      entry_addr         = TABLE_BASE + longint'(ctx) * TABLE_STEP + longint'(t) * 32;
+      tile_table_addr[t] = entry_addr;
+      tile_match[t]      = ($urandom_range(4) != 0);
+      count              = tile_match[t] ? $urandom_range(max_len, 1) : 0;
+      seq                = $urandom_range(200);
+      rec                = REC_BASE + longint'($urandom_range(4000));
+      for (int i = 0; i < count; i++) begin
+        case ($urandom_range(
+            9
+        ))
+          0: seq += $urandom_range(400, 128);
+          1: seq += 127;
+          default: seq += $urandom_range(4, 1);
+        endcase
+        case ($urandom_range(
+            9
+        ))
+          0: rec = REC_BASE + longint'($urandom_range(8000));
+          1: rec += longint'($urandom_range(140, 120));
+          2: rec = ((rec >> 7) + 1) << 7;
+          default: rec += longint'($urandom_range(3));
+        endcase
+        tile_seq[t].push_back(seq);
+        tile_rec[t].push_back(rec);
+        write_record(rec);
+      end
+      if (tile_match[t]) begin
+        encode_list(t, head, tail, tail_offset);
+        tile_first_seq[t] = tile_seq[t][0];
+        mem.wr32(entry_addr, epoch);
+        mem.wr32(entry_addr + 4, head);
+        mem.wr32(entry_addr + 8, tail);
+        for (int b = 0; b < 3; b++) begin
+          mem.wr(entry_addr + 12 + longint'(b), tile_seq[t][0][8*b+:8]);
+          mem.wr(entry_addr + 16 + longint'(b), tile_seq[t][count-1][8*b+:8]);
+        end
+        mem.wr(entry_addr + 15, 8'(tail_offset));
+        for (int b = 19; b < 32; b++) begin
+          mem.wr(entry_addr + longint'(b), 8'($urandom));
+        end
+      end else begin
+        // Stale entry from another epoch
+        for (int b = 0; b < 32; b++) begin
+          mem.wr(entry_addr + longint'(b), 8'($urandom));
+        end
+        mem.wr32(entry_addr, epoch ^ (32'h1 << $urandom_range(31)));
+        tile_first_seq[t] = 0;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected output
+  // ---------------------------------------------------------------------------
+  visit_t exp_found   [$];
+  item_t  exp_items   [$];
+  int     exp_errors;
+  int     exp_err_cls;
+  int     seen_errors;
+  int     slot_q      [$];
+  int     go_wait     [$];
+  bit     checking;
+  bit     done_seen;
+
+  function automatic void expect_scan(bit partial, int unsigned fence, inject_e inject,
+                                      int err_tile, int err_ord, int err_prim);
+    int kept;
+    exp_found.delete();
+    exp_items.delete();
+    kept = 0;
+    for (int t = 0; t < tiles_x * tiles_y; t++) begin
+      bit     match;
+      bit     visit;
+      visit_t v;
+      match = tile_match[t] && !(inject == ERR_TABLE_INJ && t == err_tile);
+      visit = partial ? (match && tile_first_seq[t] < fence) : 1'b1;
+      if (visit) begin
+        v.tile     = t;
+        v.tile_x   = t % tiles_x;
+        v.tile_y   = t / tiles_x;
+        v.has_list = match;
+        v.last     = 1'b0;
+        exp_found.push_back(v);
+        if (match) begin
+          for (int i = 0; i < tile_seq[t].size(); i++) begin
+            item_t it;
+            if (inject == ERR_CHUNK_INJ && t == err_tile && tile_chunk_ord[t][i] >= err_ord) begin
+              break;
+            end
+            if (partial && tile_seq[t][i] >= fence) begin
+              continue;
+            end
+            if (inject == ERR_VERTEX_INJ && kept++ == err_prim) begin
+              continue;
+            end
+            it.tile_end = 1'b0;
+            it.tile_x   = v.tile_x;
+            it.tile_y   = v.tile_y;
+            it.seq      = tile_seq[t][i];
+            it.rec      = tile_rec[t][i];
+            exp_items.push_back(it);
+          end
+        end
+        begin
+          item_t it;
+          it.tile_end = 1'b1;
+          it.tile_x   = v.tile_x;
+          it.tile_y   = v.tile_y;
+          it.seq      = 0;
+          it.rec      = 0;
+          exp_items.push_back(it);
+        end
+      end
+    end
+    if (exp_found.size() > 0) begin
+      exp_found[exp_found.size()-1].last = 1'b1;
+    end
+  endfunction
+
+  function automatic int count_kept(bit partial, int unsigned fence);
+    int n;
+    n = 0;
+    for (int t = 0; t < tiles_x * tiles_y; t++) begin
+      if (tile_match[t] && (!partial || tile_first_seq[t] < fence)) begin
+        foreach (tile_seq[t][i]) begin
+          if (!partial || tile_seq[t][i] < fence) begin
+            n++;
+          end
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tile hand-off and output checks
+  // ---------------------------------------------------------------------------
+  int found_ready_pct = 60;
+  int prim_ready_pct = 60;
+  int go_delay_max = 30;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      found_ready <= 1'b0;
+      prim_ready  <= 1'b0;
+      go_valid    <= 1'b0;
+      go_slot     <= '0;
+    end else begin
+      // Found tiles
+      if (found_valid && found_ready) begin
+        if (exp_found.size() == 0) begin
+          check(0, "found tile with none expected");
+        end else begin
+          visit_t v;
+          v = exp_found.pop_front();
+          check(
+              found.tile == TILE_IDX_W'(v.tile) && found.tile_x == TILE_COORD_W'(v.tile_x)
+                && found.tile_y == TILE_COORD_W'(v.tile_y) && found.has_list == v.has_list
+                && found.last == v.last,
+              $sformatf(
+              "found tile %0d has_list %0d last %0d, expected tile %0d has_list %0d last %0d",
+              found.tile,
+              found.has_list,
+              found.last,
+              v.tile,
+              v.has_list,
+              v.last
+              ));
+          go_wait.push_back($urandom_range(go_delay_max));
+        end
+      end
+      found_ready <= ($urandom_range(99) < found_ready_pct);
+
+      // Slot hand-off
+      if (go_valid && go_ready) begin
+        slot_q.push_back(int'(go_slot));
+        void'(go_wait.pop_front());
+        go_valid <= 1'b0;
+      end else if (!go_valid && go_wait.size() > 0) begin
+        if (go_wait[0] == 0) begin
+          go_valid <= 1'b1;
+          go_slot  <= SLOT_W'($urandom);
+        end else begin
+          go_wait[0]--;
+        end
+      end
+
+      // Primitives
+      if (prim_valid && prim_ready) begin
+        check(slot_q.size() > 0, "primitive before its go");
+        if (exp_items.size() == 0) begin
+          check(0, "primitive with none expected");
+        end else begin
+          item_t it;
+          it = exp_items.pop_front();
+          check(
+              prim.tile_end == it.tile_end && prim.tile_x == TILE_COORD_W'(it.tile_x)
+                && prim.tile_y == TILE_COORD_W'(it.tile_y),
+              $sformatf(
+              "item tile_end %0d at (%0d,%0d), expected tile_end %0d at (%0d,%0d)",
+              prim.tile_end,
+              prim.tile_x,
+              prim.tile_y,
+              it.tile_end,
+              it.tile_x,
+              it.tile_y
+              ));
+          if (slot_q.size() > 0) begin
+            check(int'(prim.slot) == slot_q[0], "slot differs from the go of the tile");
+          end
+          if (!it.tile_end) begin
+            logic [255:0] record;
+            for (int b = 0; b < 32; b++) begin
+              record[8*b+:8] = mem.rd(it.rec * 32 + longint'(b));
+            end
+            check(prim.seq == SEQ_W'(it.seq) && prim.attr == ADDR_W'(it.rec * 32), $sformatf(
+                  "entry seq %0d attr %h, expected seq %0d attr %h",
+                  prim.seq,
+                  prim.attr,
+                  it.seq,
+                  it.rec * 32
+                  ));
+            for (int v = 0; v < 3; v++) begin
+              check(
+                  prim.v[v].x == record[48*v+:24] && prim.v[v].y == record[48*v+24+:24]
+                    && prim.v[v].z == record[144+32*v+:32],
+                  $sformatf("vertex %0d of seq %0d differs from its record", v, it.seq));
+            end
+          end else if (slot_q.size() > 0) begin
+            void'(slot_q.pop_front());
+          end
+        end
+      end
+      prim_ready <= ($urandom_range(99) < prim_ready_pct);
+
+      // Errors
+      if (err.valid) begin
+        seen_errors++;
+        check(
+            err.code == ERR_BUS && int'(err.cls) == exp_err_cls && err.ctx == CTX_W'(scene_ctx)
+              && (err.resp == RESP_SLVERR || err.resp == RESP_DECERR),
+            $sformatf("error report class %0d", err.cls));
+        check(
+            longint'(err.addr) == (int'(err.cls) == int'(CLS_VERTEX) ? u_vtx_port.last_err_addr
+                                                                     : u_list_port.last_err_addr),
+            $sformatf("error address %h", err.addr));
+      end
+      if (scan_done) begin
+        check(!done_seen, "second scan_done");
+        check(exp_found.size() == 0, "scan_done before every found tile");
+        done_seen = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan runner
+  // ---------------------------------------------------------------------------
+  task automatic run_scan(bit partial, int unsigned fence, inject_e inject);
+    int err_tile;
+    int err_ord;
+    int err_prim;
+    int cycles;
+    err_tile                = -1;
+    err_ord                 = 0;
+    err_prim                = -1;
+    u_list_port.err_addr_en = 0;
+    u_vtx_port.err_index_en = 0;
+    exp_err_cls             = -1;
+    case (inject)
+      ERR_TABLE_INJ: begin
+        err_tile                = $urandom_range(tiles_x * tiles_y - 1);
+        u_list_port.err_addr_en = 1;
+        u_list_port.err_addr    = tile_table_addr[err_tile];
+        exp_err_cls             = int'(CLS_LIST_READ);
+      end
+      ERR_CHUNK_INJ: begin
+        for (int t = 0; t < tiles_x * tiles_y; t++) begin
+          if (tile_match[t] && (err_tile < 0 || $urandom_range(1) == 0)) begin
+            err_tile = t;
+          end
+        end
+        if (err_tile >= 0) begin
+          err_ord                 = $urandom_range(tile_chunk_addr[err_tile].size() - 1);
+          u_list_port.err_addr_en = 1;
+          u_list_port.err_addr    = tile_chunk_addr[err_tile][err_ord];
+          exp_err_cls             = int'(CLS_LIST_READ);
+        end
+      end
+      ERR_VERTEX_INJ: begin
+        int kept;
+        kept = count_kept(partial, fence);
+        if (kept > 0) begin
+          err_prim                = $urandom_range(kept - 1);
+          u_vtx_port.err_index_en = 1;
+          u_vtx_port.err_index    = u_vtx_port.ar_count + err_prim;
+          exp_err_cls             = int'(CLS_VERTEX);
+        end
+      end
+      default: ;
+    endcase
+    expect_scan(partial, fence, (exp_err_cls < 0) ? ERR_NONE_INJ : inject, err_tile, err_ord,
+                err_prim);
+    exp_errors  = (exp_err_cls < 0) ? 0 : 1;
+    seen_errors = 0;
+    done_seen   = 1'b0;
+
+    $display("tb_list_reader: scan of %0dx%0d tiles, partial %0d, fence %0d, inject %0d", tiles_x,
+             tiles_y, partial, fence, inject);
+
+    // Command
+    render_ctx     <= CTX_W'(scene_ctx);
+    scan.ctx       <= CTX_W'(scene_ctx);
+    scan.partial   <= partial;
+    scan.fence_seq <= SEQ_W'(fence);
+    scan.epoch     <= epoch;
+    scan_valid     <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!scan_ready);
+    scan_valid <= 1'b0;
+
+    // Drain
+    cycles = 0;
+    while (!(done_seen && exp_items.size() == 0 && idle) && cycles < WATCHDOG) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(cycles < WATCHDOG, $sformatf(
+          "watchdog after %0d cycles, %0d items and %0d tiles left",
+          cycles,
+          exp_items.size(),
+          exp_found.size()
+          ));
+    repeat (3) @(posedge clk);
+    check(seen_errors == exp_errors, $sformatf(
+          "%0d error reports, expected %0d", seen_errors, exp_errors));
+    check(!prim_valid && !found_valid, "output valid after the scan");
+    u_list_port.err_addr_en = 0;
+    u_vtx_port.err_index_en = 0;
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    scan_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    check(!scan_ready && !go_ready && !list_req.r_ready && !vtx_req.r_ready,
+          "ready output high in reset");
+    check(!found_valid && !prim_valid && !list_req.ar_valid && !vtx_req.ar_valid,
+          "valid output high in reset");
+    exp_found.delete();
+    exp_items.delete();
+    slot_q.delete();
+    go_wait.delete();
+    rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int scenes;
+    mem                = new();
+    u_list_port.mem    = mem;
+    u_vtx_port.mem     = mem;
+    heap_cfg           = '0;
+    heap_cfg.heap_base = ADDR_W'(HEAP_BASE);
+    ctx_part           = '0;
+    ctx_cfg            = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c].table_base = ADDR_W'(TABLE_BASE + longint'(c) * TABLE_STEP);
+    end
+    scan       = '0;
+    scan_valid = 1'b0;
+    render_ctx = '0;
+    scenes     = 12;
+    if ($value$plusargs("scenes=%d", scenes)) begin
+    end
+
+    apply_reset();
+    @(posedge clk);
+    check(idle, "not idle after reset");
+
+    // Clean scans: final render, partial renders, varied latency and backpressure
+    for (int s = 0; s < scenes; s++) begin
+      int max_len;
+      int unsigned fence;
+      max_len                  = (s % 3 == 0) ? 4 : ((s % 3 == 1) ? 40 : 90);
+      u_list_port.max_lat      = (s % 2 == 0) ? 200 : 30;
+      u_vtx_port.max_lat       = u_list_port.max_lat;
+      u_list_port.min_lat      = (s % 2 == 0) ? 150 : 1;
+      u_vtx_port.min_lat       = u_list_port.min_lat;
+      u_list_port.ar_ready_pct = (s % 4 == 3) ? 30 : 90;
+      u_vtx_port.ar_ready_pct  = u_list_port.ar_ready_pct;
+      prim_ready_pct           = (s % 4 == 2) ? 20 : 95;
+      found_ready_pct          = (s % 5 == 4) ? 10 : 80;
+      build_scene(s % NUM_CTX, max_len);
+      run_scan(1'b0, 0, ERR_NONE_INJ);
+      fence = $urandom_range(400, 150);
+      run_scan(1'b1, fence, ERR_NONE_INJ);
+      run_scan(1'b1, $urandom_range(20000), ERR_NONE_INJ);
+      // Fence equal to a first sequence number and to an entry inside a list
+      for (int t = 0; t < tiles_x * tiles_y; t++) begin
+        if (tile_match[t] && $urandom_range(2) == 0) begin
+          fence = tile_seq[t][$urandom_range(tile_seq[t].size()-1)];
+          if ($urandom_range(1) == 0) begin
+            fence = tile_first_seq[t];
+          end
+        end
+      end
+      run_scan(1'b1, fence, ERR_NONE_INJ);
+    end
+
+    // Error injection in each class, each followed by a clean scan
+    for (int s = 0; s < 6; s++) begin
+      u_list_port.max_lat = 60;
+      u_vtx_port.max_lat  = 60;
+      u_list_port.min_lat = 1;
+      u_vtx_port.min_lat  = 1;
+      build_scene(s % NUM_CTX, 30);
+      run_scan(1'b0, 0, inject_e'(1 + s % 3));
+      run_scan(1'b0, 0, ERR_NONE_INJ);
+    end
+
+    // Reset in mid-traffic, then a scan in the first clock after reset
+    build_scene(0, 40);
+    expect_scan(1'b0, 0, ERR_NONE_INJ, -1, 0, -1);
+    done_seen = 1'b0;
+    scan.ctx       <= '0;
+    scan.partial   <= 1'b0;
+    scan.fence_seq <= '0;
+    scan.epoch     <= epoch;
+    render_ctx     <= '0;
+    scan_valid     <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!scan_ready);
+    scan_valid <= 1'b0;
+    repeat (150) @(posedge clk);
+    check(!idle, "reset test did not catch the scan in flight");
+    apply_reset();
+    run_scan(1'b0, 0, ERR_NONE_INJ);
+
+    check(u_list_port.rule_errors == 0 && u_vtx_port.rule_errors == 0, "AXI rule violations");
+    $display("tb_list_reader: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("tb_list_reader: FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,359 @@
+// =============================================================================
+// tpz_lr_scan.sv : tile-table scan for the list reader
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_lr_scan
+  import tpz_pkg::*;
+  import tpz_lr_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg_i,
+    input  partition_t  [NUM_CTX-1:0] ctx_part_i,
+    // Command
+    input  logic                      scan_valid_i,
+    output logic                      scan_ready_o,
+    input  scan_cmd_t                 scan_i,
+    output logic        [  CTX_W-1:0] ctx_o,
+    output logic                      partial_o,
+    output logic        [  SEQ_W-1:0] fence_seq_o,
+    output logic                      busy_o,
+    output logic                      done_o,
+    // Visited tiles
+    output logic                      found_valid_o,
+    input  logic                      found_ready_i,
+    output tile_found_t               found_o,
+    output logic                      list_valid_o,
+    input  logic                      list_ready_i,
+    output lr_list_t                  list_o,
+    // Table reads
+    output logic                      ar_valid_o,
+    input  logic                      ar_ready_i,
+    output axi_ax_t                   ar_o,
+    input  logic                      r_valid_i,
+    input  axi_hp_r_t                 r_i,
+    output err_report_t               err_o
+);
+
+  localparam int unsigned CNT_W = $clog2(LR_FOUND_DEPTH + 1);
+
+  typedef struct packed {
+    logic [TILE_IDX_W-1:0]   tile;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+    logic [ADDR_W-1:0]       addr;
+  } pending_t;
+
+  typedef struct packed {
+    tile_found_t found;
+    lr_list_t    list;
+  } visit_t;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_SCAN,
+    ST_FINISH
+  } state_e;
+
+  // ---------------------------------------------------------------------------
+  // Command registers
+  // ---------------------------------------------------------------------------
+  state_e state_d, state_q;
+  logic [       CTX_W-1:0] ctx_q;
+  logic                    partial_q;
+  logic [       SEQ_W-1:0] fence_q;
+  logic [     EPOCH_W-1:0] epoch_q;
+  logic                    issuing_q;
+  logic [TILE_COORD_W-1:0] next_x_q;
+  logic [TILE_COORD_W-1:0] next_y_q;
+  logic [  TILE_IDX_W-1:0] next_tile_q;
+  logic [      ADDR_W-1:0] next_addr_q;
+  logic [TILE_COORD_W-1:0] tiles_x;
+  logic [TILE_COORD_W-1:0] tiles_y;
+  logic                    last_tile;
+
+  assign tiles_x      = ctx_part_i[ctx_q].tiles_x;
+  assign tiles_y      = ctx_part_i[ctx_q].tiles_y;
+  assign last_tile    = (next_x_q == tiles_x - 1'b1) && (next_y_q == tiles_y - 1'b1);
+
+  assign scan_ready_o = (state_q == ST_IDLE);
+  assign ctx_o        = ctx_q;
+  assign partial_o    = partial_q;
+  assign fence_seq_o  = fence_q;
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  // Every table read owns a place in both output FIFOs from issue, so the read
+  // channel is never held up by a full FIFO.
+  logic                 pend_push;
+  logic                 pend_pop;
+  logic                 pend_valid;
+  logic                 pend_ready;
+  pending_t             pend_in;
+  pending_t             pend_out;
+  logic     [CNT_W-1:0] pend_count;
+  logic     [CNT_W-1:0] found_count;
+  logic     [CNT_W-1:0] list_count;
+  logic                 hold_valid_q;
+  logic     [  CNT_W:0] found_used;
+  logic     [  CNT_W:0] list_used;
+  logic                 credit_ok;
+
+  assign found_used = (CNT_W + 1)'(pend_count) + (CNT_W + 1)'(found_count) + (CNT_W + 1)'(hold_valid_q);
+  assign list_used  = (CNT_W + 1)'(pend_count) + (CNT_W + 1)'(list_count) + (CNT_W + 1)'(hold_valid_q);
+  assign credit_ok  = (found_used < (CNT_W + 1)'(LR_FOUND_DEPTH))
+                   && (list_used < (CNT_W + 1)'(LR_FOUND_DEPTH));
+
+  // ---------------------------------------------------------------------------
+  // Table read issue
+  // ---------------------------------------------------------------------------
+  // Only the first 16 bytes of an entry are read; they hold the epoch, head,
+  // tail, first sequence number and tail offset.
+  always_comb begin
+    ar_o      = '0;
+    ar_o.id   = axi_id(CLS_LIST_READ, SUB_TABLE);
+    ar_o.addr = next_addr_q;
+    ar_o.len  = 8'd0;
+    ar_o.size = 3'($clog2(HP_DATA_W / 8));
+  end
+
+  assign ar_valid_o = (state_q == ST_SCAN) && issuing_q && credit_ok && pend_ready;
+  assign pend_push  = ar_valid_o && ar_ready_i;
+
+  always_comb begin
+    pend_in.tile   = next_tile_q;
+    pend_in.tile_x = next_x_q;
+    pend_in.tile_y = next_y_q;
+    pend_in.addr   = next_addr_q;
+  end
+
+  tpz_fifo #(
+      .WIDTH($bits(pending_t)),
+      .DEPTH(LR_TABLE_READS)
+  ) u_pending (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (pend_push),
+      .in_ready_o (pend_ready),
+      .in_data_i  (pend_in),
+      .out_valid_o(pend_valid),
+      .out_ready_i(pend_pop),
+      .out_data_o (pend_out),
+      .count_o    (pend_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Entry check
+  // ---------------------------------------------------------------------------
+  logic                 rsp_error;
+  logic   [EPOCH_W-1:0] rsp_epoch;
+  logic   [       31:0] rsp_head;
+  logic   [       31:0] rsp_tail;
+  logic   [  SEQ_W-1:0] rsp_first_seq;
+  logic   [        7:0] rsp_tail_offset;
+  logic                 rsp_match;
+  logic                 rsp_visit;
+  visit_t               rsp_visit_data;
+
+  assign pend_pop        = r_valid_i;
+  assign rsp_error       = (r_i.resp == RESP_SLVERR) || (r_i.resp == RESP_DECERR);
+  assign rsp_epoch       = r_i.data[31:0];
+  assign rsp_head        = r_i.data[63:32];
+  assign rsp_tail        = r_i.data[95:64];
+  assign rsp_first_seq   = r_i.data[119:96];
+  assign rsp_tail_offset = r_i.data[127:120];
+  assign rsp_match       = !rsp_error && (rsp_epoch == epoch_q);
+  assign rsp_visit       = partial_q ? (rsp_match && (rsp_first_seq < fence_q)) : 1'b1;
+
+  always_comb begin
+    rsp_visit_data                  = '0;
+    rsp_visit_data.found.tile       = pend_out.tile;
+    rsp_visit_data.found.tile_x     = pend_out.tile_x;
+    rsp_visit_data.found.tile_y     = pend_out.tile_y;
+    rsp_visit_data.found.has_list   = rsp_match;
+    rsp_visit_data.list.tile_x      = pend_out.tile_x;
+    rsp_visit_data.list.tile_y      = pend_out.tile_y;
+    rsp_visit_data.list.has_list    = rsp_match;
+    rsp_visit_data.list.head        = rsp_head;
+    rsp_visit_data.list.tail        = rsp_tail;
+    rsp_visit_data.list.tail_offset = rsp_tail_offset;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Last-tile hold
+  // ---------------------------------------------------------------------------
+  // The newest visited tile waits here until the next one arrives or the scan
+  // ends, so that the final tile can carry last.
+  visit_t hold_q;
+  logic   out_push;
+  visit_t out_data;
+  logic   pend_empty;
+  logic   flush_hold;
+  logic   found_ready_int;
+  logic   list_ready_int;
+
+  assign pend_empty = (pend_count == '0);
+  assign flush_hold = (state_q == ST_SCAN) && !issuing_q && pend_empty && hold_valid_q;
+
+  always_comb begin
+    out_push = 1'b0;
+    out_data = hold_q;
+    if (r_valid_i && rsp_visit && hold_valid_q) begin
+      out_push = 1'b1;
+    end else if (flush_hold) begin
+      out_push            = 1'b1;
+      out_data.found.last = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else if (r_valid_i && rsp_visit) begin
+      hold_valid_q <= 1'b1;
+    end else if (flush_hold) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && rsp_visit) begin
+      hold_q <= rsp_visit_data;
+    end
+  end
+
+  tpz_fifo #(
+      .WIDTH($bits(tile_found_t)),
+      .DEPTH(LR_FOUND_DEPTH)
+  ) u_found_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (found_ready_int),
+      .in_data_i  (out_data.found),
+      .out_valid_o(found_valid_o),
+      .out_ready_i(found_ready_i),
+      .out_data_o (found_o),
+      .count_o    (found_count)
+  );
+
+  tpz_fifo #(
+      .WIDTH($bits(lr_list_t)),
+      .DEPTH(LR_FOUND_DEPTH)
+  ) u_list_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (list_ready_int),
+      .in_data_i  (out_data.list),
+      .out_valid_o(list_valid_o),
+      .out_ready_i(list_ready_i),
+      .out_data_o (list_o),
+      .count_o    (list_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scan state
+  // ---------------------------------------------------------------------------
+  logic scan_take;
+
+  assign scan_take = scan_valid_i && scan_ready_o;
+
+  always_comb begin
+    state_d = state_q;
+    done_o  = 1'b0;
+    case (state_q)
+      ST_IDLE: begin
+        if (scan_take) begin
+          state_d = ST_SCAN;
+        end
+      end
+      ST_SCAN: begin
+        if (!issuing_q && pend_empty && !hold_valid_q) begin
+          state_d = ST_FINISH;
+        end
+      end
+      ST_FINISH: begin
+        if (found_count == '0) begin
+          state_d = ST_IDLE;
+          done_o  = 1'b1;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= ST_IDLE;
+      issuing_q   <= 1'b0;
+      ctx_q       <= '0;
+      partial_q   <= 1'b0;
+      fence_q     <= '0;
+      epoch_q     <= '0;
+      next_x_q    <= '0;
+      next_y_q    <= '0;
+      next_tile_q <= '0;
+      next_addr_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (scan_take) begin
+        issuing_q   <= 1'b1;
+        ctx_q       <= scan_i.ctx;
+        partial_q   <= scan_i.partial;
+        fence_q     <= scan_i.fence_seq;
+        epoch_q     <= scan_i.epoch;
+        next_x_q    <= '0;
+        next_y_q    <= '0;
+        next_tile_q <= '0;
+        next_addr_q <= ctx_cfg_i[scan_i.ctx].table_base;
+      end else if (pend_push) begin
+        next_tile_q <= next_tile_q + 1'b1;
+        next_addr_q <= next_addr_q + ADDR_W'(TABLE_ENTRY_BYTES);
+        if (last_tile) begin
+          issuing_q <= 1'b0;
+        end else if (next_x_q == tiles_x - 1'b1) begin
+          next_x_q <= '0;
+          next_y_q <= next_y_q + 1'b1;
+        end else begin
+          next_x_q <= next_x_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign busy_o = (state_q != ST_IDLE) || list_valid_o;
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    err_o       = '0;
+    err_o.valid = r_valid_i && rsp_error;
+    err_o.code  = ERR_BUS;
+    err_o.cls   = CLS_LIST_READ;
+    err_o.resp  = r_i.resp;
+    err_o.ctx   = ctx_q;
+    err_o.addr  = pend_out.addr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  logic unused_inputs;
+  assign unused_inputs = ^{ctx_cfg_i, ctx_part_i, r_i.id, r_i.last};
+
+  `TPZ_ASSERT(a_scan_rsp_expected, r_valid_i |-> pend_valid)
+  `TPZ_ASSERT(a_scan_rsp_single, r_valid_i |-> r_i.last)
+  `TPZ_ASSERT(a_scan_found_room, out_push |-> found_ready_int && list_ready_int)
+  `TPZ_ASSERT(a_scan_no_cmd_busy, scan_valid_i && (state_q != ST_IDLE) |-> !scan_take)
+  `TPZ_ASSERT_HANDSHAKE(a_scan_ar_hs, ar_valid_o, ar_ready_i, ar_o)
+  `TPZ_ASSERT_HANDSHAKE(a_scan_found_hs, found_valid_o, found_ready_i, found_o)
+  `TPZ_ASSERT_KNOWN(a_scan_found_known, found_o, found_valid_o)
+
+endmodule
