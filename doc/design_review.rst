@@ -183,18 +183,20 @@ in the table below.
        restarts, an old tile-table entry matches the restarted epoch, and the
        final render follows a stale list into freed pages.
      - high
-     - The sequencer clears a context's tile table before its first pass
-       after reset or after a change of table base, and epoch zero is never
-       used.
+     - The sequencer clears a context's tile table before its first pass after
+       reset or after a change of table base, and epoch zero is never used.
+       Section 5.8 keeps a clean count per context, so a later pass with more
+       tiles also clears the rest of the table (CR-9).
      - not yet run
    * - SR-4
      - At a fence with a full tail cache the flush needs about 600 write beats
        and the list reads wait for its acknowledgement, so the first partial
        tile starts after about 1,200 cycles against the 300 required.
      - high
-     - At the fence the first eligible resident tile is given a slot and its
-       clear or reload starts at once, its own tail is flushed first, and its
-       list is read after its own write responses.
+     - At the fence one eligible tile, resident or the last eligible evicted
+       one, is given a slot and its load action starts at once. Its line is
+       flushed first, its list is read after its own write responses, and the
+       rest of the tail drains behind it (section 5.5).
      - not yet run
    * - SR-5
      - Single-tile triangles that visit more tiles than the tail cache holds
@@ -202,8 +204,9 @@ in the table below.
        partial chunk, three write beats on the 128-bit port, which limits
        binning to about 0.33 triangles per clock against 0.9.
      - high
-     - The binning budget counts eviction and refill beats. See the known
-       issues for the rate reached on scattered single-tile triangles.
+     - Section 3.6 counts the eviction and refill beats, and states the 0.25 to
+       0.33 triangles per clock of scattered single-tile triangles as a limit
+       of the design.
      - not yet run
 
 3 Review of the changes
@@ -235,8 +238,10 @@ that failed are listed in the table below.
        clock in which it could resume.
      - high
      - ``low_mark_off`` is set when the frees of a flush complete and is
-       cleared when the first primitive after the flush commits, whether or
-       not the replay buffer held one. Section 5.9 then holds as written.
+       cleared when the first triangle after the flush commits, whether or not
+       the replay buffer held one, or when the context leaves BIN (section
+       5.3). Section 5.9 then holds as written. The clear at the exit from BIN
+       was added so that the flag never reaches the next pass.
      - not yet run
    * - CR-2
      - VERTEX_CAP 0. Every record in page P has been presented and
@@ -247,9 +252,9 @@ that failed are listed in the table below.
        and the request is held, so no triangle can be presented and the pass
        hangs.
      - medium
-     - With the replay buffer empty a context may hold VERTEX_CAP + 1 pages
-       beyond the last committed triangle's page, one of them for N. This is
-       the count that section 5.9 already uses.
+     - With the replay buffer empty the cap is counted from the last committed
+       triangle's page and allows VERTEX_CAP + 1 pages, one of them for N
+       (section 5.2). This is the count that section 5.9 already uses.
      - not yet run
    * - CR-3
      - Step 5 of section 5.4 frees the list pages and the vertex pages below
@@ -261,8 +266,9 @@ that failed are listed in the table below.
        still to be read. The state table puts FREEING after PARTIAL but does
        not say when PARTIAL ends.
      - medium
-     - The frees start when the list reader has read the last chunk and
-       vertex record of the partial render, and PARTIAL ends there.
+     - The frees start when the list reader has read the last chunk and vertex
+       record of the partial render, and PARTIAL ends there (section 5.4). The
+       order is also listed in section 6.8.
      - not yet run
    * - CR-4
      - 1080p in 32x32 tiles (2,040 tiles) with a tail cache of about 100
@@ -276,11 +282,13 @@ that failed are listed in the table below.
        first tile starts after about 4,300 cycles against 300. Overflow
        during a 16384-pixel-wide triangle gives the same.
      - high
-     - The list writer keeps, for the binning context, the index of the last
-       tile it evicted whose first entry is older than the primitive at the
-       append stage, and clears it at an epoch change. When no eligible tile
-       is resident, the sequencer starts that tile first and reads its list
-       after the write response of its eviction.
+     - The list writer keeps the last eligible evicted tile of the binning
+       context and clears it at an epoch change (section 3.4). When no eligible
+       tile is resident, the sequencer starts that tile first and reads its
+       list after the responses of every list write issued before the fence
+       (section 5.5). The stored-bitmap word of that tile is read during the
+       resident lookup, so a reload still starts within 300 cycles when the
+       lookup ends at cycle 260.
      - not yet run
    * - CR-5
      - Tiles 10 and 20 are resident and eligible, and tile 10 is started
@@ -292,9 +300,9 @@ that failed are listed in the table below.
        the epoch, the scan finds it again and renders it twice, and a
        translucent triangle is blended twice.
      - high
-     - ``scan_cmd_t`` names the tile already started, which the scan skips,
-       and the scan starts after ``tail_flush_done``. Section 4.3 states
-       both. The first tile covers the wait.
+     - The first tile is handed to the list reader on its own, and the scan of
+       the other tiles starts after ``tail_flush_done`` and skips it (section
+       5.5). The ``scan_cmd_t`` fields are given in section 4.3.
      - not yet run
    * - CR-6
      - Tile 10's chunk c fills three clocks before the fence, and its write
@@ -305,8 +313,9 @@ that failed are listed in the table below.
        first tile's flush beats and puts only flush writes on one ID, and
        section 2.6 adds only the table writes.
      - high
-     - Every LIST_WRITE write uses the one ID, so the response counter also
-       covers every earlier list write of the tile.
+     - Every write of the list writer, table and chunk alike, uses one ID, so
+       one response count covers every earlier list write of the tile (sections
+       3.4 and 5.5).
      - not yet run
    * - CR-7
      - Section 5.5 counts a tile as started at its first clear write or
@@ -316,9 +325,9 @@ that failed are listed in the table below.
        later after a reload. The requirement's "starts" is given this reading
        without saying so.
      - medium
-     - State the reading in the budget as an interpretation of the
-       requirement, and have the flush-start measurement also report the
-       cycle of the first rasterized quad.
+     - Section 5.5 states the reading as an interpretation of the requirement,
+       and the flush-start measurement also reports the cycle of the first quad
+       at the rasterizer (about 830 by the budget).
      - not yet run
    * - CR-8
      - Pass k in context 0 bins tiles 0 to 99 at epoch e with no flush, is
@@ -330,8 +339,9 @@ that failed are listed in the table below.
        the refill can even forward from the other context's victim entry.
      - high
      - A context's epoch advances, with ``epoch_change``, when a pass enters
-       BIN as well as at every flush. An advance at binding would clear the
-       eviction filter while the other context still bins.
+       BIN and after the frees of every flush (section 5.8). An advance at
+       binding would clear the eviction filter while the other context still
+       bins.
      - not yet run
    * - CR-9
      - Before a reset, context 0 ran 1080p passes in 32x32 tiles up to epoch
@@ -341,9 +351,9 @@ that failed are listed in the table below.
        to 2,039 still hold entries of epoch 57. A later pass with a smaller
        tile shape reaches uncleared entries in the same way.
      - high
-     - The sequencer keeps per context the number of entries cleared since
-       the reset or the last base change, and clears the entries beyond it
-       before a pass with more tiles enters BIN.
+     - The sequencer keeps per context the number of entries cleared since the
+       reset or the last base change, and clears the entries beyond it before a
+       pass with more tiles enters BIN (section 5.8).
      - not yet run
    * - CR-10
      - The clear writes are of the BITMAP class and the list writer's table
@@ -354,9 +364,10 @@ that failed are listed in the table below.
        returns SLVERR the pass aborts, and the next pass of the context is no
        longer the first after the reset, so entry t is never cleared.
      - high
-     - A pass takes no input until every clear write of its context has an
-       OKAY response. An error during the clear leaves the context marked
-       uncleared, and the clear is repeated before its next pass.
+     - A pass takes no input until every clear write of its context has an OKAY
+       response. A clear error aborts the pass and sets the clean count to
+       zero, so the whole table is cleared before the next pass of the context
+       (section 5.8).
      - not yet run
    * - CR-11
      - Software writes EPOCH with 0xFFFFFFFE while the context is unbound,
@@ -365,9 +376,11 @@ that failed are listed in the table below.
        epoch one by the first pass after the reset match again. A written
        zero makes every cleared entry valid.
      - medium
-     - An advance past 0xFFFFFFFF clears the table and restarts at one. A
-       write of EPOCH also causes a clear before the next pass, and a written
-       zero is stored as one.
+     - An advance due at 0xFFFFFFFF clears the table and the epoch becomes one,
+       and a written EPOCH at or below the current epoch causes a clear before
+       the next pass (section 5.8). A larger written value needs no clear, and
+       a written zero is never used because the epoch advances when the pass
+       enters BIN, so storing zero as one is not needed.
      - not yet run
    * - CR-12
      - A HEAP error aborts pass k, which is binning in context 0, and the
@@ -377,9 +390,10 @@ that failed are listed in the table below.
        stage that presents nothing while a page request is held never sends
        that marker, and section 2.4 does not forbid it.
      - medium
-     - Section 2.4 requires the geometry stage to keep presenting beats whose
-       records are written while a page request is held, and the testbench's
-       geometry model holds a request while it presents.
+     - Section 2.4 requires the geometry stage to keep presenting the beats
+       whose records are written, markers included, while a page request is
+       held. The testbench's geometry model must hold a request while it
+       presents.
      - not yet run
    * - CR-13
      - A DECERR on a HEAP-class write of the free-stack rebuild. Section 5.7
@@ -388,9 +402,12 @@ that failed are listed in the table below.
        section 2.10 allows a heap initialization only while STATUS[7] is
        set, which a non-empty queue may prevent.
      - medium
-     - A failed rebuild leaves the heap faulted (STATUS[4]) with the error
-       captured and no pass bound, and CTRL[0] is allowed while no pass is
-       bound, whatever the queue holds.
+     - A failed rebuild leaves the heap faulted (``STATUS[4]``) with the error
+       captured and the aborted passes waiting in REBUILD. ``CTRL[0]`` is
+       allowed while ``STATUS[4]`` is set, whatever the queue and the contexts
+       hold, and the aborted passes then finish (section 5.7). The passes stay
+       bound rather than being released, so that each is still reported done
+       and aborted.
      - not yet run
    * - CR-14
      - The fix of SR-5 refers to a binning budget with eviction and refill
@@ -404,9 +421,10 @@ that failed are listed in the table below.
        is acknowledged, at least one 200-cycle round trip, so a pass of
        1,000 triangles in one tile averages 1,000 / (1,111 + 200), or 0.76.
      - medium
-     - Add the binning budget, with these beats and the pass gap, to section
-       5, and list the scattered rate and the pass gap as known issues with
-       the figures measured by the binning-rate test and its make target.
+     - Section 3.6 gives the binning budget with these beats and the pass gap,
+       and states the scattered rate of 0.25 to 0.33 triangles per clock and
+       the pass gap as limits of the design. No binning-rate test exists yet,
+       so no measured figure is given.
      - not yet run
 
 Twenty-eight cases were worked through the changed chapters, and the

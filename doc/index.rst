@@ -18,5 +18,4 @@ Topazolite-TBR Specification
    numerics
    verification
    testbench
-   protocol_models
    design_review

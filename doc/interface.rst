@@ -133,12 +133,16 @@ addr        39:0    page address, 4 KB aligned, valid with ``PAGE_OK``
 
 A request for a pass that is not yet bound to a context is held (ready low)
 until the pass is bound. A request is also held while its context is fenced
-or waiting for pages, and while the context already holds its limit of
-vertex pages beyond the page of its oldest uncommitted triangle
-(``REG_VERTEX_CAP``). When the pass has been aborted the response is
+or waiting for pages, and while the context holds its limit under the vertex
+cap of section 5.2 (``REG_VERTEX_CAP``). When the pass has been aborted the response is
 ``PAGE_ABORTED`` with no page. The geometry stage must then stop writing
 records for that pass and present the pass's end-of-pass marker, after which
 the block returns every page of the pass.
+
+While a page request is held, the geometry stage must keep presenting, in
+order, every beat whose position record it has already written, and the
+end-of-pass marker of any pass whose records are complete. A held request can
+be waiting for exactly those beats (section 5.7).
 
 2.5 Shader ports
 ================
@@ -200,7 +204,8 @@ Code   Class         Source            Transfers
 
 Bursts are INCR, at the full data width of the port, and never cross a 4 KB
 boundary. Write data is sent in the order of the write addresses. Every
-tile-table write uses one ID, so writes to one entry complete in order. On the
+write of the list writer, chunk and tile-table writes alike, uses one ID, so
+they complete and are acknowledged in issue order. On the
 Base build's single port render-target requests win arbitration, except that
 after three render-target grants in a row a waiting heap-side request is
 served, which leaves heap traffic at least a quarter of the address slots.
@@ -244,8 +249,8 @@ Offset   Name               Access  Contents
 0x050    STACK_BASE_HI      RW      bits 39:32
 0x054    LOW_MARK           RW      [20:0] low watermark in pages
 0x058    RESUME_MARK        RW      [20:0] resume watermark in pages
-0x05C    VERTEX_CAP         RW      [7:0] vertex pages a context may hold beyond its oldest
-                                    uncommitted triangle's page
+0x05C    VERTEX_CAP         RW      [7:0] vertex pages a context may hold beyond its anchor
+                                    page (section 5.2)
 0x060    HEAP_FREE          RO      [20:0] free pages
 0x064    CTX0_PAGES         RO      [15:0] list pages, [31:16] vertex pages held by context 0
                                     (saturating)
@@ -438,7 +443,11 @@ staging write in the same clock as SUBMIT            impossible on APB; a submis
 context register written while the context is bound  undefined; software writes a context only
                                                      while STATUS shows it unbound
 EPOCH written while the context is bound             undefined, as above
-heap register or CTRL[0] while any pass is bound     undefined; initialize only while STATUS[7] is set
+heap register or CTRL[0] while a pass is bound and   undefined; initialize only while STATUS[7] is set
+STATUS[4] is clear
+heap register or CTRL[0] while STATUS[4] is set      allowed whatever the queue and contexts hold; the
+                                                     aborted passes finish once the heap is ready
+                                                     (section 5.7)
 IRQ_STATUS cleared in the clock of a new event       the new event's bit stays set
 two error reports in one clock                       the lowest-numbered source is captured
 FENCE_LOG read while empty                           reads zero; fences past 16 unread are dropped

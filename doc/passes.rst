@@ -1,3 +1,7 @@
+.. ============================================================================
+.. passes.rst : pass life cycle, overflow, flush and contexts
+.. ============================================================================
+
 =================================
 5 Passes, overflow and contexts
 =================================
@@ -17,31 +21,41 @@ so that the geometry stage can obtain vertex pages for it. A pass is known on
 the page port and in every log by its pass identity, the 8-bit submission
 number.
 
-A context moves through the states listed in the table below.
+A context moves through the states listed in the table below. The code is
+the value of ``STATE[3:0]`` in the context's register block.
 
-============  ===========================================================
-State         Meaning
-============  ===========================================================
-IDLE          no pass
-BOUND         pass bound, page port open, input not yet at this pass
-BIN           binning, input taken into the replay buffer
-WAIT_OLDER    overflow raised, waiting for the older pass to finish
-PARTIAL       fenced at N, tail flush and partial render running
-FREEING       list pages and vertex pages below the kept page being freed
-ENDING        end-of-pass marker reached the list writer, tail flush
-QUEUED        final render waiting for the back end
-FINAL         final render running
-RELEASE       every page of the pass being freed
-ABORT         error, input dropped up to the marker, transfers draining
-============  ===========================================================
+====  ============  ==========================================================
+Code  State         Meaning
+====  ============  ==========================================================
+0     IDLE          no pass
+1     CLEAR         tile-table clear running (section 5.8)
+2     BOUND         pass bound, page port open, input not yet at this pass
+3     BIN           binning, input taken into the replay buffer
+4     ENDING        end-of-pass marker reached the list writer, tail flush
+5     QUEUED        final render waiting for the back end
+6     FINAL         final render running
+7     RELEASE       every page of the pass being freed
+8     WAIT_OLDER    overflow raised, waiting for the older pass to finish
+9     FENCE         fenced at N, pipeline emptied, tail flush running
+10    PARTIAL       partial render running, up to the list reader's last read
+11    FREEING       list pages and vertex pages below the kept page being
+                    freed, epoch advance and replay
+12    ABORT_DROP    error, input of the pass dropped up to its marker
+13    ABORT_DRAIN   error, transfers of the pass draining
+14    REBUILD       waiting for the free-stack rebuild after a heap error
+15    DONE          pass finished, waiting to be reported in order
+====  ============  ==========================================================
 
-A bound pass enters BIN when the first beat of that pass is presented and the
-other context has left ENDING. The input of pass k+1 is therefore taken only
-after the tail flush of pass k's marker has been acknowledged. Passes are
-rendered strictly in submission order, and every render is a memory barrier.
-A render starts only after every render-target write of the render before it
-has been acknowledged. A pass is done when its final render has been stored
-and acknowledged and all its pages are back on the free stack.
+A bound pass enters BIN when it is the oldest pass that has not finished
+binning, the other context has left ENDING and its table clear, if one is
+due, has completed (section 5.8). The next beat on the input belongs to it.
+The input of pass k+1 is therefore taken only after the tail flush of pass
+k's marker has been acknowledged, and section 3.6 gives the cost of that gap.
+Passes are rendered strictly in submission order, and every render is a
+memory barrier. A render starts only after every render-target write of the
+render before it has been acknowledged. A pass is done when its final render
+has been stored and acknowledged and all its pages are back on the free
+stack.
 
 5.2 Page port and binding
 =========================
@@ -60,17 +74,33 @@ page      page address, valid with OK only
 A request is answered as follows:
 
 - a request for a pass that is not bound waits;
-- a request for a pass whose context is in ABORT is answered ABORTED at once,
+- a request for a pass whose context is aborting is answered ABORTED at once,
   with no page;
 - a request for a pass in BOUND or BIN is granted from the free stack when
   the heap is not faulted, the stack is not empty and the vertex cap allows
   it, and the page is written to that context's vertex-page log;
 - a request for a pass in any other state waits.
 
-The vertex cap limits the pages that a context holds beyond the page of its
-oldest uncommitted primitive to VERTEX_CAP. The oldest uncommitted primitive
-is N as defined in section 5.4, and for a BOUND pass it is the pass's first
-primitive, so a BOUND pass holds at most VERTEX_CAP + 1 vertex pages.
+The vertex cap counts a context's vertex pages from its anchor page, and the
+limits are listed in the table below. A request is granted only if the
+context stays within its limit after the grant.
+
+=============================================  ====================  ==============
+Replay buffer of the context                   Anchor page           Pages beyond
+                                                                     the anchor
+=============================================  ====================  ==============
+holds a triangle                               page of the oldest    VERTEX_CAP
+                                               triangle (N)
+holds none, a triangle of the pass committed   page of the last      VERTEX_CAP + 1
+                                               committed triangle
+holds none, no triangle of the pass committed  none, every page      VERTEX_CAP + 1
+                                               counts
+=============================================  ====================  ==============
+
+With the replay buffer empty the next triangle N has no record yet, and one
+of the pages beyond the anchor is the page that will hold it. A BOUND pass
+therefore holds at most VERTEX_CAP + 1 vertex pages, and the cap never stops
+a geometry stage that has presented every record it wrote.
 
 After an ABORTED response the geometry stage writes no more vertex data for
 that pass and presents its end-of-pass marker next. Without the ABORTED
@@ -86,12 +116,16 @@ can also take the free count below the low watermark, and the binning context
 then overflows although its own input did not ask for a page. Input stops at
 once.
 
-The watermark rules are as follows:
+The sequencer sets ``low_mark_off`` when the frees of a flush complete. It
+clears it when the first triangle after the flush commits (a sequence number
+at or above N), whether or not the replay buffer held a triangle at the
+fence, and when the context leaves BIN for ENDING or ABORT_DROP. While
+``low_mark_off`` is set the low watermark does not trigger, and an empty stack
+aborts the pass with the heap-too-small error instead of fencing again.
+
+The other watermark rules are as follows:
 
 - RESUME_WATERMARK must be at least LOW_WATERMARK;
-- the low watermark does not trigger while the first primitive after a flush
-  is binned, and an empty stack during that primitive aborts the pass with
-  the heap-too-small error;
 - the low watermark does not trigger while the end-of-pass marker is the
   oldest entry of the replay buffer, because the marker needs no page and its
   final render frees the whole pass;
@@ -128,50 +162,81 @@ The steps of a fence are as follows.
    N, and the fence filter drops entries at or above N.
 4. Every rendered tile stores full samples of every attachment and sets its
    stored bit.
-5. The context's list pages, and its vertex pages below the kept page, are
-   freed once every list write of the context has been acknowledged. The
-   epoch advances.
-6. When the frees are complete, the replay buffer is replayed from N and
-   input resumes. The vertex cap then applies from N's page.
+5. When the list reader has read the last chunk and the last vertex record
+   of the partial render, PARTIAL ends and the context's list pages, and its
+   vertex pages below the kept page, are freed. The rest of the partial
+   render continues in the back end.
+6. When the frees are complete, the epoch advances (section 5.8),
+   ``low_mark_off`` is set, the replay buffer is replayed from N and input
+   resumes. The vertex cap then counts from N's page.
 
 The partial render needs no page, so it never waits on the heap. Entries of a
 triangle that were partly written at the fence are dropped by the filter and
-binned again from the replay buffer.
+binned again from the replay buffer. The frees wait for the list reader
+because the free stack returns the last freed page first, and a page still
+to be read could otherwise be granted to the geometry stage at once.
 
 5.5 Flush start
 ===============
 
-At the fence the sequencer grants a slot to the first eligible tile that is
-resident in the tail cache or the victim buffer, and starts that tile's load
-action at once. The tail cache writes that tile's chunk and table entry ahead
-of every other tile, and the list reader fetches the tile's list only after
-the write responses of those beats (finding M1-3). The other tiles follow in
-render order, each tile's list fetch waiting for its own write responses.
-Flush writes use one AXI ID, so their responses return in issue order and one
-response counter tells which tiles are written. A tile starts when its first
-clear write into the slot, or its first reload read, is issued.
+At the fence the partial render starts one tile ahead of the table scan. The
+steps are as follows.
 
-The budget for a 200-cycle memory latency and a 128-bit heap port is given in
-the table below, in cycles after the fence.
+1. The list writer lists its resident lines (section 3.4), and the sequencer
+   takes the first tile whose first sequence number is below N.
+2. When no resident tile is eligible, the sequencer takes the last eligible
+   evicted tile of the list writer. When that register is empty too, no tile
+   is started ahead, and the render begins with the scan.
+3. The chosen tile is given a slot, and its load action starts at once. On a
+   later flush of the pass, the stored-bitmap word of the last eligible
+   evicted tile is read at the fence, and that of a resident tile when it is
+   chosen.
+4. The list writer flushes the chosen tile's line before every other line.
+5. The list reader reads the chosen tile's table entry and list once the
+   tile's own flush writes, and every ``LIST_WRITE`` write issued before
+   them, have their responses. A tile taken in step 2 has no flush writes,
+   and its list is read once every write issued before the fence has its
+   response. Because every list-writer write uses one ID, one response count
+   covers the earlier evictions and chunk writes of the tile (finding M1-3).
+6. The scan of the other tiles starts after ``tail_flush_done``, and it skips
+   the chosen tile (section 4.3).
+
+The requirement asks that the first partial-render tile starts within 300
+cycles of the fence. This specification reads "starts" as the issue of the
+tile's first clear write into its slot, or of its first reload read. This
+reading is an interpretation of the requirement. The flush-start measurement
+reports that cycle, and also the cycle in which the tile's first quad reaches
+the rasterizer.
+
+The budget for a 200-cycle memory latency, a 128-bit heap port and a tail
+cache of 128 lines is given in the table below, in cycles after the fence.
 
 =====================================================  =======  =======
 Step                                                   Start    End
 =====================================================  =======  =======
-overflow seen, input stopped, pipeline dropped         0        4
-first eligible resident tile chosen, slot granted      4        8
-clear writes into the slot (stored bit clear)          8
-stored-bitmap word read (a later flush only)           8        213
+overflow seen, input stopped, pipeline emptied         0        4
+resident lookup finds an eligible line (typical)       4        6
+resident lookup with no eligible line (worst case)     4        260
+bitmap word of the last evicted tile (a later flush)   4        209
+first tile granted a slot, first clear write issued    8
+bitmap word of a resident first tile (a later flush)   8        213
 first reload read issued (stored bit set)              213      215
-first tile's tail, 4 chunk beats and 2 table beats     8        14
-first tile's write responses                           14       214
-first tile's chunk read                                215      420
+first tile's table entry and partial beat, 3 beats     8        11
+their write responses                                  11       211
+first tile's table entry read                          212      412
+first tile's first chunk read                          413      613
+first vertex record read                               614      814
+first quad at the rasterizer                                    about 830
+rest of the tail, up to 384 beats                      11       395
+``tail_flush_done``                                             about 600
 =====================================================  =======  =======
 
 The first tile starts by cycle 8 under a clear action and by cycle 215 under a
-reload, within the requirement of 300 cycles. The rest of the tail (about
-600 beats at one beat per clock) drains behind the first tile and never
-delays its start. The step counts are design targets, and the flush-start
-measurement must confirm them.
+reload. In the worst case of step 2 the tile is chosen at cycle 260, and its
+first clear write or reload read is issued by cycle 262, because the bitmap
+word was read during the lookup. Both are within the 300 cycles of the
+requirement. The step counts are design figures. No flush-start test has run
+yet, and the flush-start measurement must confirm them.
 
 5.6 End of pass
 ===============
@@ -203,19 +268,53 @@ holds a pass, including a BOUND pass, and stops allocation and freeing. The
 manager rebuilds the free stack from the configured page count once every
 aborted context has its marker and no transfer outstanding, and that returns
 every page. A rebuild before the markers lets the geometry stage write vertex
-records into pages that are free again (finding M1-6). Binding resumes after
-the rebuild.
+records into pages that are free again (finding M1-6). The markers arrive
+because the geometry stage keeps presenting written beats while a page
+request is held (section 2.4). Binding resumes after the rebuild.
 
-5.8 Reset and the tile table
-============================
+When a write of the rebuild gets an error, the heap is faulted
+(``STATUS[4]``), the error is captured, and the aborted passes stay in
+REBUILD with allocation stopped. A held page request for one of them is
+answered ABORTED, and a request for a queued pass waits. Software recovers by
+initializing the heap with ``CTRL[0]``, which is allowed while ``STATUS[4]``
+is set whatever the queue and the contexts hold. When the heap is ready the
+aborted passes are reported done and aborted in submission order, their
+contexts return to IDLE, and binding resumes.
+
+5.8 Epochs, reset and the tile table
+====================================
 
 An entry whose epoch differs from the context's current epoch is an empty
-list. Epoch zero is never a current epoch. The sequencer clears a context's
-tile table before its first pass after a reset, and after any change of the
-table base, and the epoch counter then starts at one. Without the clear, a
-reset with memory kept restarts the epoch at a value that stale entries still
-carry, and the final render follows freed chunks. This rule is not in the
-message model.
+list, and epoch zero is never a current epoch. A context's epoch advances,
+with an ``epoch_change`` pulse, when a pass enters BIN and when the frees of
+every flush are complete. The advance is made at BIN and not at binding,
+because ``epoch_change`` clears the eviction filter and the tail cache,
+which belong to the binning context and must not be cleared while the other
+context bins.
+
+The sequencer keeps, per context, the number of table entries cleared since
+the reset or the last change of the table base (the clean count, zero after
+either). Before a pass enters BIN, entries from the clean count up to the
+pass's tile count are cleared to zero with ``BITMAP``-class writes, and the
+clean count becomes the tile count. A pass with no more tiles than the clean
+count clears nothing. The pass takes no input until every clear write of its
+context has an OKAY response, so no eviction of the pass can overtake a
+clear write. A clear write that gets an error aborts the pass and sets the
+clean count to zero, and the whole table is cleared before the next pass of
+the context.
+
+When an advance is due at epoch 0xFFFFFFFF, the sequencer first clears
+entries 0 up to the larger of the clean count and the tile count, and the
+epoch becomes one. Software writes ``EPOCH`` only while the context is
+unbound. A written value at or below the current epoch sets the clean count
+to zero, so the table is cleared before the next pass. A larger value needs
+no clear, because since the last clear no entry has been written with an
+epoch above the current one. A written zero is never used, because the epoch
+advances when the pass enters BIN.
+
+Without these clears, a reset with memory kept restarts the epoch at a value
+that stale entries still carry, and the final render follows freed chunks.
+These rules are not in the message model.
 
 5.9 Minimum heap
 ================
@@ -229,12 +328,13 @@ The minimum heap is given by the formula below, in 4 KB pages.
 T_MAX is the number of tiles that one primitive can touch (the tiles of the
 scissor rectangle), and a page holds 64 list chunks. After a fence the
 binning context holds at most VERTEX_CAP + 2 vertex pages (the last committed
-triangle's page, N's page and the capped pages), and the other context, which
-can only hold a BOUND pass at that point, holds at most VERTEX_CAP + 1. The
-first primitive after the flush then finds ceil(T_MAX / 64) pages on the
-stack. The watermarks are not part of the minimum, because the first
-primitive after a flush ignores them. A heap below HEAP_MIN can abort a pass
-with the heap-too-small error, and that pass still returns every page.
+triangle's page and VERTEX_CAP + 1 pages beyond it, one of them N's), and the
+other context, which can only hold a BOUND pass at that point, holds at most
+VERTEX_CAP + 1. The first primitive after the flush then finds
+ceil(T_MAX / 64) pages on the stack. The watermarks are not part of the
+minimum, because ``low_mark_off`` holds them off for the first primitive
+after a flush. A heap below HEAP_MIN can abort a pass with the heap-too-small
+error, and that pass still returns every page.
 
 5.10 Protocol model results
 ===========================
@@ -421,3 +521,26 @@ status and the marker-first release of an aborted pass (sections 5.2 and
 input taken after the previous marker's flush (section 5.1), per-tile flush
 ordering at the fence (section 5.5), and the write stage counting as pending
 in the clock of its write.
+
+5.11 Limits of this release
+===========================
+
+The RTL of this release differs from this chapter in the points listed
+below.
+
+- The vertex cap counts VERTEX_CAP pages beyond the anchor in every case of
+  section 5.2, so with the replay buffer empty a context gets one page fewer
+  than the rule allows, and with VERTEX_CAP set to 0 no first page of a pass
+  is ever granted.
+- ``low_mark_off`` is cleared only when a triangle at or above the binning
+  context's last N commits, and not when the context leaves BIN.
+- PARTIAL ends when the last tile of the partial render has been stored, later
+  than section 5.4 requires, so the frees and the replay start later.
+- The partial render does not start a tile ahead of the scan (section 5.5).
+  It starts with the scan after ``tail_flush_done``, so the flush-start
+  requirement is not met with a full tail cache.
+- The stored bitmap is neither read nor written, so no tile is reloaded after
+  a flush (section 6.10).
+- The release of a pass at the end of its final render does not wait for the
+  write responses of the last stores, so ``DONE_PASS`` can report the pass
+  before its last render-target write is acknowledged.

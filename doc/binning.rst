@@ -1,0 +1,348 @@
+.. ============================================================================
+.. binning.rst : binning path from triangle input to the heap
+.. ============================================================================
+
+=================
+3 Binning Path
+=================
+
+The binning path turns the triangle stream of the binning context into
+per-tile lists in the heap. Setup accepts one beat per clock and keeps it in
+the replay buffer until it is committed. The walker tests the triangle
+against the tiles of its box, the list writer appends one entry per binned
+tile to that tile's list, and the heap manager supplies the list pages. One
+context bins at a time, so the replay buffer, the walker and the tail cache
+always belong to the binning context, while the heap manager serves both.
+The arithmetic of setup and the tile test is given in chapter 7, and the
+rules of each connection between the units in section 4.2.
+
+3.1 Input and Replay Buffer
+===========================
+
+Setup takes a beat when ``bin_enable`` is high, the replay buffer has room
+and its own pipeline can accept. Every accepted beat, end-of-pass markers
+included, is written into the replay buffer (256 beats) and released in order
+by the list writer's ``commit``. A culled triangle and a triangle that hits no
+tile are committed like any other, and a marker is committed when its tail
+flush is acknowledged. The buffer therefore holds every beat between setup's
+input and the last stage of the list writer, and the oldest entry is the
+fence point N of section 5.4.
+
+After a marker has been accepted, setup takes no further beat until
+``bin_enable`` has been low for a clock, so the next pass never joins the
+current one. At a fence setup discards the beats in its own pipeline and the
+replay buffer keeps them. A ``replay`` pulse sends every entry again from the
+oldest, and new input is taken only after the last replayed entry. During an
+abort the beats of the aborted pass are accepted and dropped up to and
+including its marker.
+
+The replay buffer also reports the oldest entry (``oldest_*``) and the last
+committed triangle of the pass (``last_commit_*``). The sequencer takes N and
+the kept vertex page from them, and the heap manager takes the anchor page of
+the vertex cap (section 5.2).
+
+3.2 Setup
+=========
+
+Setup orders the vertices, clips the pixel box to the frame and the scissor,
+forms the three edge equations, culls zero-area and back-facing triangles and
+converts the box to a tile range. It then expresses each edge in tile units
+for the walker: the value at the test corner of the first tile, the change
+per tile in x and y, and the offsets that take a block's first tile to the
+largest and smallest corner of a 4x4-tile block. The edge-equation unit is
+shared with the rasterizer. A beat inside that unit at a fence is counted and
+dropped as it leaves.
+
+Setup takes one beat per clock. A culled triangle and a marker pass through
+as a primitive with ``culled`` or ``eop`` set, so that the walker can emit
+their single item in order.
+
+3.3 Tile Walker
+===============
+
+The walker walks the tile range in blocks of 4x4 tiles, in row-major order
+of blocks and, within a block, in row-major order of tiles. Each block is
+first tested at its corners. A block that fails an edge is skipped, and a
+block inside all three edges is accepted whole. The other blocks are tested
+tile by tile, 4 tiles per clock in the Base build (one row of a block) and 8
+in the Wide build (two rows). Only the rows and columns of a block that lie
+inside the range are tested. The edge values are carried in two 20-bit
+halves with a deferred carry, so no add is wider than 21 bits.
+
+Passing tiles leave as ``bin_entry_t`` items, one per clock, with the tile
+index ``tile_y * tiles_x + tile_x``. A triangle whose range is a single block
+takes one clock in the block walk, so the walker accepts one triangle per
+clock when each falls inside one tile. The block and mask queues between the
+stages hold four items each.
+
+3.4 List Writer
+===============
+
+The list writer keeps each tile's list as a chain of 64-byte chunks and the
+list's state in the tile table (section 2.9). Its parts are listed in the
+table below with their sizes.
+
+=========================  ====================================================
+Part                       Size and function
+=========================  ====================================================
+input skid buffer          2 entries
+tail cache                 128 lines, fully associative on context and tile
+look-ahead queue           256 entries, in a RAM
+table reads in flight      64, each returned into the refill queue
+eviction filter            4096 bits, indexed by the tile index modulo 4096
+victim buffer              64 entries, at most one per tile
+append loop                4 stages, one entry per clock
+write tracking             16 table writes and 16 chunk writes awaiting response
+=========================  ====================================================
+
+Look-ahead queue
+----------------
+
+An entry looks up its tile in the tail cache when it enters the look-ahead
+queue. A hit takes the line. On a miss a victim line is taken at once, its
+state is evicted, and the entry records where the line's state will come
+from: an empty list, the victim buffer, or a table read that is issued in
+the same clock. The append stage therefore finds every line filled, and
+neither a first touch nor a re-touch stalls it while the queue holds more
+entries than a memory round trip. A victim is chosen one clock ahead among
+the lines with no entry still queued, preferring free lines and lines not
+hit since the last sweep of a rotating hand. An entry waits at the queue
+input when no line can be taken, when the table read has no credit, or when
+the eviction path is full.
+
+Eviction filter
+---------------
+
+A bit of the filter is set when a tile is evicted, and the whole filter is
+cleared at ``epoch_change``. A miss on a tile whose bit is clear starts an
+empty list without a table read, because that tile has not been written to
+the table in this epoch. Tiles that share their low 12 index bits share a
+bit, and such a tile reads its entry, which is then valid or empty by its
+epoch. An ``epoch_change`` also invalidates every line, so the sequencer
+pulses it only while no entry is queued or in the append loop.
+
+Append loop and forwarding
+--------------------------
+
+The append loop has four stages. S0 reads the line's state, S1 forms the
+deltas and the entry bytes, S2 places the entry in the tail chunk and S3
+writes the state back. The loop depth from state read to state write is
+therefore four clocks. The read in S0 misses the writes of the three entries
+ahead of it, so S1 takes the full state from S3 or from the entry written in
+the clock before (S4), and the last sequence number and record from S2. S2
+takes the full state from S3 again. An entry of any tile, including the
+patterns A B A B and A B C A B C, is appended in one clock.
+
+A line holds the list state (head and tail chunk, tail offset, first and last
+sequence number and last record) and the bytes of the current 16-byte beat of
+the tail chunk that are not yet written, with their byte mask. When an entry
+completes a beat, the beat is written at once with byte strobes. Appending
+never reads a chunk back.
+
+Entries and chunks
+------------------
+
+Entries use the short and long forms of section 2.9, and the first entry of a
+list is always long. An entry that does not fit the 60 payload bytes of the
+tail chunk pads the rest of the payload with 0x00, writes the link to the
+next chunk into bytes 60 to 63, and starts the next chunk. Chunks are carved
+in order from the context's current list page, 64 per page. A spare page is
+requested on ``lpage_req`` when half of the current page is used, so the
+append loop waits for a page only when the heap is slow to answer. A list
+page request that fails leaves the context overflowing (section 5.3).
+
+Victim buffer
+-------------
+
+An evicted line's list state is written into the victim buffer and to the
+tile table. The entry stays until the write response of the tile's last
+table write and until no queued refill still reads it. A miss on a tile that
+has a victim entry refills from it without a table read. A tile evicted again
+while its entry is held reuses that entry, so a tile has at most one victim
+entry.
+
+Memory traffic
+--------------
+
+The list writer's transfers are listed in the table below. Every transfer is
+of the ``LIST_WRITE`` class.
+
+========================  ==========================  ==========================
+Transfer                  Burst                       When
+========================  ==========================  ==========================
+table read                2 beats (32 bytes)          miss with its filter bit set
+table write               2 beats (32 bytes)          eviction and tail flush
+partial beat              1 beat, strobed             eviction and tail flush, when
+                                                      the line holds unwritten bytes
+chunk beat                1 beat, strobed             entry completes a beat, or
+                                                      fills a chunk
+========================  ==========================  ==========================
+
+Every write of the list writer, table and chunk alike, uses one AXI ID, so
+memory completes them and returns their responses in issue order. One
+response count then tells which writes are in memory, and a list read that
+waits for the response of a tile's last write also waits for every earlier
+write of that tile. An eviction's partial beat is written right after its
+table write. Write sources alternate between evictions and completed beats.
+
+Tail flush and resident lookup
+------------------------------
+
+A tail flush writes back every filled line of the context, table entry first
+and then the partial beat, and pulses ``tail_flush_done`` (``eop_done`` for a
+marker) when every write of the list writer, including earlier evictions,
+has its response. The resident lookup lists each filled line's tile and first
+sequence number, one line per clock and two for a filled line. At a fence the
+list writer flushes the line of the tile that the sequencer starts first
+before any other line (section 5.5).
+
+The list writer also keeps, for the binning context, the last eligible
+evicted tile: the index of the last tile it evicted whose first entry is
+older than the primitive at the append stage in the clock of the eviction.
+The register is cleared at ``epoch_change``. A tile recorded in it has
+entries below any later fence point of the same epoch, because every
+primitive before the one at the append stage has already committed.
+
+3.5 Heap Manager
+================
+
+The heap manager owns the free-page stack, the four page logs (a list-page
+log and a vertex-page log per context) and the page port. Its sizes are
+listed in the table below.
+
+=========================  ====================================================
+Part                       Size and function
+=========================  ====================================================
+stack cache                8 lines of 16 page numbers (128 pages)
+stack fill and spill       fill below 32 cached pages, spill above 48,
+                           up to 4 spills in flight
+log line buffers           two 64-byte lines per log
+log reads in flight        4 lines
+heap writes in flight      12, on one AXI ID
+vertex-page window         256 grants per context
+=========================  ====================================================
+
+Free stack
+----------
+
+The stack holds one 32-bit page number per free page in memory, and its top
+is cached on chip. One page is popped or pushed per clock, and a pop and a
+push in the same clock hand the freed page straight to the requester.
+Lines move between the cache and memory in 64-byte bursts. A spilled line
+stays in the cache until its write response is OKAY. Initialization, started
+by ``CTRL[0]``, writes the whole stack so that page 0 is allocated first and
+sets ``STATUS[3]`` when every write has its response.
+
+Page logs and freeing
+---------------------
+
+Every page granted to a context is appended to one of its two logs, and the
+logs are written to memory in 64-byte lines. A log line is read back only
+after its write response. Free requests are served one at a time. A request
+reads its log in line bursts, four in flight, and pushes the pages onto the
+stack, and ``free_done`` is pulsed when every page is on the stack and every
+write of the request has its response. ``FREE_VERTEX_TO`` stops at the first
+log entry equal to the kept page. A list-page log is freed before the
+vertex-page log when a request frees both.
+
+Accounting and watermarks
+-------------------------
+
+The manager keeps the free count and each context's count of list and vertex
+pages, which ``HEAP_FREE`` and ``CTXn_PAGES`` show. The free count plus the
+four page counts always equals ``HEAP_PAGES`` when no free and no transfer
+is in progress. ``overflow[ctx]`` is high while the free count is below
+``LOW_MARK`` and ``low_mark_off`` is low, or after an allocation for that
+context found the stack empty, until pages are next freed. The rules that
+use these signals are those of section 5.3.
+
+Page port
+---------
+
+The page port serves one request per clock and answers in request order.
+List-page requests of the list writer are served first, because they are
+rare and stall binning. A vertex page is granted under the rules of section
+5.2, and the grant is appended to the vertex-page log of the context bound
+to the request's pass. Each context keeps a window of its recent vertex
+grants, which the manager uses to count the pages held beyond the context's
+anchor page, and a request waits while the window is full.
+
+An error on a heap transfer is fatal to the heap (section 5.7). Allocation
+and freeing stop, and the manager rebuilds the stack from ``HEAP_PAGES`` when
+the sequencer asks for it and every transfer of the manager has completed.
+
+3.6 Binning Budget
+==================
+
+The binning target is 0.9 triangles per clock for triangles that each fall
+inside one tile, at a 200-cycle memory latency and on the 128-bit heap port
+of either build. The path is sized to meet it when the tiles of the stream
+fit the tail cache, so that no line is evicted. The rate is counted within a pass, from its first
+beat to its marker. The cost of one such triangle in each part of the path is
+listed in the table below.
+
+==============================  ==================================  ===========
+Part                            Cost per triangle                   Bound
+==============================  ==================================  ===========
+setup                           1 clock                             1.0
+walker                          1 clock                             1.0
+list writer, look-ahead queue   1 clock, no table read on a hit     1.0
+append loop                     1 clock                             1.0
+chunk writes                    about 0.13 beats (2-byte entries,   about 7
+                                60 bytes per 4-beat chunk)
+==============================  ==================================  ===========
+
+Single-tile triangles that visit more tiles than the tail cache holds evict
+a line and refill one for every triangle. Each eviction writes the 32-byte
+table entry (two beats) and the partial beat (one beat), and an entry that
+crosses a 16-byte boundary completes one more beat. The refill reads the
+32-byte entry (two beats) when the filter bit is set. The beats of one such
+triangle are listed in the table below.
+
+==============================  ===========  ===================================
+Transfer                        Beats        Bound on the 128-bit port
+==============================  ===========  ===================================
+table write of the eviction     2            write channel
+partial beat of the eviction    1            write channel
+beat completed by the entry     0 or 1       write channel
+refill table read               0 or 2       read channel
+==============================  ===========  ===================================
+
+The write channel then carries 3 or 4 beats per triangle, which limits
+scattered single-tile triangles to 0.25 to 0.33 triangles per clock, and the
+read channel alone would allow 0.5. This is a limit of the design, and the
+0.9 target does not apply to such streams.
+
+Passes are binned one after another. The next pass's input is taken only
+after the tail flush of the previous marker has been acknowledged (section
+5.1), which costs the flush beats (three per resident line, at most 384) and
+at least one write round trip of 200 cycles, and the binning pipeline then
+refills. A pass of 1,000 triangles in one tile, binned at 0.9, therefore
+averages 1,000 / (1,111 + 200), or 0.76 triangles per clock across the gap.
+This pass gap is also a limit of the design.
+
+The figures of this section are design figures. No binning-rate test has run
+yet, and none of them has been measured.
+
+3.7 Limits of This Release
+==========================
+
+The RTL of this release differs from this chapter in the points listed
+below.
+
+- Chunk beats are written on a second sub-ID of ``LIST_WRITE``, so table
+  writes and chunk writes are not ordered against each other.
+- The list writer does not keep the last eligible evicted tile, and the
+  resident lookup is not used by the sequencer.
+- The tail flush walks the lines in line order and cannot flush a chosen
+  tile first.
+- The write tracking holds 16 chunk writes awaiting response, which at a
+  200-cycle write response allows 0.08 chunk beats per clock, or about 0.6
+  single-tile triangles per clock with 2-byte entries, below the 0.9 target.
+  This figure is derived from the queue sizes and has not been measured.
+- The same limit of 16 table writes allows at most 0.08 evictions per clock,
+  well below the 0.25 to 0.33 of section 3.6 for scattered single-tile
+  triangles. This figure is derived from the queue sizes and has not been
+  measured.
+- A write error of the list writer is reported with context 0, whichever
+  context owns the write.
