@@ -9,7 +9,7 @@ BUILD    := $(TPZ_ROOT)/build
 
 include $(TPZ_ROOT)/tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test test-unit test-scene elab model rates clean
+.PHONY: ci lint lint-verilator lint-slang test test-verilator elab model clean
 
 ci: lint test elab
 
@@ -22,7 +22,7 @@ lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "lint verilator $$b"; \
 	  verilator --lint-only -Wall --top-module tpz_top_$$b \
-	    $(TPZ_ROOT)/syn/lint/verilator.vlt -f $(TPZ_ROOT)/rtl/tpz_$$b.f || exit 1; \
+	    $(TPZ_ROOT)/syn/lint/waivers.vlt -f $(TPZ_ROOT)/rtl/tpz_$$b.f || exit 1; \
 	done
 
 lint-slang:
@@ -36,6 +36,9 @@ lint-slang:
 # -----------------------------------------------------------------------------
 test:
 	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/ci.list
+
+test-verilator:
+	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/verilator.list
 
 # -----------------------------------------------------------------------------
 # Elaboration check
