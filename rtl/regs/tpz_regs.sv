@@ -88,7 +88,7 @@ module tpz_regs
   logic                  active_q;
   logic                  access;
   logic                  wr_access;
-  logic                  rd_setup;
+  logic                  rd_capture;
   logic [31:0]           wr_mask;
   logic [31:0]           rd_word;
   logic                  rd_hit;
@@ -108,7 +108,7 @@ module tpz_regs
 
   assign access    = apb_psel_i && apb_penable_i && active_q;
   assign wr_access = access && apb_pwrite_i;
-  assign rd_setup  = apb_psel_i && !apb_penable_i && !apb_pwrite_i && active_q;
+  assign rd_capture  = apb_psel_i && !apb_pwrite_i;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -542,7 +542,8 @@ module tpz_regs
   );
 
   // ---------------------------------------------------------------------------
-  // Read data, captured in the setup phase
+  // Read data, captured in every clock of a read so that the access phase
+  // presents a registered value even when reset release stretched the transfer
   // ---------------------------------------------------------------------------
   function automatic logic [15:0] sat16(logic [PAGE_W:0] value);
     return (value > (PAGE_W + 1)'(16'hFFFF)) ? 16'hFFFF : 16'(value);
@@ -663,7 +664,7 @@ module tpz_regs
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
-    end else if (rd_setup) begin
+    end else if (rd_capture) begin
       prdata_q  <= rd_word;
       pslverr_q <= !rd_hit;
     end

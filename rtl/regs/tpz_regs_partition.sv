@@ -92,8 +92,8 @@ module tpz_regs_partition
     part_o.shape       = tile_shape_e'(shape_sel);
     part_o.tile_w      = 6'(1) << width_log;
     part_o.tile_h      = 6'(1) << height_log;
-    part_o.tiles_x     = TILE_COORD_W'(frame_w_up >> width_log);
-    part_o.tiles_y     = TILE_COORD_W'(frame_h_up >> height_log);
+    part_o.tiles_x     = (TILE_COORD_W + 1)'(frame_w_up >> width_log);
+    part_o.tiles_y     = (TILE_COORD_W + 1)'(frame_h_up >> height_log);
     part_o.slot_slices = SLICE_CNT_W'(att_prefix[shape_sel][NUM_ATT]);
     part_o.num_slots   = (att_prefix[shape_sel][NUM_ATT] <= (SLICE_CNT_W + 4)'(SLICES_PER_BANK / 2))
                          ? 3'd4 : 3'd2;
