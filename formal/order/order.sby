@@ -1,0 +1,43 @@
+# =============================================================================
+# order.sby : ordering buffer retire order, 4 tags and 2 positions
+# =============================================================================
+[tasks]
+bmc: default
+cover: default
+# Unbounded, by PDR. It does not converge within ten minutes at this size,
+# so it is not run by default.
+prove
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -I . --top tpz_order_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_fifo.sv tpz_ram_1r1w.sv tpz_order_pkg.sv tpz_order_pick.sv tpz_order_retire.sv tpz_order.sv tpz_order_formal.sv
+prep -top tpz_order_formal
+# Bit-level cells, so colour and plane storage outside the properties is dropped
+flatten
+memory_map
+opt -full
+techmap
+opt_clean -purge
+
+[files]
+../../rtl/common/tpz_assert.svh
+../../rtl/pkg/tpz_cfg_base_pkg.sv
+../../rtl/pkg/tpz_pkg.sv
+../../rtl/common/tpz_fifo.sv
+../../rtl/common/tpz_ram_1r1w.sv
+../../rtl/render/tpz_order_pkg.sv
+../../rtl/render/tpz_order_pick.sv
+../../rtl/render/tpz_order_retire.sv
+../../rtl/render/tpz_order.sv
+tpz_order_formal.sv
