@@ -165,7 +165,10 @@ y           18:4       pixel y of the quad's top-left pixel
 pix_mask    3:0        pixels with a covered sample, bit p for pixel p
 ==========  =========  ======================================================
 
-Pixels are numbered (0,0), (1,0), (0,1), (1,1) inside the quad. The shader
+Pixels are numbered (0,0), (1,0), (0,1), (1,1) inside the quad. In the Wide
+build a quad at an even position inside its tile is issued on lane 0 and one
+at an odd position on lane 1, and every result beat of a quad must return on
+the lane on which the quad was issued (the lane is also bit 0 of the tag). The shader
 returns, for every quad, one result beat per colour target of the pass
 (``target`` 0 upwards) or one beat when the pass has none, in any order across
 quads and with any latency. Results are never refused: ``result_ready_o`` is
