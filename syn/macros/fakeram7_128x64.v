@@ -1,0 +1,25 @@
+// =============================================================================
+// fakeram7_128x64.v : simulation model of the 128x64 single-port RAM
+// =============================================================================
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output reg  [63:0] rd_out
+);
+
+  reg [63:0] mem[0:127];
+
+  // The output holds its last read through a write
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
