@@ -8,3 +8,7 @@ SIM_RUN  := $(TPZ_ROOT)/tools/sim.sh
 # Structural check of the whole design: no latch, loop, undriven or multiply
 # driven net
 ELAB_CMD  = gatesyn lint --top tpz_top_$(1) --rules chip --no-latches -f $(TPZ_ROOT)/rtl/tpz_$(1).f
+
+# Synthesis of one build at the slow corner with the RAM macros: BUILD FILELIST
+# SDC OUTDIR
+SYNTH_CMD = $(TPZ_ROOT)/tools/synth.sh $(1) $(2) $(3) $(4)
