@@ -270,8 +270,21 @@ module tpz_regs
   bind_state_e            bind_state_q;
   logic                   bind_start;
 
+  // The legality check of the staged descriptor is registered. A submission
+  // always follows the last staging write by at least one APB transfer, so the
+  // registered result is current.
+  logic stage_legal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_legal_q <= 1'b0;
+    end else begin
+      stage_legal_q <= desc_valid(stage_q);
+    end
+  end
+
   assign submit_full = submit_req && (q_count_q == QUEUE_CNT_W'(QUEUE_DEPTH));
-  assign submit_bad  = submit_req && !submit_full && !desc_valid(stage_q);
+  assign submit_bad  = submit_req && !submit_full && !stage_legal_q;
   assign submit_ok   = submit_req && !submit_full && !submit_bad;
   assign q_push      = submit_ok;
 
