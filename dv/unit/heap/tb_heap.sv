@@ -1,0 +1,758 @@
+// =============================================================================
+// tb_heap.sv : heap manager unit testbench
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_heap;
+
+  import tpz_pkg::*;
+
+  localparam int unsigned WATCHDOG = 400_000;
+  localparam logic [ADDR_W-1:0] HEAP_BASE = 40'h01_0000_0000;
+  localparam logic [ADDR_W-1:0] STACK_BASE = 40'h00_8000_0000;
+  localparam logic [ADDR_W-1:0] LOG_BASE = 40'h00_9000_0000;
+  localparam int unsigned LOG_STRIDE = 32'h0010_0000;
+  localparam int FREE = -1;
+  localparam int FREEING = -2;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                                     clk;
+  logic                                     rst_n;
+  heap_cfg_t                                heap_cfg;
+  ctx_cfg_t    [NUM_CTX-1:0]                ctx_cfg;
+  logic                                     init;
+  logic                                     ready;
+  logic                                     faulted;
+  logic        [   PAGE_W:0]                free_count;
+  logic        [NUM_CTX-1:0][     PAGE_W:0] list_pages;
+  logic        [NUM_CTX-1:0][     PAGE_W:0] vertex_pages;
+  logic                                     page_req_valid;
+  logic                                     page_req_ready;
+  page_req_t                                page_req;
+  logic                                     page_rsp_valid;
+  logic                                     page_rsp_ready;
+  page_rsp_t                                page_rsp;
+  logic        [NUM_CTX-1:0]                ctx_bound;
+  logic        [NUM_CTX-1:0][PASS_ID_W-1:0] ctx_pass;
+  logic        [NUM_CTX-1:0]                ctx_hold;
+  logic        [NUM_CTX-1:0]                ctx_abort;
+  logic        [  CTX_W-1:0]                bin_ctx;
+  logic                                     oldest_valid;
+  logic                                     oldest_eop;
+  logic        [ ADDR_W-1:0]                oldest_attr;
+  logic                                     low_mark_off;
+  logic        [NUM_CTX-1:0]                overflow;
+  logic                                     resume_ok;
+  logic                                     lpage_req;
+  logic        [  CTX_W-1:0]                lpage_ctx;
+  logic                                     lpage_gnt;
+  logic                                     lpage_fail;
+  logic        [ PAGE_W-1:0]                lpage;
+  logic                                     free_valid;
+  logic                                     free_ready;
+  free_req_t                                free_req;
+  logic                                     free_done;
+  logic                                     rebuild;
+  logic                                     heap_error;
+  axi_hp_req_t                              axi_req;
+  axi_hp_rsp_t                              axi_rsp;
+  err_report_t                              err;
+
+  tpz_heap u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .heap_cfg_i      (heap_cfg),
+      .ctx_cfg_i       (ctx_cfg),
+      .init_i          (init),
+      .ready_o         (ready),
+      .faulted_o       (faulted),
+      .free_count_o    (free_count),
+      .list_pages_o    (list_pages),
+      .vertex_pages_o  (vertex_pages),
+      .page_req_valid_i(page_req_valid),
+      .page_req_ready_o(page_req_ready),
+      .page_req_i      (page_req),
+      .page_rsp_valid_o(page_rsp_valid),
+      .page_rsp_ready_i(page_rsp_ready),
+      .page_rsp_o      (page_rsp),
+      .ctx_bound_i     (ctx_bound),
+      .ctx_pass_i      (ctx_pass),
+      .ctx_hold_i      (ctx_hold),
+      .ctx_abort_i     (ctx_abort),
+      .bin_ctx_i       (bin_ctx),
+      .oldest_valid_i  (oldest_valid),
+      .oldest_eop_i    (oldest_eop),
+      .oldest_attr_i   (oldest_attr),
+      .low_mark_off_i  (low_mark_off),
+      .overflow_o      (overflow),
+      .resume_ok_o     (resume_ok),
+      .lpage_req_i     (lpage_req),
+      .lpage_ctx_i     (lpage_ctx),
+      .lpage_gnt_o     (lpage_gnt),
+      .lpage_fail_o    (lpage_fail),
+      .lpage_o         (lpage),
+      .free_valid_i    (free_valid),
+      .free_ready_o    (free_ready),
+      .free_i          (free_req),
+      .free_done_o     (free_done),
+      .rebuild_i       (rebuild),
+      .heap_error_o    (heap_error),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .err_o           (err)
+  );
+
+  tb_hp_mem #(
+      .SEED(7)
+  ) u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int unsigned seed;
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle;
+  int unsigned pages;
+  int owner[];  // FREE, FREEING or ctx*2+kind
+  int unsigned plog[2*NUM_CTX][$];  // pages in grant order per log
+  int oldest_page[NUM_CTX];
+  int unsigned expect_rsp[$];  // 0..pages-1, or -1 for aborted
+  int unsigned grants;
+  int unsigned frees_done;
+  int unsigned cap_checks;
+  bit freeing;
+  int free_log[2];
+  int unsigned stall_cycles[NUM_CTX];
+  bind tpz_heap tpz_heap_props u_props (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .running_i   (running),
+      .grant_i     (pop_fire),
+      .grant_page_i(stack_pop_page),
+      .push_i      (push_fire),
+      .push_page_i (push_page),
+      .free_count_i(free_count),
+      .heap_pages_i(heap_cfg_i.heap_pages)
+  );
+  bit          run_traffic;
+  bit          manual;
+  string       phase;
+  int unsigned req_pct;
+  int unsigned lpage_pct;
+
+  function automatic void check(bit cond, string what);
+    if (cond) passed++;
+    else begin
+      failed++;
+      if (failed < 50) $display("tb_heap: ERROR %s (cycle %0d, %s)", what, cycle, phase);
+    end
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned lo, int unsigned hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic int held_count();
+    int n = 0;
+    foreach (owner[p]) if (owner[p] != FREE) n++;
+    return n;
+  endfunction
+
+  function automatic int model_ahead(int ctx);
+    int pos = -1;
+    if (ctx != bin_ctx) return plog[ctx*2+1].size();
+    for (int i = 0; i < plog[ctx*2+1].size(); i++) begin
+      if (plog[ctx*2+1][i] == oldest_page[ctx]) pos = i;
+    end
+    return plog[ctx*2+1].size() - pos - 1;
+  endfunction
+
+  function automatic void model_reset();
+    owner = new[pages];
+    foreach (owner[p]) owner[p] = FREE;
+    for (int log = 0; log < 2 * NUM_CTX; log++) plog[log].delete();
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) oldest_page[ctx] = -1;
+    oldest_valid = 1'b0;
+    expect_rsp.delete();
+    freeing = 1'b0;
+  endfunction
+
+  // A grant moves a free page to a log
+  function automatic void model_grant(int log, int unsigned page);
+    check(page < pages, $sformatf("page %0d out of range", page));
+    if (page < pages) begin
+      check(owner[page] == FREE, $sformatf("page %0d granted while held by %0d", page, owner[page]
+            ));
+      owner[page] = log;
+    end
+    if (log[0] == 1'b1) begin
+      check(model_ahead(log / 2) < int'(heap_cfg.vertex_cap), $sformatf(
+            "vertex cap exceeded in ctx %0d", log / 2));
+      cap_checks++;
+    end
+    plog[log].push_back(page);
+    grants++;
+  endfunction
+
+  // Pages a free request will return, marked until the heap pushes them
+  function automatic void model_free(free_req_t req);
+    int logs[$];
+    case (req.kind)
+      FREE_LIST_ALL:   logs = '{req.ctx * 2};
+      FREE_VERTEX_ALL: logs = '{req.ctx * 2 + 1};
+      FREE_VERTEX_TO:  logs = '{req.ctx * 2 + 1};
+      default:         logs = '{req.ctx * 2, req.ctx * 2 + 1};
+    endcase
+    foreach (logs[i]) begin
+      int log = logs[i];
+      int stop = plog[log].size();
+      if (req.kind == FREE_VERTEX_TO) begin
+        for (int k = plog[log].size() - 1; k >= 0; k--) begin
+          if (plog[log][k] == req.keep_page) stop = k;
+        end
+      end
+      for (int k = 0; k < stop; k++) begin
+        owner[plog[log][0]] = FREEING;
+        void'(plog[log].pop_front());
+      end
+    end
+    if (req.kind == FREE_VERTEX_ALL || req.kind == FREE_CONTEXT) begin
+      oldest_page[req.ctx] = -1;
+      if (req.ctx == bin_ctx) oldest_valid = 1'b0;
+    end
+    freeing = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("tb_heap: watchdog expired in phase '%s' at cycle %0d", phase, cycle);
+      $display("tb_heap: ready %0d error %0d free %0d state %0d req %0d lreq %0d freeing %0d",
+               ready, heap_error, free_count, u_dut.state_q, page_req_valid, lpage_req,
+               u_dut.free_busy);
+      $display(
+          "tb_heap: pass %0d abort %b rsp %0d found %0d take %0d idle %0d rbp %0d wb %0d ab %0d wt %0d rt %0d",
+          page_req.pass, ctx_abort, page_rsp_valid, u_dut.req_found, u_dut.pp_take, u_dut.axi_idle,
+          u_dut.rebuild_pend_q, u_dut.u_axi.wr_busy_q, u_dut.u_axi.ar_busy_q, u_dut.u_axi.wt_count,
+          u_dut.u_axi.rt_count);
+      $display("tb_heap: %0d passed, %0d failed", passed, failed + 1);
+      $error("tb_heap: FAILED");
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Grants and pushes, in the order the heap applies them
+      if (u_dut.push_fire) begin
+        int unsigned page;
+        page = u_dut.push_page;
+        check(page < pages && owner[page] == FREEING, $sformatf(
+              "page %0d pushed but not being freed", page));
+        if (page < pages) owner[page] = FREE;
+      end
+      if (u_dut.pp_grant) model_grant(u_dut.req_ctx * 2 + 1, u_dut.stack_pop_page);
+      if (u_dut.lp_grant) model_grant(lpage_ctx * 2, u_dut.stack_pop_page);
+      if (u_dut.pp_take)
+        expect_rsp.push_back(u_dut.pp_abort ? 32'hffff_ffff : u_dut.stack_pop_page);
+      if (free_valid && free_ready) model_free(free_req);
+
+      // Responses
+      if (page_rsp_valid && page_rsp_ready) begin
+        int unsigned want;
+        want = expect_rsp.pop_front();
+        if (want == 32'hffff_ffff)
+          check(page_rsp.status == PAGE_ABORTED, "abort response expected");
+        else
+          check(page_rsp.status == PAGE_OK && page_rsp.addr == HEAP_BASE + (ADDR_W'(want) << 12),
+                "page response address");
+      end
+      if (lpage_gnt) check(lpage_req, "list grant without request");
+
+      // Counts at rest
+      if (free_done) begin
+        foreach (owner[p])
+        if (owner[p] == FREEING) begin
+          check(1'b0, $sformatf("page %0d not returned by the free", p));
+          owner[p] = FREE;
+        end
+        freeing = 1'b0;
+        frees_done++;
+      end
+      if (ready && !freeing && !u_dut.free_busy && !u_dut.push_fire && !u_dut.pop_fire) begin
+        int list_n  [NUM_CTX];
+        int vertex_n[NUM_CTX];
+        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+          list_n[ctx]   = plog[ctx*2].size();
+          vertex_n[ctx] = plog[ctx*2+1].size();
+          if (list_pages[ctx] != list_n[ctx] || vertex_pages[ctx] != vertex_n[ctx]) begin
+            check(1'b0, $sformatf(
+                  "ctx %0d counts %0d/%0d, model %0d/%0d",
+                  ctx,
+                  list_pages[ctx],
+                  vertex_pages[ctx],
+                  list_n[ctx],
+                  vertex_n[ctx]
+                  ));
+          end
+        end
+        if (free_count != pages - held_count())
+          check(1'b0, $sformatf("free count %0d, model %0d", free_count, pages - held_count()));
+      end
+
+      // Watermarks
+      if (ready && !low_mark_off && free_count < heap_cfg.low_mark)
+        check(overflow == '1, "overflow below the low watermark");
+      if (ready) check(resume_ok == (free_count >= heap_cfg.resume_mark), "resume_ok");
+      if (err.valid) check(err.cls == CLS_HEAP && err.code == ERR_BUS, "error report class");
+    end
+  end
+
+  // Traffic classes seen on the port
+  int unsigned stack_writes, stack_reads, log_writes, log_reads;
+  always @(posedge clk) begin
+    if (rst_n && axi_req.aw_valid && axi_rsp.aw_ready) begin
+      if (axi_req.aw.addr >= LOG_BASE) log_writes++;
+      else stack_writes++;
+    end
+    if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready) begin
+      if (axi_req.ar.addr >= LOG_BASE) log_reads++;
+      else stack_reads++;
+    end
+  end
+
+  // Progress: a vertex request that the rules allow is answered
+  always @(posedge clk) begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (rst_n && ready && run_traffic && page_req_valid && !page_req_ready && ctx_bound[ctx]
+          && ctx_pass[ctx] == page_req.pass && !ctx_hold[ctx] && !ctx_abort[ctx]
+          && !freeing && model_ahead(
+              ctx
+          ) + 2 < int'(heap_cfg.vertex_cap) && pages - held_count() > 2) begin
+        stall_cycles[ctx]++;
+        if (stall_cycles[ctx] == 400)
+          check(1'b0, $sformatf("vertex request for ctx %0d stalls", ctx));
+      end else stall_cycles[ctx] = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (manual) begin
+      page_rsp_ready <= 1'b1;
+    end else if (!rst_n) begin
+      page_req_valid <= 1'b0;
+      lpage_req      <= 1'b0;
+      page_rsp_ready <= 1'b0;
+    end else begin
+      page_rsp_ready <= ($urandom % 100) < 70;
+      if (!page_req_valid || page_req_ready) begin
+        page_req_valid <= run_traffic && (($urandom % 100) < req_pct);
+        page_req.pass  <= ctx_pass[$urandom%NUM_CTX];
+      end
+      if (lpage_req && (lpage_gnt || lpage_fail)) lpage_req <= 1'b0;
+      else if (!lpage_req && run_traffic && (($urandom % 100) < lpage_pct)) begin
+        lpage_req <= 1'b1;
+        lpage_ctx <= $urandom % NUM_CTX;
+      end
+    end
+  end
+
+  // Oldest primitive of the binning context walks forward through its pages
+  always @(posedge clk) begin
+    if (rst_n && run_traffic && ($urandom % 100) < 3) begin
+      int log;
+      int pos;
+      log = bin_ctx * 2 + 1;
+      pos = -1;
+      for (int i = 0; i < plog[log].size(); i++) if (plog[log][i] == oldest_page[bin_ctx]) pos = i;
+      if (pos + 1 < plog[log].size()) begin
+        oldest_page[bin_ctx] = plog[log][pos+1];
+        oldest_valid <= 1'b1;
+        oldest_eop <= 1'b0;
+        oldest_attr  <= HEAP_BASE + (ADDR_W'(plog[log][pos+1]) << 12) + ADDR_W'(($urandom % 128) * 32);
+      end
+    end
+  end
+
+  task automatic set_bin(int ctx);
+    bin_ctx = CTX_W'(ctx);
+    oldest_valid = (oldest_page[ctx] >= 0);
+    oldest_attr = HEAP_BASE + (ADDR_W'(oldest_page[ctx]) << 12);
+  endtask
+
+  task automatic grant_list(int ctx, int unsigned n);
+    repeat (n) begin
+      lpage_req <= 1'b1;
+      lpage_ctx <= CTX_W'(ctx);
+      do @(negedge clk); while (!lpage_gnt && !lpage_fail);
+      @(posedge clk);
+      lpage_req <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_free(int ctx, free_kind_e kind, int keep);
+    @(posedge clk);
+    free_valid         <= 1'b1;
+    free_req.ctx       <= CTX_W'(ctx);
+    free_req.kind      <= kind;
+    free_req.keep_page <= PAGE_W'(keep);
+    do @(negedge clk); while (!free_ready && !heap_error);
+    @(posedge clk);
+    free_valid <= 1'b0;
+    if (heap_error) return;
+    do @(negedge clk); while (!free_done && !heap_error);
+    @(posedge clk);
+  endtask
+
+  task automatic wait_ready();
+    int unsigned limit = 0;
+    while (!ready && limit < 100_000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(ready, "heap ready");
+  endtask
+
+  task automatic do_init();
+    oldest_valid = 1'b0;
+    @(posedge clk);
+    init <= 1'b1;
+    @(posedge clk);
+    init <= 1'b0;
+    @(posedge clk);
+    wait_ready();
+    model_reset();
+  endtask
+
+  // Free the binning context's vertex pages up to its oldest page, then its lists
+  task automatic fence_free(int ctx);
+    if (oldest_page[ctx] >= 0) do_free(ctx, FREE_VERTEX_TO, oldest_page[ctx]);
+    do_free(ctx, FREE_LIST_ALL, 0);
+  endtask
+
+  task automatic traffic(int unsigned cycles, int unsigned req, int unsigned lreq);
+    manual      = 1'b0;
+    req_pct     = req;
+    lpage_pct   = lreq;
+    run_traffic = 1'b1;
+    wait_cycles(cycles);
+    run_traffic = 1'b0;
+    wait_cycles(20);
+    begin
+      int unsigned stuck = 0;
+      logic [NUM_CTX-1:0] abort_entry = ctx_abort;
+      ctx_hold = '0;
+      while (page_req_valid || lpage_req) begin
+        @(posedge clk);
+        stuck++;
+        // After a heap error the sequencer aborts both contexts
+        if (heap_error) begin
+          ctx_abort    = '1;
+          oldest_valid = 1'b0;
+        end
+        // A request that waits on an empty heap or on the cap is released by
+        // freeing its context
+        if (stuck == 300 && page_req_valid && ready) begin
+          for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+            if (ctx_pass[ctx] == page_req.pass) do_free(ctx, FREE_CONTEXT, 0);
+          end
+          stuck = 0;
+        end
+      end
+      ctx_abort = abort_entry;
+    end
+    wait_cycles(5);
+    manual = 1'b1;
+  endtask
+
+  task automatic error_and_rebuild(string what);
+    int unsigned limit = 0;
+    phase = what;
+    while (!heap_error && limit < 20_000) begin
+      @(posedge clk);
+      limit++;
+    end
+    check(heap_error, $sformatf("heap error after %s", what));
+    if (!heap_error) return;
+    check(!ready, $sformatf("allocation stops after %s", what));
+    ctx_abort    = '1;
+    oldest_valid = 1'b0;
+    traffic(200, 30, 5);
+    ctx_abort = '0;
+    @(posedge clk);
+    rebuild <= 1'b1;
+    @(posedge clk);
+    rebuild <= 1'b0;
+    wait_ready();
+    check(!heap_error && !faulted, $sformatf("rebuild after %s", what));
+    check(free_count == pages, $sformatf("every page free after rebuild (%s)", what));
+    model_reset();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    void'($urandom(seed));
+    pages                = rand_range(180, 420);
+
+    heap_cfg             = '0;
+    heap_cfg.heap_base   = HEAP_BASE;
+    heap_cfg.heap_pages  = (PAGE_W + 1)'(pages);
+    heap_cfg.stack_base  = STACK_BASE;
+    heap_cfg.low_mark    = (PAGE_W + 1)'(pages / 8);
+    heap_cfg.resume_mark = (PAGE_W + 1)'(pages / 4);
+    heap_cfg.vertex_cap  = 8'(rand_range(6, 20));
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      ctx_cfg[ctx]                 = '0;
+      ctx_cfg[ctx].list_log_base   = LOG_BASE + ADDR_W'(2 * ctx * LOG_STRIDE);
+      ctx_cfg[ctx].vertex_log_base = LOG_BASE + ADDR_W'((2 * ctx + 1) * LOG_STRIDE);
+    end
+    ctx_bound      = '1;
+    ctx_pass       = {8'd21, 8'd20};
+    ctx_hold       = '0;
+    ctx_abort      = '0;
+    bin_ctx        = '0;
+    oldest_valid   = 1'b0;
+    oldest_eop     = 1'b0;
+    oldest_attr    = '0;
+    low_mark_off   = 1'b0;
+    init           = 1'b0;
+    rebuild        = 1'b0;
+    free_valid     = 1'b0;
+    free_req       = '0;
+    run_traffic    = 1'b0;
+    manual         = 1'b1;
+    page_req_valid = 1'b0;
+    page_req       = '0;
+    lpage_req      = 1'b0;
+    lpage_ctx      = '0;
+    model_reset();
+
+    // Reset
+    phase = "Reset";
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(!ready && !faulted && !page_req_ready && !lpage_gnt && !free_ready, "quiet out of reset");
+    $display("tb_heap: seed %0d, %0d pages, cap %0d", seed, pages, heap_cfg.vertex_cap);
+
+    // Initialization image
+    phase = "Initialization image";
+    do_init();
+    for (int slot = 0; slot < (pages / 16) * 16; slot++) begin
+      if (u_mem.read_word(STACK_BASE + slot * 4) != pages - 1 - slot)
+        check(1'b0, $sformatf("stack slot %0d after init", slot));
+    end
+    check(free_count == pages, "free count after init");
+
+    // First allocation takes page 0
+    phase = "First allocation takes page 0";
+    @(posedge clk);
+    lpage_req <= 1'b1;
+    lpage_ctx <= 1'b0;
+    do @(negedge clk); while (!lpage_gnt && !lpage_fail);
+    @(posedge clk);
+    check(lpage_gnt && lpage == 0, "page 0 allocated first");
+    lpage_req <= 1'b0;
+
+    // Random allocation with hold, overlap and fence frees
+    phase = "Random allocation with hold, overlap and fence frees";
+    for (int round = 0; round < 6; round++) begin
+      set_bin(round % NUM_CTX);
+      ctx_hold = (round == 3) ? 2'b10 : 2'b00;
+      traffic(rand_range(300, 900), 40, 6);
+      fence_free(bin_ctx);
+      if (round % 2 == 1) do_free(1 - bin_ctx, FREE_CONTEXT, 0);
+    end
+    ctx_hold = '0;
+
+    // Exhaust the heap: list requests fail and overflow is raised
+    phase = "Exhaust the heap: list requests fail and overflow is raised";
+    heap_cfg.vertex_cap = 8'd255;
+    set_bin(1);
+    traffic(3000, 0, 40);
+    check(free_count < heap_cfg.low_mark, "heap drained below the low watermark");
+    low_mark_off = 1'b1;
+    wait_cycles(2);
+    check(overflow == '0 || free_count == 0, "low watermark ignored while off");
+    low_mark_off = 1'b0;
+    while (free_count != 0) begin
+      traffic(200, 0, 60);
+    end
+    @(posedge clk);
+    lpage_req <= 1'b1;
+    lpage_ctx <= 1'b1;
+    do @(negedge clk); while (!lpage_gnt && !lpage_fail);
+    @(posedge clk);
+    check(lpage_fail, "list page request fails on an empty heap");
+    lpage_req <= 1'b0;
+    check(overflow[1], "overflow after a failed allocation");
+    page_req_valid <= 1'b1;
+    page_req.pass  <= ctx_pass[0];
+    wait_cycles(50);
+    check(!page_rsp_valid && page_req_valid, $sformatf(
+          "vertex request waits on an empty heap (free %0d, rsp %0d, req %0d)",
+          free_count,
+          page_rsp_valid,
+          page_req_valid
+          ));
+    check(overflow[0], "overflow while a vertex request waits on an empty heap");
+    do_free(1, FREE_CONTEXT, 0);
+    do @(negedge clk); while (!page_req_ready);
+    @(posedge clk);
+    page_req_valid <= 1'b0;
+    wait_cycles(4);
+    do_free(0, FREE_CONTEXT, 0);
+    check(free_count == pages, "every page back after freeing both contexts");
+
+    // A pass that is not bound waits, and an aborted one is answered at once
+    phase = "A pass that is not bound waits, and an aborted one is answered at once";
+    heap_cfg.vertex_cap = 8'd16;
+    @(posedge clk);
+    page_req_valid <= 1'b1;
+    page_req.pass  <= 8'd99;
+    wait_cycles(60);
+    check(page_req_valid && !page_rsp_valid, "request for an unbound pass waits");
+    ctx_pass[1] = 8'd99;
+    do @(negedge clk); while (!page_req_ready);
+    @(posedge clk);
+    page_req_valid <= 1'b0;
+    wait_cycles(10);
+    ctx_abort = 2'b01;
+    @(posedge clk);
+    page_req_valid <= 1'b1;
+    page_req.pass  <= ctx_pass[0];
+    do @(negedge clk); while (!page_req_ready);
+    @(posedge clk);
+    page_req_valid <= 1'b0;
+    wait_cycles(10);
+    ctx_abort   = '0;
+    ctx_pass[1] = 8'd21;
+    do_free(1, FREE_CONTEXT, 0);
+
+    // Errors on a stack spill, a stack fill, a log write and a log read
+    phase = "Errors on a stack spill, a stack fill, a log write and a log read";
+    traffic(600, 50, 5);
+    u_mem.err_wr_lo    = STACK_BASE;
+    u_mem.err_wr_hi    = STACK_BASE + 40'h10_0000;
+    u_mem.err_wr_count = 1;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    error_and_rebuild("stack spill");
+
+    u_mem.err_rd_lo    = STACK_BASE;
+    u_mem.err_rd_hi    = STACK_BASE + 40'h10_0000;
+    u_mem.err_rd_count = 1;
+    traffic(1500, 60, 10);
+    error_and_rebuild("stack fill");
+
+    u_mem.err_wr_lo    = LOG_BASE;
+    u_mem.err_wr_hi    = LOG_BASE + 40'h100_0000;
+    u_mem.err_wr_count = 1;
+    traffic(800, 50, 5);
+    error_and_rebuild("log write");
+
+    traffic(800, 50, 5);
+    grant_list(0, 40);
+    wait_cycles(300);
+    u_mem.err_rd_lo    = LOG_BASE;
+    u_mem.err_rd_hi    = LOG_BASE + 40'h100_0000;
+    u_mem.err_rd_count = 1;
+    ctx_abort = 2'b01;
+    do_free(0, FREE_CONTEXT, 0);
+    ctx_abort = '0;
+    error_and_rebuild("log read");
+
+    // A failed rebuild leaves the heap faulted until it is initialized
+    phase = "A failed rebuild leaves the heap faulted until it is initialized";
+    u_mem.err_wr_lo    = LOG_BASE;
+    u_mem.err_wr_hi    = LOG_BASE + 40'h100_0000;
+    u_mem.err_wr_count = 1;
+    traffic(800, 50, 5);
+    wait_cycles(200);
+    check(heap_error, "error on a log write before the failed rebuild");
+    u_mem.err_wr_lo    = STACK_BASE;
+    u_mem.err_wr_hi    = STACK_BASE + 40'h10_0000;
+    u_mem.err_wr_count = 1000;
+    oldest_valid       = 1'b0;
+    @(posedge clk);
+    rebuild <= 1'b1;
+    @(posedge clk);
+    rebuild <= 1'b0;
+    wait_cycles(3000);
+    check(faulted && !ready && heap_error, "faulted after a failed rebuild");
+    u_mem.err_wr_count = 0;
+    do_init();
+    check(!faulted && !heap_error && free_count == pages, "initialized after a fault");
+
+    // Reset in mid-traffic, with requests present in the first clock after it
+    phase = "Reset in mid-traffic, with requests present in the first clock after it";
+    fork
+      traffic(400, 50, 10);
+      begin
+        wait_cycles(200);
+        rst_n = 1'b0;
+        run_traffic = 1'b0;
+        manual = 1'b1;
+        page_req_valid <= 1'b0;
+        lpage_req      <= 1'b0;
+        wait_cycles(3);
+        rst_n          <= 1'b1;
+        page_req_valid <= 1'b1;
+        page_req.pass  <= ctx_pass[0];
+        lpage_req      <= 1'b1;
+        @(posedge clk);
+        #0.1;
+        check(!page_req_ready && !ready && !free_ready, "no grant in the first clock after reset");
+        @(posedge clk);
+        check(lpage_fail && !lpage_gnt, "list request refused before initialization");
+        page_req_valid <= 1'b0;
+        lpage_req      <= 1'b0;
+      end
+    join
+    do_init();
+    traffic(500, 50, 10);
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    check(free_count == pages, "no page lost at the end");
+
+    $display("tb_heap: %0d grants, %0d frees, %0d cap checks, %0d memory errors injected", grants,
+             frees_done, cap_checks, u_mem.errors_given);
+    $display("tb_heap: bursts: %0d stack writes, %0d stack reads, %0d log writes, %0d log reads",
+             stack_writes, stack_reads, log_writes, log_reads);
+    check(stack_reads > 0 && log_writes > 0 && log_reads > 0, "every burst kind exercised");
+    $display("tb_heap: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("tb_heap: FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,618 @@
+// =============================================================================
+// tb_list_writer.sv : list writer unit testbench
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_list_writer;
+
+  import tpz_pkg::*;
+
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam logic [ADDR_W-1:0] HEAP_BASE = 40'h01_0000_0000;
+  localparam logic [ADDR_W-1:0] TABLE0 = 40'h00_2000_0000;
+  localparam logic [ADDR_W-1:0] TABLE1 = 40'h00_3000_0000;
+  localparam int unsigned FRAME_TILES = 8160;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                                      clk;
+  logic                                      rst_n;
+  heap_cfg_t                                 heap_cfg;
+  ctx_cfg_t       [NUM_CTX-1:0]              ctx_cfg;
+  partition_t     [NUM_CTX-1:0]              ctx_part;
+  logic           [NUM_CTX-1:0][EPOCH_W-1:0] epoch;
+  logic                                      entry_valid;
+  logic                                      entry_ready;
+  bin_entry_t                                entry;
+  logic                                      commit;
+  logic                                      eop_done;
+  logic                                      pipe_flush;
+  logic                                      epoch_change;
+  logic                                      tail_flush;
+  logic                                      tail_flush_done;
+  logic                                      idle;
+  logic                                      res_start;
+  logic                                      res_valid;
+  logic                                      res_ready;
+  resident_tile_t                            res;
+  logic                                      res_done;
+  logic                                      lpage_req;
+  logic           [  CTX_W-1:0]              lpage_ctx;
+  logic                                      lpage_gnt;
+  logic                                      lpage_fail;
+  logic           [ PAGE_W-1:0]              lpage;
+  axi_hp_req_t                               axi_req;
+  axi_hp_rsp_t                               axi_rsp;
+  err_report_t                               err;
+
+  tpz_list_writer u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .heap_cfg_i       (heap_cfg),
+      .ctx_cfg_i        (ctx_cfg),
+      .ctx_part_i       (ctx_part),
+      .epoch_i          (epoch),
+      .entry_valid_i    (entry_valid),
+      .entry_ready_o    (entry_ready),
+      .entry_i          (entry),
+      .commit_o         (commit),
+      .eop_done_o       (eop_done),
+      .flush_i          (pipe_flush),
+      .epoch_change_i   (epoch_change),
+      .tail_flush_i     (tail_flush),
+      .tail_flush_done_o(tail_flush_done),
+      .idle_o           (idle),
+      .res_start_i      (res_start),
+      .res_valid_o      (res_valid),
+      .res_ready_i      (res_ready),
+      .res_o            (res),
+      .res_done_o       (res_done),
+      .lpage_req_o      (lpage_req),
+      .lpage_ctx_o      (lpage_ctx),
+      .lpage_gnt_i      (lpage_gnt),
+      .lpage_fail_i     (lpage_fail),
+      .lpage_i          (lpage),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp),
+      .err_o            (err)
+  );
+
+  tb_hp_mem #(
+      .SEED(11)
+  ) u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model: the entries of every tile's list, in order
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned seq;
+    longint      rec;
+  } ref_entry_t;
+
+  ref_entry_t  lists         [NUM_CTX] [int][$];
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle;
+  int unsigned seed;
+  int unsigned commits;
+  int unsigned prims_sent;
+  int unsigned next_page;
+  int unsigned pages_granted;
+  int unsigned seq_q;
+  int unsigned epoch_prims   [      $];
+  int unsigned commit_base;
+  longint      rec_q;
+  string       phase;
+  bit          random_valid;
+  bit          stop_sending;
+
+  function automatic void check(bit cond, string what);
+    if (cond) passed++;
+    else begin
+      failed++;
+      if (failed < 40) $display("tb_list_writer: ERROR %s (cycle %0d, %s)", what, cycle, phase);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("tb_list_writer: watchdog expired in phase '%s' at cycle %0d", phase, cycle);
+      $display("tb_list_writer: %0d passed, %0d failed", passed, failed + 1);
+      $error("tb_list_writer: FAILED");
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && commit) commits++;
+  end
+  int unsigned entries_sent, entries_taken;
+  always @(posedge clk) begin
+    if (rst_n && entry_valid && entry_ready) entries_taken++;
+  end
+
+  // List pages, distinct and in order, after a short random delay
+  int unsigned page_wait;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lpage_gnt  <= 1'b0;
+      lpage_fail <= 1'b0;
+      page_wait = 0;
+    end else begin
+      lpage_gnt <= 1'b0;
+      if (lpage_req && !lpage_gnt) begin
+        page_wait++;
+        if (page_wait > 2 + ($urandom % 4)) begin
+          lpage_gnt <= 1'b1;
+          lpage     <= PAGE_W'(next_page);
+          next_page++;
+          pages_granted++;
+          page_wait = 0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) check(1'b0, $sformatf("bus error reported at %h", err.addr));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory decoding
+  // ---------------------------------------------------------------------------
+  function automatic logic [ADDR_W-1:0] table_base(int ctx);
+    return ctx == 0 ? TABLE0 : TABLE1;
+  endfunction
+
+  function automatic bit [255:0] read_entry(int ctx, int tile);
+    bit [255:0] value;
+    for (int b = 0; b < 32; b++) value[8*b+:8] = u_mem.read_byte(table_base(ctx) + tile * 32 + b);
+    return value;
+  endfunction
+
+  // Walk one list from memory and compare it with the model, entry by entry.
+  // With partial set, the list may end in a prefix of the entries after
+  // 'allowed', which belong to the primitive cut by a fence.
+  function automatic void compare_list(int ctx, int tile, int unsigned extra_seq, bit partial);
+    table_entry_t te;
+    ref_entry_t   got      [$];
+    int unsigned  chunk;
+    int unsigned  offset;
+    int unsigned  last_seq;
+    longint       last_rec;
+    int unsigned  steps;
+    ref_entry_t   want     [$];
+
+    te = table_entry_t'(read_entry(ctx, tile));
+    if (lists[ctx].exists(tile)) want = lists[ctx][tile];
+    if (te.epoch != epoch[ctx]) begin
+      check(want.size() == 0, $sformatf(
+            "ctx %0d tile %0d has no list, model has %0d entries", ctx, tile, want.size()));
+      return;
+    end
+    chunk  = te.head_chunk;
+    offset = 0;
+    steps  = 0;
+    while (!(chunk == te.tail_chunk && offset == te.tail_offset) && steps < 100000) begin
+      longint base = HEAP_BASE + longint'(chunk) * 64;
+      byte unsigned b0 = u_mem.read_byte(base + offset);
+      steps++;
+      if (offset >= 60 || b0 == ENTRY_PAD) begin
+        chunk  = u_mem.read_word(base + 60);
+        offset = 0;
+        continue;
+      end
+      if (b0[7]) begin
+        bit [63:0] word;
+        ref_entry_t entry_value;
+        for (int b = 0; b < 8; b++) word[8*b+:8] = u_mem.read_byte(base + offset + b);
+        check(word[63:60] == 0, "long entry reserved bits");
+        entry_value.seq = word[31:8];
+        entry_value.rec = {word[6:0], word[59:32]};
+        got.push_back(entry_value);
+        offset += 8;
+      end else begin
+        ref_entry_t   entry_value;
+        byte unsigned b1 = u_mem.read_byte(base + offset + 1);
+        if (got.size() == 0) begin
+          check(1'b0, $sformatf("ctx %0d tile %0d list starts with a short entry", ctx, tile));
+          return;
+        end
+        entry_value.seq = got[$].seq + b0[6:0];
+        entry_value.rec = (got[$].rec & ~longint'(127)) + (got[$].rec & 127) + b1[6:0];
+        check(b1[7] == 0 && (got[$].rec & 127) + b1[6:0] < 128, "short entry record delta");
+        got.push_back(entry_value);
+        offset += 2;
+      end
+    end
+    check(steps < 100000, "list walk ends");
+
+    if (partial && got.size() > want.size()) begin
+      for (int k = want.size(); k < got.size(); k++) begin
+        check(got[k].seq == extra_seq, $sformatf(
+              "ctx %0d tile %0d entry %0d beyond the model", ctx, tile, k));
+      end
+      while (got.size() > want.size()) void'(got.pop_back());
+    end
+    if (got.size() != want.size()) begin
+      check(1'b0, $sformatf(
+            "ctx %0d tile %0d has %0d entries, model %0d", ctx, tile, got.size(), want.size()));
+      return;
+    end
+    foreach (want[k]) begin
+      if (got[k].seq != want[k].seq || got[k].rec != want[k].rec) begin
+        check(1'b0, $sformatf(
+              "ctx %0d tile %0d entry %0d: seq %0d rec %h, model seq %0d rec %h",
+              ctx,
+              tile,
+              k,
+              got[k].seq,
+              got[k].rec,
+              want[k].seq,
+              want[k].rec
+              ));
+        return;
+      end
+    end
+    passed++;
+    if (want.size() != 0 && !partial) begin
+      check(te.first_seq == want[0].seq && te.last_seq == want[$].seq && te.last_rec == want[$].rec,
+            $sformatf("ctx %0d tile %0d table fields", ctx, tile));
+    end
+  endfunction
+
+  task automatic compare_all(int ctx, bit partial, int unsigned extra_seq);
+    foreach (lists[ctx][tile]) compare_list(ctx, tile, extra_seq, partial);
+    // A sample of untouched tiles must still read as empty
+    for (int k = 0; k < 200; k++) begin
+      int tile = $urandom % FRAME_TILES;
+      if (!lists[ctx].exists(tile)) compare_list(ctx, tile, 0, 1'b0);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  // Inputs change a little after the edge, and outputs are sampled between
+  // edges, so no simulator can order them against the DUT's registers
+  task automatic step();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) step();
+  endtask
+
+  task automatic send(bin_entry_t item);
+    if (stop_sending) return;
+    entry       = item;
+    entry_valid = 1'b1;
+    do @(negedge clk); while (!entry_ready);
+    step();
+    entries_sent++;
+    entry_valid = 1'b0;
+    while (random_valid && ($urandom % 100) < 20) step();
+  endtask
+
+  // One primitive over the given tiles
+  task automatic send_prim(int ctx, int tiles[$], bit record = 1'b1);
+    bin_entry_t item;
+    seq_q += 1 + (($urandom % 100) < 10 ? $urandom % 400 : $urandom % 3);
+    if (($urandom % 100) < 8) rec_q += 128 + $urandom % 4096;
+    else rec_q += $urandom % 40;
+    rec_q &= (longint'(1) << REC_W) - 1;
+    item     = '0;
+    item.ctx = CTX_W'(ctx);
+    item.seq = SEQ_W'(seq_q);
+    item.rec = REC_W'(rec_q);
+    epoch_prims.push_back(seq_q);
+    if (tiles.size() == 0) begin
+      item.no_tile = 1'b1;
+      item.last    = 1'b1;
+      send(item);
+    end
+    foreach (tiles[k]) begin
+      ref_entry_t value;
+      item.tile = TILE_IDX_W'(tiles[k]);
+      item.last = (k == tiles.size() - 1);
+      if (record) begin
+        value.seq = seq_q;
+        value.rec = rec_q;
+        lists[ctx][tiles[k]].push_back(value);
+      end
+      send(item);
+    end
+    prims_sent++;
+  endtask
+
+  task automatic end_pass(int ctx);
+    bin_entry_t item;
+    item         = '0;
+    item.ctx     = CTX_W'(ctx);
+    item.eop     = 1'b1;
+    item.last    = 1'b1;
+    item.no_tile = 1'b1;
+    send(item);
+    do @(negedge clk); while (!eop_done);
+    step();
+    prims_sent++;
+    epoch_prims.push_back(0);
+  endtask
+
+  task automatic new_epoch(int ctx);
+    wait_cycles(2);
+    epoch[ctx] = epoch[ctx] + 1;
+    step();
+    epoch_change = 1'b1;
+    step();
+    epoch_change = 1'b0;
+    lists[ctx].delete();
+    epoch_prims.delete();
+    commit_base = commits;
+  endtask
+
+  // Random primitives over a window of tiles
+  task automatic random_prims(int ctx, int count, int tile_lo, int tile_hi, int max_tiles);
+    repeat (count) begin
+      int tiles[$];
+      int n = ($urandom % 100 < 5) ? 0 : 1 + $urandom % max_tiles;
+      if (stop_sending) break;
+      while (tiles.size() < n) begin
+        int tile = tile_lo + $urandom % (tile_hi - tile_lo + 1);
+        bit seen = 1'b0;
+        foreach (tiles[k]) if (tiles[k] == tile) seen = 1'b1;
+        if (!seen) tiles.push_back(tile);
+      end
+      send_prim(ctx, tiles);
+    end
+  endtask
+
+  // Entries per clock over a run of single-tile primitives
+  task automatic measure(string name, int ctx, int pattern[$], int count);
+    int unsigned start;
+    int unsigned stop;
+    int unsigned sent = 0;
+    random_valid = 1'b0;
+    start = cycle;
+    for (int k = 0; k < count; k++) begin
+      int tiles[$];
+      tiles.push_back(pattern[k%pattern.size()]);
+      send_prim(ctx, tiles);
+      sent++;
+    end
+    // The rate counts until the last entry is in the tail cache
+    while (commits - commit_base < epoch_prims.size()) step();
+    stop = cycle;
+    $display("tb_list_writer: rate %-28s %0d entries in %0d clocks, %0.3f per clock", name, sent,
+             stop - start, real'(sent) / real'(stop - start));
+    random_valid = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int pattern[$];
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    void'($urandom(seed));
+
+    heap_cfg              = '0;
+    heap_cfg.heap_base    = HEAP_BASE;
+    ctx_cfg               = '0;
+    ctx_cfg[0].table_base = TABLE0;
+    ctx_cfg[1].table_base = TABLE1;
+    ctx_part              = '0;
+    epoch                 = {32'd9, 32'd5};
+    entry_valid           = 1'b0;
+    entry                 = '0;
+    pipe_flush            = 1'b0;
+    epoch_change          = 1'b0;
+    tail_flush            = 1'b0;
+    res_start             = 1'b0;
+    res_ready             = 1'b1;
+    random_valid          = 1'b1;
+    seq_q                 = 0;
+    rec_q                 = 64'h1234_5000 >> 5;
+    phase                 = "reset";
+
+    rst_n                 = 1'b0;
+    wait_cycles(4);
+    check(!entry_ready && !res_valid && !lpage_req, "ready low in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(!entry_ready, "no entry taken in the first clock after reset");
+    wait_cycles(2);
+    check(idle && !commit && !eop_done, "idle out of reset");
+    $display("tb_list_writer: seed %0d", seed);
+
+    // Random entry streams over random tiles, one pass
+    phase = "random pass";
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 200;
+    random_prims(0, 3000, 0, 600, 4);
+    end_pass(0);
+    check(entries_taken == entries_sent, $sformatf(
+          "%0d entries taken, %0d sent", entries_taken, entries_sent));
+    check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits, prims_sent));
+    compare_all(0, 1'b0, 0);
+
+    // Double eviction of one tile within the memory latency, with writes of
+    // different IDs reordered by the memory
+    phase = "double eviction";
+    new_epoch(0);
+    u_mem.lat_min = 250;
+    u_mem.lat_max = 450;
+    for (int round = 0; round < 6; round++) begin
+      int tiles[$];
+      tiles = '{7};
+      send_prim(0, tiles);
+      random_prims(0, 140, 1000 + round * 140, 1000 + round * 140 + 139, 1);
+      send_prim(0, tiles);
+      random_prims(0, 140, 3000 + round * 140, 3000 + round * 140 + 139, 1);
+    end
+    end_pass(0);
+    compare_all(0, 1'b0, 0);
+    $display("tb_list_writer: %0d responses returned out of order", u_mem.reordered);
+    check(u_mem.reordered > 0, "memory reordered responses");
+
+    // Rates
+    phase = "rates";
+    new_epoch(0);
+    u_mem.lat_min = 200;
+    u_mem.lat_max = 200;
+    u_mem.ready_pct = 100;
+    u_mem.resp_pct = 100;
+    u_mem.reorder = 1'b0;
+    pattern = '{11, 12};
+    measure("A B A B", 0, pattern, 2000);
+    pattern = '{21, 22, 23};
+    measure("A B C A B C", 0, pattern, 2000);
+    pattern.delete();
+    for (int k = 0; k < 60; k++) pattern.push_back(100 + k * 3);
+    measure("mesh, 60 tiles", 0, pattern, 3000);
+    pattern.delete();
+    for (int k = 0; k < 4000; k++) pattern.push_back($urandom % FRAME_TILES);
+    measure("scattered, 8160 tiles", 0, pattern, 4000);
+    end_pass(0);
+    compare_all(0, 1'b0, 0);
+    u_mem.ready_pct = 80;
+    u_mem.resp_pct = 85;
+    u_mem.reorder = 1'b1;
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 300;
+
+    // Second context, then a fence in the first
+    phase = "second context";
+    new_epoch(1);
+    random_prims(1, 1500, 0, 300, 3);
+    end_pass(1);
+    compare_all(1, 1'b0, 0);
+
+    phase = "fence";
+    new_epoch(0);
+    random_prims(0, 1500, 0, 400, 3);
+    begin
+      int unsigned cut_seq;
+      int unsigned committed;
+      int unsigned residents;
+      int          seen      [int];
+      // Stop mid-stream: the pipeline is discarded and the tail flushed
+      // The stream stops wherever it is, possibly inside a primitive
+      fork
+        random_prims(0, 400, 0, 400, 3);
+        begin
+          wait_cycles(150);
+          stop_sending = 1'b1;
+        end
+      join
+      stop_sending = 1'b0;
+      entry_valid  = 1'b0;
+      step();
+      pipe_flush = 1'b1;
+      step();
+      pipe_flush = 1'b0;
+      committed  = commits;
+      step();
+      tail_flush = 1'b1;
+      step();
+      tail_flush = 1'b0;
+      do @(negedge clk); while (!tail_flush_done);
+      step();
+      check(commits == committed, "no commit after the pipeline is discarded");
+      // The model keeps the committed primitives, and the next one may be partial
+      cut_seq = 0;
+      for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+        if (cut_seq == 0) cut_seq = epoch_prims[j];
+        foreach (lists[0][tile]) begin
+          for (int k = lists[0][tile].size() - 1; k >= 0; k--) begin
+            if (lists[0][tile][k].seq == epoch_prims[j]) lists[0][tile].delete(k);
+          end
+        end
+      end
+      $display("tb_list_writer: fence after %0d of %0d primitives", committed - commit_base,
+               epoch_prims.size());
+      compare_all(0, 1'b1, cut_seq);
+
+      // Resident tiles and their first sequence numbers
+      res_ready = 1'b1;
+      step();
+      res_start = 1'b1;
+      step();
+      res_start = 1'b0;
+      residents = 0;
+      while (!res_done) begin
+        res_ready = ($urandom % 100) < 60;
+        @(negedge clk);
+        if (res_valid && res_ready) begin
+          table_entry_t te;
+          te = table_entry_t'(read_entry(0, res.tile));
+          check(!seen.exists(res.tile), "resident tile listed once");
+          seen[res.tile] = 1;
+          check(te.epoch == epoch[0] && te.first_seq == res.first_seq, $sformatf(
+                "resident tile %0d first sequence %0d", res.tile, res.first_seq));
+          residents++;
+        end
+        step();
+      end
+      $display("tb_list_writer: %0d resident tiles listed after the fence", residents);
+      check(residents > 0, "resident tiles after the fence");
+    end
+
+    // After the flush the context starts a new epoch, and the list pages were
+    // freed, so the writer asks for a new page
+    phase = "after fence";
+    new_epoch(0);
+    prims_sent = 0;
+    commits    = 0;
+    random_prims(0, 1000, 0, 200, 2);
+    end_pass(0);
+    check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits, prims_sent));
+    compare_all(0, 1'b0, 0);
+
+    // Reset in mid-traffic, then an entry in the first clock after it
+    phase = "reset in traffic";
+    fork
+      random_prims(0, 200, 0, 200, 2);
+      begin
+        wait_cycles(100);
+        stop_sending = 1'b1;
+      end
+    join
+    stop_sending = 1'b0;
+    rst_n = 1'b0;
+    entry_valid = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    entry_valid = 1'b1;
+    entry = '0;
+    @(negedge clk);
+    check(!entry_ready, "no entry taken in the first clock after reset");
+    step();
+    entry_valid = 1'b0;
+    wait_cycles(20);
+    check(idle, "idle after reset");
+
+    $display("tb_list_writer: %0d pages granted, %0d write beats, %0d read beats", pages_granted,
+             u_mem.write_beats, u_mem.read_beats);
+    $display("tb_list_writer: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("tb_list_writer: FAILED");
+    $finish;
+  end
+
+endmodule

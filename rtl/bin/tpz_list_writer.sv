@@ -1,0 +1,452 @@
+// =============================================================================
+// tpz_list_writer.sv : tail cache, chunks and tile table writes
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_list_writer
+  import tpz_pkg::*;
+  import tpz_lw_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  heap_cfg_t                                 heap_cfg_i,
+    input  ctx_cfg_t       [NUM_CTX-1:0]              ctx_cfg_i,
+    input  partition_t     [NUM_CTX-1:0]              ctx_part_i,
+    input  logic           [NUM_CTX-1:0][EPOCH_W-1:0] epoch_i,
+    // Entries from the walker
+    input  logic                                      entry_valid_i,
+    output logic                                      entry_ready_o,
+    input  bin_entry_t                                entry_i,
+    output logic                                      commit_o,
+    output logic                                      eop_done_o,
+    // Sequencer control
+    input  logic                                      flush_i,
+    input  logic                                      epoch_change_i,
+    input  logic                                      tail_flush_i,
+    output logic                                      tail_flush_done_o,
+    output logic                                      idle_o,
+    // Resident-tile lookup
+    input  logic                                      res_start_i,
+    output logic                                      res_valid_o,
+    input  logic                                      res_ready_i,
+    output resident_tile_t                            res_o,
+    output logic                                      res_done_o,
+    // List pages
+    output logic                                      lpage_req_o,
+    output logic           [  CTX_W-1:0]              lpage_ctx_o,
+    input  logic                                      lpage_gnt_i,
+    input  logic                                      lpage_fail_i,
+    input  logic           [ PAGE_W-1:0]              lpage_i,
+    // Memory
+    output axi_hp_req_t                               axi_req_o,
+    input  axi_hp_rsp_t                               axi_rsp_i,
+    output err_report_t                               err_o
+);
+
+  typedef enum logic [2:0] {
+    WK_IDLE,
+    WK_FLUSH_READ,
+    WK_FLUSH_PUSH,
+    WK_FLUSH_WAIT,
+    WK_RES_READ,
+    WK_RES_SHOW
+  } walk_e;
+
+  // ---------------------------------------------------------------------------
+  // Input
+  // ---------------------------------------------------------------------------
+  logic             alive_q;
+  logic             skid_ready;
+  logic             skid_valid;
+  bin_entry_t       skid_head;
+  logic             skid_pop;
+  logic       [1:0] skid_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign entry_ready_o = alive_q && skid_ready;
+
+  tpz_fifo #(
+      .WIDTH($bits(bin_entry_t)),
+      .DEPTH(2)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (entry_valid_i && entry_ready_o),
+      .in_ready_o (skid_ready),
+      .in_data_i  (entry_i),
+      .out_valid_o(skid_valid),
+      .out_ready_i(skid_pop),
+      .out_data_o (skid_head),
+      .count_o    (skid_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Allocation and look-ahead queue
+  // ---------------------------------------------------------------------------
+  walk_e                                                   walk_q;
+  logic                                                    q_in_valid;
+  logic                                                    q_in_ready;
+  lw_item_t                                                q_in;
+  logic                                                    q_out_valid;
+  logic                                                    q_out_ready;
+  lw_item_t                                                q_head;
+  logic     [$clog2(LW_QUEUE_DEPTH+1)-1:0]                 q_count;
+  logic                                                    rd_valid;
+  logic                                                    rd_ready;
+  lw_read_t                                                rd_req;
+  logic                                                    refill_pop;
+  logic                                                    ev_room;
+  logic                                                    ev_rd_en;
+  logic     [               LW_LINE_W-1:0]                 ev_rd_line;
+  logic                                                    ev_valid;
+  logic     [             LW_VICTIM_W-1:0]                 ev_slot;
+  logic     [                   CTX_W-1:0]                 ev_ctx;
+  logic     [              TILE_IDX_W-1:0]                 ev_tile;
+  logic                                                    done_valid;
+  logic     [               LW_LINE_W-1:0]                 done_line;
+  logic                                                    unpin_valid;
+  logic     [             LW_VICTIM_W-1:0]                 unpin_slot;
+  logic                                                    release_valid;
+  logic     [             LW_VICTIM_W-1:0]                 release_slot;
+  logic     [                LW_LINES-1:0]                 line_valid;
+  logic     [                LW_LINES-1:0]                 line_filled;
+  logic     [                LW_LINES-1:0][     CTX_W-1:0] line_ctx;
+  logic     [                LW_LINES-1:0][TILE_IDX_W-1:0] line_tile;
+  logic                                                    victims_idle;
+
+  tpz_lw_alloc u_alloc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (walk_q == WK_IDLE),
+      .pipe_flush_i   (flush_i),
+      .epoch_change_i (epoch_change_i),
+      .in_valid_i     (skid_valid),
+      .in_ready_o     (skid_pop),
+      .in_i           (skid_head),
+      .q_valid_o      (q_in_valid),
+      .q_ready_i      (q_in_ready),
+      .q_item_o       (q_in),
+      .rd_valid_o     (rd_valid),
+      .rd_ready_i     (rd_ready),
+      .rd_o           (rd_req),
+      .refill_pop_i   (refill_pop),
+      .evict_room_i   (ev_room),
+      .ev_rd_en_o     (ev_rd_en),
+      .ev_rd_line_o   (ev_rd_line),
+      .ev_valid_o     (ev_valid),
+      .ev_slot_o      (ev_slot),
+      .ev_ctx_o       (ev_ctx),
+      .ev_tile_o      (ev_tile),
+      .done_valid_i   (done_valid),
+      .done_line_i    (done_line),
+      .unpin_valid_i  (unpin_valid),
+      .unpin_slot_i   (unpin_slot),
+      .release_valid_i(release_valid),
+      .release_slot_i (release_slot),
+      .line_valid_o   (line_valid),
+      .line_filled_o  (line_filled),
+      .line_ctx_o     (line_ctx),
+      .line_tile_o    (line_tile),
+      .victims_idle_o (victims_idle)
+  );
+
+  tpz_lw_ram_fifo #(
+      .WIDTH($bits(lw_item_t)),
+      .DEPTH(LW_QUEUE_DEPTH)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (q_in_valid),
+      .in_ready_o (q_in_ready),
+      .in_data_i  (q_in),
+      .out_valid_o(q_out_valid),
+      .out_ready_i(q_out_ready),
+      .out_data_o (q_head),
+      .count_o    (q_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Append loop
+  // ---------------------------------------------------------------------------
+  logic                       rf_valid;
+  lw_list_t                   rf_data;
+  logic                       vr_en;
+  logic     [LW_VICTIM_W-1:0] vr_addr;
+  lw_list_t                   vr_data;
+  logic                       wr_en;
+  logic     [  LW_LINE_W-1:0] wr_line;
+  lw_line_t                   wr_data;
+  logic                       append_commit;
+  logic                       beat_valid;
+  logic                       beat_ready;
+  lw_beat_t                   beat;
+  logic                       append_busy;
+  logic                       append_ready;
+  logic                       eop_at_head;
+  logic                       eop_pop;
+
+  assign eop_at_head = q_out_valid && q_head.eop;
+  assign q_out_ready = append_ready || eop_pop;
+
+  tpz_lw_append u_append (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .epoch_i      (epoch_i),
+      .q_valid_i    (q_out_valid && !q_head.eop),
+      .q_ready_o    (append_ready),
+      .q_item_i     (q_head),
+      .rf_valid_i   (rf_valid),
+      .rf_data_i    (rf_data),
+      .rf_pop_o     (refill_pop),
+      .vr_en_o      (vr_en),
+      .vr_addr_o    (vr_addr),
+      .vr_data_i    (vr_data),
+      .unpin_valid_o(unpin_valid),
+      .unpin_slot_o (unpin_slot),
+      .wr_en_o      (wr_en),
+      .wr_line_o    (wr_line),
+      .wr_data_o    (wr_data),
+      .commit_o     (append_commit),
+      .beat_valid_o (beat_valid),
+      .beat_ready_i (beat_ready),
+      .beat_o       (beat),
+      .lpage_req_o  (lpage_req_o),
+      .lpage_ctx_o  (lpage_ctx_o),
+      .lpage_gnt_i  (lpage_gnt_i),
+      .lpage_fail_i (lpage_fail_i),
+      .lpage_i      (lpage_i),
+      .busy_o       (append_busy)
+  );
+
+  assign done_valid = wr_en;
+  assign done_line  = wr_line;
+
+  // ---------------------------------------------------------------------------
+  // Eviction copy of the lines and the victim buffer
+  // ---------------------------------------------------------------------------
+  // The eviction copy mirrors every line write, so an eviction or a walk reads
+  // line state without taking the append loop's read port.
+  logic                     copy_rd_en;
+  logic     [LW_LINE_W-1:0] copy_rd_line;
+  lw_line_t                 copy_data;
+  logic                     walk_rd_en;
+  logic     [LW_LINE_W-1:0] walk_line_q;
+
+  assign copy_rd_en   = ev_rd_en || walk_rd_en;
+  assign copy_rd_line = ev_rd_en ? ev_rd_line : walk_line_q;
+
+  tpz_ram_1r1w #(
+      .WIDTH($bits(lw_line_t)),
+      .DEPTH(LW_LINES)
+  ) u_copy (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (copy_rd_en),
+      .rd_addr_i(copy_rd_line),
+      .rd_data_o(copy_data),
+      .wr_en_i  (wr_en),
+      .wr_addr_i(wr_line),
+      .wr_data_i(wr_data),
+      .wr_mask_i({$bits(lw_line_t) {1'b1}})
+  );
+
+  tpz_ram_1r1w #(
+      .WIDTH($bits(lw_list_t)),
+      .DEPTH(LW_VICTIMS)
+  ) u_victims (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (vr_en),
+      .rd_addr_i(vr_addr),
+      .rd_data_o(vr_data),
+      .wr_en_i  (ev_valid),
+      .wr_addr_i(ev_slot),
+      .wr_data_i(copy_data.list),
+      .wr_mask_i({$bits(lw_list_t) {1'b1}})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory traffic
+  // ---------------------------------------------------------------------------
+  logic      mem_ev_valid;
+  lw_evict_t mem_ev;
+  logic      walk_push;
+  logic      writes_idle;
+  logic      mem_idle;
+
+  always_comb begin
+    mem_ev_valid = ev_valid || walk_push;
+    mem_ev       = '0;
+    mem_ev.line  = copy_data;
+    if (ev_valid) begin
+      mem_ev.has_slot = 1'b1;
+      mem_ev.slot     = ev_slot;
+      mem_ev.ctx      = ev_ctx;
+      mem_ev.tile     = ev_tile;
+    end else begin
+      mem_ev.ctx  = line_ctx[walk_line_q];
+      mem_ev.tile = line_tile[walk_line_q];
+    end
+  end
+
+  tpz_lw_mem u_mem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .heap_base_i    (heap_cfg_i.heap_base),
+      .ctx_cfg_i      (ctx_cfg_i),
+      .epoch_i        (epoch_i),
+      .rd_valid_i     (rd_valid),
+      .rd_ready_o     (rd_ready),
+      .rd_i           (rd_req),
+      .rf_valid_o     (rf_valid),
+      .rf_pop_i       (refill_pop),
+      .rf_data_o      (rf_data),
+      .ev_valid_i     (mem_ev_valid),
+      .ev_room_o      (ev_room),
+      .ev_i           (mem_ev),
+      .bt_valid_i     (beat_valid),
+      .bt_ready_o     (beat_ready),
+      .bt_i           (beat),
+      .release_valid_o(release_valid),
+      .release_slot_o (release_slot),
+      .writes_idle_o  (writes_idle),
+      .idle_o         (mem_idle),
+      .axi_req_o      (axi_req_o),
+      .axi_rsp_i      (axi_rsp_i),
+      .err_o          (err_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tail flush and resident walk
+  // ---------------------------------------------------------------------------
+  logic pipe_empty;
+  logic flush_req_q;
+  logic flush_eop_q;
+  logic res_req_q;
+  logic walk_last;
+
+  assign pipe_empty = !append_busy && !ev_valid;
+  assign walk_last = (walk_line_q == LW_LINE_W'(LW_LINES - 1));
+  assign walk_rd_en = (walk_q == WK_FLUSH_READ) || (walk_q == WK_RES_READ);
+  assign walk_push  = (walk_q == WK_FLUSH_PUSH) && line_valid[walk_line_q]
+                   && line_filled[walk_line_q] && ev_room;
+
+  assign res_valid_o = (walk_q == WK_RES_SHOW);
+  assign res_o.tile = line_tile[walk_line_q];
+  assign res_o.first_seq = copy_data.list.first_seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q            <= WK_IDLE;
+      walk_line_q       <= '0;
+      flush_req_q       <= 1'b0;
+      flush_eop_q       <= 1'b0;
+      res_req_q         <= 1'b0;
+      tail_flush_done_o <= 1'b0;
+      eop_done_o        <= 1'b0;
+      res_done_o        <= 1'b0;
+    end else begin
+      tail_flush_done_o <= 1'b0;
+      eop_done_o        <= 1'b0;
+      res_done_o        <= 1'b0;
+      if (tail_flush_i) begin
+        flush_req_q <= 1'b1;
+      end
+      if (res_start_i) begin
+        res_req_q <= 1'b1;
+      end
+
+      case (walk_q)
+        WK_IDLE: begin
+          walk_line_q <= '0;
+          if (eop_at_head && pipe_empty && !eop_done_o) begin
+            flush_eop_q <= 1'b1;
+            walk_q      <= WK_FLUSH_READ;
+          end else if (flush_req_q && pipe_empty && !q_out_valid) begin
+            flush_req_q <= 1'b0;
+            flush_eop_q <= 1'b0;
+            walk_q      <= WK_FLUSH_READ;
+          end else if (res_req_q && pipe_empty) begin
+            res_req_q <= 1'b0;
+            walk_q    <= WK_RES_READ;
+          end
+        end
+        WK_FLUSH_READ: begin
+          walk_q <= WK_FLUSH_PUSH;
+        end
+        WK_FLUSH_PUSH: begin
+          if (walk_push || !(line_valid[walk_line_q] && line_filled[walk_line_q])) begin
+            walk_line_q <= walk_line_q + 1'b1;
+            walk_q      <= walk_last ? WK_FLUSH_WAIT : WK_FLUSH_READ;
+          end
+        end
+        WK_FLUSH_WAIT: begin
+          // Every write of the flush, and every earlier eviction, is acknowledged
+          if (writes_idle && !walk_push) begin
+            walk_q <= WK_IDLE;
+            if (flush_eop_q) begin
+              eop_done_o <= 1'b1;
+            end else begin
+              tail_flush_done_o <= 1'b1;
+            end
+          end
+        end
+        WK_RES_READ: begin
+          if (line_valid[walk_line_q] && line_filled[walk_line_q]) begin
+            walk_q <= WK_RES_SHOW;
+          end else if (walk_last) begin
+            walk_q     <= WK_IDLE;
+            res_done_o <= 1'b1;
+          end else begin
+            walk_line_q <= walk_line_q + 1'b1;
+          end
+        end
+        WK_RES_SHOW: begin
+          if (res_ready_i) begin
+            if (walk_last) begin
+              walk_q     <= WK_IDLE;
+              res_done_o <= 1'b1;
+            end else begin
+              walk_line_q <= walk_line_q + 1'b1;
+              walk_q      <= WK_RES_READ;
+            end
+          end
+        end
+        default: walk_q <= WK_IDLE;
+      endcase
+
+    end
+  end
+
+  assign eop_pop = eop_done_o;
+  assign commit_o = append_commit || eop_done_o;
+  assign idle_o   = alive_q && !skid_valid && !q_out_valid && (q_count == '0) && !append_busy
+                 && mem_idle && (walk_q == WK_IDLE) && !ev_valid && victims_idle;
+
+  // The tile shape does not matter here, only the tile index
+  logic unused_inputs;
+  assign unused_inputs = ^{skid_count, ctx_part_i, heap_cfg_i.heap_pages, heap_cfg_i.stack_base,
+                           heap_cfg_i.low_mark, heap_cfg_i.resume_mark, heap_cfg_i.vertex_cap};
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  `TPZ_ASSERT(a_lw_no_double_commit, !(append_commit && eop_done_o))
+  `TPZ_ASSERT(a_lw_epoch_change_idle, epoch_change_i |-> !q_out_valid && !append_busy)
+  `TPZ_ASSERT(a_lw_ev_port, !(ev_rd_en && walk_rd_en))
+  `TPZ_ASSERT_HANDSHAKE(a_lw_res_hold, res_valid_o, res_ready_i, res_o)
+  `TPZ_ASSERT_KNOWN(a_lw_ctrl_known, {entry_ready_o, commit_o, eop_done_o, tail_flush_done_o,
+                                      idle_o, res_valid_o, res_done_o, lpage_req_o})
+
+endmodule

@@ -1,0 +1,382 @@
+// =============================================================================
+// tpz_lw_alloc.sv : tail-cache tags, victim slots and eviction filter
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_lw_alloc
+  import tpz_pkg::*;
+  import tpz_lw_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         enable_i,
+    input  logic                                         pipe_flush_i,
+    input  logic                                         epoch_change_i,
+    // Entries from the walker
+    input  logic                                         in_valid_i,
+    output logic                                         in_ready_o,
+    input  bin_entry_t                                   in_i,
+    // Look-ahead queue
+    output logic                                         q_valid_o,
+    input  logic                                         q_ready_i,
+    output lw_item_t                                     q_item_o,
+    // Tile-table reads
+    output logic                                         rd_valid_o,
+    input  logic                                         rd_ready_i,
+    output lw_read_t                                     rd_o,
+    input  logic                                         refill_pop_i,
+    // Evictions, line state read from the eviction copy
+    input  logic                                         evict_room_i,
+    output logic                                         ev_rd_en_o,
+    output logic       [  LW_LINE_W-1:0]                 ev_rd_line_o,
+    output logic                                         ev_valid_o,
+    output logic       [LW_VICTIM_W-1:0]                 ev_slot_o,
+    output logic       [      CTX_W-1:0]                 ev_ctx_o,
+    output logic       [ TILE_IDX_W-1:0]                 ev_tile_o,
+    // Append and write-back events
+    input  logic                                         done_valid_i,
+    input  logic       [  LW_LINE_W-1:0]                 done_line_i,
+    input  logic                                         unpin_valid_i,
+    input  logic       [LW_VICTIM_W-1:0]                 unpin_slot_i,
+    input  logic                                         release_valid_i,
+    input  logic       [LW_VICTIM_W-1:0]                 release_slot_i,
+    // Line tags for the flush and resident walkers
+    output logic       [   LW_LINES-1:0]                 line_valid_o,
+    output logic       [   LW_LINES-1:0]                 line_filled_o,
+    output logic       [   LW_LINES-1:0][     CTX_W-1:0] line_ctx_o,
+    output logic       [   LW_LINES-1:0][TILE_IDX_W-1:0] line_tile_o,
+    output logic                                         victims_idle_o
+);
+
+  localparam int unsigned PIN_W = $clog2(LW_QUEUE_DEPTH + 8);
+  localparam int unsigned WRITES_W = 6;
+  localparam int unsigned REFILL_W = $clog2(LW_REFILLS + 1);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic [      LW_LINES-1:0]                   valid_q;
+  logic [      LW_LINES-1:0]                   filled_q;
+  logic [      LW_LINES-1:0]                   ref_q;
+  logic [      LW_LINES-1:0][       CTX_W-1:0] tag_ctx_q;
+  logic [      LW_LINES-1:0][  TILE_IDX_W-1:0] tag_tile_q;
+  logic [      LW_LINES-1:0][LW_PENDING_W-1:0] pending_q;
+  logic [     LW_LINE_W-1:0]                   hand_q;
+  logic                                        victim_ok_q;
+  logic [     LW_LINE_W-1:0]                   victim_q;
+
+  logic [    LW_VICTIMS-1:0]                   vs_valid_q;
+  logic [    LW_VICTIMS-1:0][       CTX_W-1:0] vs_ctx_q;
+  logic [    LW_VICTIMS-1:0][  TILE_IDX_W-1:0] vs_tile_q;
+  logic [    LW_VICTIMS-1:0][       PIN_W-1:0] vs_pins_q;
+  logic [    LW_VICTIMS-1:0][    WRITES_W-1:0] vs_writes_q;
+  logic                                        free_ok_q;
+  logic [   LW_VICTIM_W-1:0]                   free_slot_q;
+
+  logic [LW_FILTER_BITS-1:0]                   filter_q;
+  logic [      REFILL_W-1:0]                   refills_q;
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+  logic                                        is_tile;
+  logic                                        hit;
+  logic [     LW_LINE_W-1:0]                   hit_line;
+  logic                                        evict;
+  logic [         CTX_W-1:0]                   old_ctx;
+  logic [    TILE_IDX_W-1:0]                   old_tile;
+  logic                                        old_slot_hit;
+  logic [   LW_VICTIM_W-1:0]                   old_slot;
+  logic                                        new_slot_hit;
+  logic [   LW_VICTIM_W-1:0]                   new_slot;
+  logic                                        in_filter;
+  logic                                        need_read;
+  logic                                        evict_ok;
+  logic                                        miss_ok;
+  logic                                        accept;
+  logic                                        take_miss;
+  logic [   LW_VICTIM_W-1:0]                   evict_slot;
+
+  assign is_tile = !in_i.eop && !in_i.no_tile;
+
+  logic [LW_LINES-1:0] match;
+
+  always_comb begin
+    hit_line = '0;
+    for (int line = 0; line < LW_LINES; line++) begin
+      match[line] = valid_q[line] && tag_ctx_q[line] == in_i.ctx && tag_tile_q[line] == in_i.tile;
+      if (match[line]) begin
+        hit_line = LW_LINE_W'(line);
+      end
+    end
+  end
+
+  assign hit = (match != '0);
+
+  assign evict    = valid_q[victim_q];
+  assign old_ctx  = tag_ctx_q[victim_q];
+  assign old_tile = tag_tile_q[victim_q];
+
+  always_comb begin
+    old_slot_hit = 1'b0;
+    old_slot     = '0;
+    new_slot_hit = 1'b0;
+    new_slot     = '0;
+    for (int slot = 0; slot < LW_VICTIMS; slot++) begin
+      if (vs_valid_q[slot] && vs_ctx_q[slot] == old_ctx && vs_tile_q[slot] == old_tile) begin
+        old_slot_hit = 1'b1;
+        old_slot     = LW_VICTIM_W'(slot);
+      end
+      if (vs_valid_q[slot] && vs_ctx_q[slot] == in_i.ctx && vs_tile_q[slot] == in_i.tile) begin
+        new_slot_hit = 1'b1;
+        new_slot     = LW_VICTIM_W'(slot);
+      end
+    end
+  end
+
+  // The filter tells a tile never evicted in this epoch from one whose state
+  // may be in memory. Tiles that share the low index bits read the table.
+  assign in_filter = filter_q[in_i.tile[LW_FILTER_W-1:0]];
+  assign need_read = !new_slot_hit && in_filter;
+  assign evict_slot = old_slot_hit ? old_slot : free_slot_q;
+  assign evict_ok   = !evict || (evict_room_i && (old_slot_hit
+                                                  ? (vs_writes_q[old_slot] != '1) : free_ok_q));
+  assign miss_ok    = victim_ok_q && evict_ok
+                   && (!need_read || (rd_ready_i && (refills_q != REFILL_W'(LW_REFILLS))));
+  assign accept     = in_valid_i && enable_i && !pipe_flush_i && q_ready_i
+                   && (!is_tile || hit || miss_ok);
+  assign take_miss = accept && is_tile && !hit;
+
+  assign in_ready_o = accept;
+  assign q_valid_o = in_valid_i && enable_i && !pipe_flush_i && (!is_tile || hit || miss_ok);
+
+  always_comb begin
+    q_item_o         = '0;
+    q_item_o.eop     = in_i.eop;
+    q_item_o.last    = in_i.last;
+    q_item_o.no_tile = in_i.no_tile || in_i.eop;
+    q_item_o.ctx     = in_i.ctx;
+    q_item_o.seq     = in_i.seq;
+    q_item_o.rec     = in_i.rec;
+    q_item_o.line    = hit ? hit_line : victim_q;
+    q_item_o.victim  = new_slot;
+    if (!is_tile || hit) begin
+      q_item_o.fill = FILL_NONE;
+    end else if (new_slot_hit) begin
+      q_item_o.fill = FILL_VICTIM;
+    end else if (in_filter) begin
+      q_item_o.fill = FILL_MEM;
+    end else begin
+      q_item_o.fill = FILL_EMPTY;
+    end
+  end
+
+  assign rd_valid_o   = take_miss && need_read;
+  assign rd_o.ctx     = in_i.ctx;
+  assign rd_o.tile    = in_i.tile;
+  assign ev_rd_en_o   = take_miss && evict;
+  assign ev_rd_line_o = victim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_valid_o <= 1'b0;
+      ev_slot_o  <= '0;
+      ev_ctx_o   <= '0;
+      ev_tile_o  <= '0;
+    end else begin
+      ev_valid_o <= take_miss && evict;
+      ev_slot_o  <= evict_slot;
+      ev_ctx_o   <= old_ctx;
+      ev_tile_o  <= old_tile;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim line choice for the next miss
+  // ---------------------------------------------------------------------------
+  // Chosen one clock ahead among lines with nothing queued, preferring free
+  // lines and lines not hit since the last sweep.
+  logic [LW_LINES-1:0] touched;
+  logic [LW_LINES-1:0] candidate;
+  logic [LW_LINES-1:0] preferred;
+
+  function automatic logic [LW_LINE_W:0] first_from(logic [LW_LINES-1:0] bits,
+                                                    logic [LW_LINE_W-1:0] start);
+    logic [2*LW_LINES-1:0] doubled;
+    doubled = {bits, bits} >> start;
+    for (int step = 0; step < LW_LINES; step++) begin
+      if (doubled[step]) begin
+        return {1'b1, LW_LINE_W'(start + LW_LINE_W'(step))};
+      end
+    end
+    return '0;
+  endfunction
+
+  always_comb begin
+    // The line taken in this clock is left out, using the match vector so
+    // the tag compare does not feed an encoder and a decoder in series
+    touched = '0;
+    if (in_valid_i && is_tile) begin
+      touched = match;
+      touched[victim_q] = 1'b1;
+    end
+    for (int line = 0; line < LW_LINES; line++) begin
+      candidate[line] = !touched[line]
+                     && (!valid_q[line] || (filled_q[line] && pending_q[line] == '0));
+      preferred[line] = candidate[line] && (!valid_q[line] || !ref_q[line]);
+    end
+  end
+
+  logic [LW_LINE_W:0] pick_preferred;
+  logic [LW_LINE_W:0] pick_any;
+
+  assign pick_preferred = first_from(preferred, hand_q);
+  assign pick_any       = first_from(candidate, hand_q);
+
+  // ---------------------------------------------------------------------------
+  // Victim slot choice
+  // ---------------------------------------------------------------------------
+  logic [LW_VICTIMS-1:0] slot_free;
+
+  always_comb begin
+    for (int slot = 0; slot < LW_VICTIMS; slot++) begin
+      slot_free[slot] = !vs_valid_q[slot]
+                     && !(take_miss && evict && !old_slot_hit && free_slot_q == LW_VICTIM_W'(slot));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Updates
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      filled_q    <= '0;
+      ref_q       <= '0;
+      tag_ctx_q   <= '0;
+      tag_tile_q  <= '0;
+      pending_q   <= '0;
+      hand_q      <= '0;
+      victim_ok_q <= 1'b0;
+      victim_q    <= '0;
+      vs_valid_q  <= '0;
+      vs_ctx_q    <= '0;
+      vs_tile_q   <= '0;
+      vs_pins_q   <= '0;
+      vs_writes_q <= '0;
+      free_ok_q   <= 1'b0;
+      free_slot_q <= '0;
+      filter_q    <= '0;
+      refills_q   <= '0;
+    end else begin
+      // Victim choice, ref bits are swept when no line is left unreferenced
+      victim_ok_q <= pick_preferred[LW_LINE_W] || pick_any[LW_LINE_W];
+      victim_q    <= pick_preferred[LW_LINE_W] ? pick_preferred[LW_LINE_W-1:0]
+                                               : pick_any[LW_LINE_W-1:0];
+      if (!pick_preferred[LW_LINE_W]) begin
+        ref_q <= '0;
+      end
+      if (take_miss) begin
+        hand_q <= victim_q + 1'b1;
+      end
+
+      free_ok_q <= (slot_free != '0);
+      for (int slot = LW_VICTIMS - 1; slot >= 0; slot--) begin
+        if (slot_free[slot]) begin
+          free_slot_q <= LW_VICTIM_W'(slot);
+        end
+      end
+
+      // Lines
+      for (int line = 0; line < LW_LINES; line++) begin
+        logic [LW_PENDING_W-1:0] count;
+        count = pending_q[line];
+        if (accept && is_tile && q_item_o.line == LW_LINE_W'(line)) begin
+          count = count + 1'b1;
+        end
+        if (done_valid_i && done_line_i == LW_LINE_W'(line)) begin
+          count = count - 1'b1;
+        end
+        pending_q[line] <= count;
+      end
+      if (accept && is_tile && hit) begin
+        ref_q[hit_line] <= 1'b1;
+      end
+      if (take_miss) begin
+        valid_q[victim_q]    <= 1'b1;
+        filled_q[victim_q]   <= 1'b0;
+        ref_q[victim_q]      <= 1'b1;
+        tag_ctx_q[victim_q]  <= in_i.ctx;
+        tag_tile_q[victim_q] <= in_i.tile;
+      end
+      if (done_valid_i) begin
+        filled_q[done_line_i] <= 1'b1;
+      end
+
+      // Victim slots
+      for (int slot = 0; slot < LW_VICTIMS; slot++) begin
+        logic [PIN_W-1:0]    pins;
+        logic [WRITES_W-1:0] writes;
+        pins   = vs_pins_q[slot];
+        writes = vs_writes_q[slot];
+        if (take_miss && new_slot_hit && new_slot == LW_VICTIM_W'(slot)) begin
+          pins = pins + 1'b1;
+        end
+        if (unpin_valid_i && unpin_slot_i == LW_VICTIM_W'(slot)) begin
+          pins = pins - 1'b1;
+        end
+        if (take_miss && evict && evict_slot == LW_VICTIM_W'(slot)) begin
+          writes = writes + 1'b1;
+        end
+        if (release_valid_i && release_slot_i == LW_VICTIM_W'(slot)) begin
+          writes = writes - 1'b1;
+        end
+        vs_pins_q[slot]   <= pins;
+        vs_writes_q[slot] <= writes;
+        if (take_miss && evict && evict_slot == LW_VICTIM_W'(slot)) begin
+          vs_valid_q[slot] <= 1'b1;
+          vs_ctx_q[slot]   <= old_ctx;
+          vs_tile_q[slot]  <= old_tile;
+        end else if (pins == '0 && writes == '0) begin
+          vs_valid_q[slot] <= 1'b0;
+        end
+      end
+
+      // Filter and refill credit
+      if (take_miss && evict) begin
+        filter_q[old_tile[LW_FILTER_W-1:0]] <= 1'b1;
+      end
+      refills_q <= refills_q + REFILL_W'(take_miss && need_read) - REFILL_W'(refill_pop_i);
+
+      // A discarded pipeline leaves no pending entry or pin, and a line whose
+      // first entry was discarded holds no state
+      if (pipe_flush_i) begin
+        pending_q <= '0;
+        vs_pins_q <= '0;
+        refills_q <= '0;
+        valid_q   <= valid_q & filled_q;
+      end
+      if (epoch_change_i) begin
+        valid_q  <= '0;
+        filter_q <= '0;
+      end
+    end
+  end
+
+  assign line_valid_o   = valid_q;
+  assign line_filled_o  = filled_q;
+  assign line_ctx_o     = tag_ctx_q;
+  assign line_tile_o    = tag_tile_q;
+  assign victims_idle_o = (vs_valid_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  `TPZ_ASSERT(a_alloc_victim_idle, take_miss |-> pending_q[victim_q] == '0)
+  `TPZ_ASSERT(a_alloc_victim_filled, take_miss && evict |-> filled_q[victim_q])
+  `TPZ_ASSERT(a_alloc_one_slot_per_tile,
+              take_miss && evict && old_slot_hit |-> !(new_slot_hit && new_slot == old_slot))
+  `TPZ_ASSERT(a_alloc_done_pending, done_valid_i |-> pending_q[done_line_i] != '0)
+  `TPZ_ASSERT(a_alloc_epoch_idle, epoch_change_i |-> pending_q == '0)
+
+endmodule

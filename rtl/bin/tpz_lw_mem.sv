@@ -1,0 +1,452 @@
+// =============================================================================
+// tpz_lw_mem.sv : list writer table and chunk traffic
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_lw_mem
+  import tpz_pkg::*;
+  import tpz_lw_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       flush_i,
+    input  logic        [     ADDR_W-1:0]              heap_base_i,
+    input  ctx_cfg_t    [    NUM_CTX-1:0]              ctx_cfg_i,
+    input  logic        [    NUM_CTX-1:0][EPOCH_W-1:0] epoch_i,
+    // Table reads and the refills they return
+    input  logic                                       rd_valid_i,
+    output logic                                       rd_ready_o,
+    input  lw_read_t                                   rd_i,
+    output logic                                       rf_valid_o,
+    input  logic                                       rf_pop_i,
+    output lw_list_t                                   rf_data_o,
+    // Write-backs and chunk beats
+    input  logic                                       ev_valid_i,
+    output logic                                       ev_room_o,
+    input  lw_evict_t                                  ev_i,
+    input  logic                                       bt_valid_i,
+    output logic                                       bt_ready_o,
+    input  lw_beat_t                                   bt_i,
+    output logic                                       release_valid_o,
+    output logic        [LW_VICTIM_W-1:0]              release_slot_o,
+    output logic                                       writes_idle_o,
+    output logic                                       idle_o,
+    // Memory
+    output axi_hp_req_t                                axi_req_o,
+    input  axi_hp_rsp_t                                axi_rsp_i,
+    output err_report_t                                err_o
+);
+
+  // Writes in flight, enough for one per clock over a 200-cycle response
+  localparam int unsigned TRACK = 256;
+  localparam int unsigned TRACK_W = $clog2(TRACK + 1);
+  localparam int unsigned READS_W = $clog2(LW_REFILLS + 1);
+  localparam logic [AXI_SUB_W-1:0] SUB_TABLE = 3'd0;
+  localparam logic [AXI_SUB_W-1:0] SUB_CHUNK = 3'd1;
+
+  typedef struct packed {
+    logic                   has_slot;
+    logic [LW_VICTIM_W-1:0] slot;
+    logic [ADDR_W-1:0]      addr;
+  } table_track_t;
+
+  function automatic logic [ADDR_W-1:0] table_addr(
+      ctx_cfg_t [NUM_CTX-1:0] cfg, logic [CTX_W-1:0] ctx, logic [TILE_IDX_W-1:0] tile);
+    return cfg[ctx].table_base + (ADDR_W'(tile) << 5);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table reads
+  // ---------------------------------------------------------------------------
+  logic                       rq_valid;
+  logic         [        2:0] rq_count;
+  lw_read_t                   rq_head;
+  logic                       ar_fire;
+  logic                       rt_ready;
+  logic                       rt_valid;
+  lw_read_t                   rt_head;
+  logic         [READS_W-1:0] rt_count;
+  logic                       r_fire;
+  logic                       r_table;
+  logic         [      127:0] beat_low_q;
+  logic                       r_bad_q;
+  logic         [READS_W-1:0] drop_q;
+  table_entry_t               entry;
+  lw_list_t                   parsed;
+  logic                       rf_push;
+  logic                       rf_ready;
+  logic         [READS_W-1:0] rf_count;
+
+  tpz_fifo #(
+      .WIDTH($bits(lw_read_t)),
+      .DEPTH(4)
+  ) u_read_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (rd_valid_i),
+      .in_ready_o (rd_ready_o),
+      .in_data_i  (rd_i),
+      .out_valid_o(rq_valid),
+      .out_ready_i(ar_fire),
+      .out_data_o (rq_head),
+      .count_o    (rq_count)
+  );
+
+  assign ar_fire = rq_valid && rt_ready && axi_rsp_i.ar_ready;
+
+  // Reads in flight, in issue order on one ID
+  tpz_fifo #(
+      .WIDTH($bits(lw_read_t)),
+      .DEPTH(LW_REFILLS)
+  ) u_read_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_fire),
+      .in_ready_o (rt_ready),
+      .in_data_i  (rq_head),
+      .out_valid_o(rt_valid),
+      .out_ready_i(r_fire && r_table && axi_rsp_i.r.last),
+      .out_data_o (rt_head),
+      .count_o    (rt_count)
+  );
+
+  assign r_fire  = axi_rsp_i.r_valid;
+  assign r_table = (axi_rsp_i.r.id == axi_id(CLS_LIST_WRITE, SUB_TABLE));
+  assign entry   = table_entry_t'({axi_rsp_i.r.data, beat_low_q});
+
+  // An entry of another epoch is an empty list
+  always_comb begin
+    parsed           = '0;
+    parsed.empty     = (entry.epoch != epoch_i[rt_head.ctx]);
+    parsed.head      = CHUNK_W'(entry.head_chunk);
+    parsed.tail      = CHUNK_W'(entry.tail_chunk);
+    parsed.offset    = LW_OFFSET_W'(entry.tail_offset);
+    parsed.first_seq = entry.first_seq;
+    parsed.last_seq  = entry.last_seq;
+    parsed.last_rec  = REC_W'(entry.last_rec);
+  end
+
+  assign rf_push = r_fire && r_table && axi_rsp_i.r.last && (drop_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_low_q <= '0;
+      drop_q     <= '0;
+    end else begin
+      if (r_fire && r_table && !axi_rsp_i.r.last) begin
+        beat_low_q <= axi_rsp_i.r.data;
+      end
+      // Refills of a discarded pipeline are dropped as they return
+      // A read issued in the flush clock is not counted yet, so it is added
+      if (flush_i) begin
+        drop_q <= READS_W'(rt_count) + READS_W'(ar_fire)
+                - READS_W'(r_fire && r_table && axi_rsp_i.r.last);
+      end else if (r_fire && r_table && axi_rsp_i.r.last && drop_q != '0) begin
+        drop_q <= drop_q - 1'b1;
+      end
+    end
+  end
+
+  tpz_lw_ram_fifo #(
+      .WIDTH($bits(lw_list_t)),
+      .DEPTH(LW_REFILLS)
+  ) u_refills (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (rf_push),
+      .in_ready_o (rf_ready),
+      .in_data_i  (parsed),
+      .out_valid_o(rf_valid_o),
+      .out_ready_i(rf_pop_i),
+      .out_data_o (rf_data_o),
+      .count_o    (rf_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write bursts
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    WK_TABLE,
+    WK_PART,
+    WK_CHUNK
+  } write_kind_e;
+
+  logic            ev_ready;
+  logic            ev_out_valid;
+  lw_evict_t       ev_head;
+  logic            ev_pop;
+  logic      [2:0] ev_count;
+  logic            bt_out_valid;
+  logic      [2:0] bt_count;
+  lw_beat_t        bt_head;
+  logic            bt_pop;
+
+  tpz_fifo #(
+      .WIDTH($bits(lw_evict_t)),
+      .DEPTH(4)
+  ) u_evicts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ev_valid_i),
+      .in_ready_o (ev_ready),
+      .in_data_i  (ev_i),
+      .out_valid_o(ev_out_valid),
+      .out_ready_i(ev_pop),
+      .out_data_o (ev_head),
+      .count_o    (ev_count)
+  );
+
+  // Room for the eviction decided now and the one already on its way
+  assign ev_room_o = (ev_count < 3'd2);
+
+  tpz_fifo #(
+      .WIDTH($bits(lw_beat_t)),
+      .DEPTH(4)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (bt_valid_i),
+      .in_ready_o (bt_ready_o),
+      .in_data_i  (bt_i),
+      .out_valid_o(bt_out_valid),
+      .out_ready_i(bt_pop),
+      .out_data_o (bt_head),
+      .count_o    (bt_count)
+  );
+
+  logic                       busy_q;
+  logic                       aw_done_q;
+  logic                       w_done_q;
+  logic                       beat_q;
+  logic                       last_beat_q;
+  write_kind_e                kind_q;
+  logic         [ ADDR_W-1:0] addr_q;
+  logic         [      255:0] data_q;
+  logic         [       15:0] strb_q;
+  logic                       part_q;
+  logic                       pick_chunk_q;
+  logic                       aw_fire;
+  logic                       w_fire;
+  logic                       finish;
+  logic                       load;
+  logic                       load_part;
+  logic                       load_table;
+  logic                       load_chunk;
+  logic                       tt_ready;
+  logic                       tt_valid;
+  table_track_t               tt_head;
+  logic         [TRACK_W-1:0] tt_count;
+  logic                       ct_ready;
+  logic                       ct_valid;
+  logic         [ ADDR_W-1:0] ct_head;
+  logic         [TRACK_W-1:0] ct_count;
+  logic                       b_fire;
+  logic                       b_table;
+  table_entry_t               wb_entry;
+
+  assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
+  assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
+  assign finish  = busy_q && (aw_done_q || aw_fire)
+                && (w_done_q || (w_fire && (beat_q == last_beat_q)));
+
+  // Sources alternate, and an eviction's partial beat follows its table write
+  assign load_part = part_q;
+  assign load_table = !part_q && ev_out_valid && tt_ready && (!bt_out_valid || !pick_chunk_q);
+  assign load_chunk = !part_q && bt_out_valid && ct_ready && !load_table;
+  assign load = (!busy_q || finish) && (load_part ? ct_ready : (load_table || load_chunk));
+  assign ev_pop = load && (load_part || (load_table && ev_head.line.mask == '0));
+  assign bt_pop = load && !load_part && load_chunk;
+
+  always_comb begin
+    wb_entry             = '0;
+    wb_entry.epoch       = epoch_i[ev_head.ctx];
+    wb_entry.head_chunk  = 32'(ev_head.line.list.head);
+    wb_entry.tail_chunk  = 32'(ev_head.line.list.tail);
+    wb_entry.tail_offset = 8'(ev_head.line.list.offset);
+    wb_entry.first_seq   = ev_head.line.list.first_seq;
+    wb_entry.last_seq    = ev_head.line.list.last_seq;
+    wb_entry.last_rec    = 40'(ev_head.line.list.last_rec);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= 1'b0;
+      aw_done_q    <= 1'b0;
+      beat_q       <= 1'b0;
+      last_beat_q  <= 1'b0;
+      kind_q       <= WK_TABLE;
+      addr_q       <= '0;
+      data_q       <= '0;
+      strb_q       <= '0;
+      part_q       <= 1'b0;
+      pick_chunk_q <= 1'b0;
+    end else begin
+      if (busy_q) begin
+        if (aw_fire) begin
+          aw_done_q <= 1'b1;
+        end
+        if (w_fire) begin
+          beat_q <= 1'b1;
+        end
+        if (finish) begin
+          busy_q <= 1'b0;
+        end
+      end
+      if (load) begin
+        busy_q    <= 1'b1;
+        aw_done_q <= 1'b0;
+        beat_q    <= 1'b0;
+        if (load_part) begin
+          kind_q <= WK_PART;
+          last_beat_q <= 1'b0;
+          addr_q      <= heap_base_i + ADDR_W'({ev_head.line.list.tail,
+                                                ev_head.line.list.offset[5:4], 4'd0});
+          data_q <= {128'd0, ev_head.line.beat};
+          strb_q <= ev_head.line.mask;
+          part_q <= 1'b0;
+        end else if (load_table) begin
+          kind_q       <= WK_TABLE;
+          last_beat_q  <= 1'b1;
+          addr_q       <= table_addr(ctx_cfg_i, ev_head.ctx, ev_head.tile);
+          data_q       <= wb_entry;
+          strb_q       <= '1;
+          part_q       <= (ev_head.line.mask != '0);
+          pick_chunk_q <= 1'b1;
+        end else begin
+          kind_q       <= WK_CHUNK;
+          last_beat_q  <= 1'b0;
+          addr_q       <= heap_base_i + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0});
+          data_q       <= {128'd0, bt_head.data};
+          strb_q       <= bt_head.strb;
+          pick_chunk_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every tile-table write uses one ID, so writes to one entry land in order
+  tpz_lw_ram_fifo #(
+      .WIDTH($bits(table_track_t)),
+      .DEPTH(TRACK)
+  ) u_table_track (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(load && load_table),
+      .in_ready_o(tt_ready),
+      .in_data_i({
+        ev_head.has_slot, ev_head.slot, table_addr(ctx_cfg_i, ev_head.ctx, ev_head.tile)
+      }),
+      .out_valid_o(tt_valid),
+      .out_ready_i(b_fire && b_table),
+      .out_data_o(tt_head),
+      .count_o(tt_count)
+  );
+
+  tpz_lw_ram_fifo #(
+      .WIDTH(ADDR_W),
+      .DEPTH(TRACK)
+  ) u_chunk_track (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(load && !load_table),
+      .in_ready_o(ct_ready),
+      .in_data_i   (load_part ? heap_base_i + ADDR_W'({ev_head.line.list.tail,
+                                                      ev_head.line.list.offset[5:4], 4'd0})
+                            : heap_base_i + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0})),
+      .out_valid_o(ct_valid),
+      .out_ready_i(b_fire && !b_table),
+      .out_data_o(ct_head),
+      .count_o(ct_count)
+  );
+
+  assign b_fire          = axi_rsp_i.b_valid;
+  assign b_table         = (axi_rsp_i.b.id == axi_id(CLS_LIST_WRITE, SUB_TABLE));
+  assign release_valid_o = b_fire && b_table && tt_head.has_slot;
+  assign release_slot_o  = tt_head.slot;
+
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.aw_valid = busy_q && !aw_done_q;
+    axi_req_o.aw.id    = axi_id(CLS_LIST_WRITE, (kind_q == WK_TABLE) ? SUB_TABLE : SUB_CHUNK);
+    axi_req_o.aw.addr  = addr_q;
+    axi_req_o.aw.len   = 8'(last_beat_q);
+    axi_req_o.aw.size  = 3'd4;
+    axi_req_o.w_valid  = busy_q && !w_done_q;
+    axi_req_o.w.data   = beat_q ? data_q[255:128] : data_q[127:0];
+    axi_req_o.w.strb   = strb_q;
+    axi_req_o.w.last   = (beat_q == last_beat_q);
+    axi_req_o.b_ready  = 1'b1;
+    axi_req_o.ar_valid = rq_valid && rt_ready;
+    axi_req_o.ar.id    = axi_id(CLS_LIST_WRITE, SUB_TABLE);
+    axi_req_o.ar.addr  = table_addr(ctx_cfg_i, rq_head.ctx, rq_head.tile);
+    axi_req_o.ar.len   = 8'd1;
+    axi_req_o.ar.size  = 3'd4;
+    axi_req_o.r_ready  = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_done_q <= 1'b0;
+    end else if (load) begin
+      w_done_q <= 1'b0;
+    end else if (w_fire && beat_q == last_beat_q) begin
+      w_done_q <= 1'b1;
+    end
+  end
+
+  assign writes_idle_o = !busy_q && !part_q && !ev_out_valid && !bt_out_valid
+                      && (tt_count == '0) && (ct_count == '0);
+  assign idle_o = writes_idle_o && !rq_valid && (rt_count == '0) && (drop_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  logic r_bad;
+  logic b_err;
+  logic r_err;
+
+  assign r_bad = r_fire && (axi_rsp_i.r.resp inside {RESP_SLVERR, RESP_DECERR});
+  assign b_err = b_fire && (axi_rsp_i.b.resp inside {RESP_SLVERR, RESP_DECERR});
+  assign r_err = r_fire && axi_rsp_i.r.last && (r_bad || r_bad_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_bad_q <= 1'b0;
+    end else if (r_fire) begin
+      r_bad_q <= axi_rsp_i.r.last ? 1'b0 : (r_bad_q || r_bad);
+    end
+  end
+
+  always_comb begin
+    err_o = '0;
+    err_o.valid = b_err || r_err;
+    err_o.code = ERR_BUS;
+    err_o.cls = CLS_LIST_WRITE;
+    err_o.resp = b_err ? axi_rsp_i.b.resp : (r_bad ? axi_rsp_i.r.resp : RESP_SLVERR);
+    err_o.ctx = b_err ? '0 : rt_head.ctx;
+    err_o.addr = b_err ? (b_table ? tt_head.addr : ct_head) :
+        table_addr(ctx_cfg_i, rt_head.ctx, rt_head.tile);
+  end
+
+  // Counts kept for the checks, and table fields a refill does not use
+  logic unused_bits;
+  assign unused_bits = ^{rq_count, bt_count, rf_count, entry.reserved_hi, entry.reserved_lo};
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  `TPZ_ASSERT(a_mem_evict_room, ev_valid_i |-> ev_ready)
+  `TPZ_ASSERT(a_mem_refill_room, rf_push |-> rf_ready)
+  `TPZ_ASSERT(a_mem_b_expected, b_fire |-> (b_table ? tt_valid : ct_valid))
+  `TPZ_ASSERT(a_mem_r_expected, r_fire |-> r_table && rt_valid)
+  `TPZ_ASSERT_HANDSHAKE(a_mem_aw_hold, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `TPZ_ASSERT_HANDSHAKE(a_mem_ar_hold, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+
+endmodule
