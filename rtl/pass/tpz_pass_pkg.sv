@@ -8,6 +8,17 @@ package tpz_pass_pkg;
   localparam int unsigned TILE_CNT_W = TILE_IDX_W + 1;
   localparam int unsigned CLEAR_BURSTS = 8;  // clear bursts in flight
   localparam logic [AXI_SUB_W-1:0] SUB_CLEAR = AXI_SUB_W'(0);
+  localparam logic [AXI_SUB_W-1:0] SUB_BITMAP = AXI_SUB_W'(1);
+
+  // Stored bitmap, one 128-bit word per 128 tiles
+  localparam int unsigned BM_WORD_BITS = HP_DATA_W;
+  localparam int unsigned BM_BIT_W = $clog2(BM_WORD_BITS);
+  localparam int unsigned BM_WORD_W = TILE_CNT_W - BM_BIT_W + 1;
+  localparam int unsigned BM_BURST = 16;  // words per burst
+  localparam int unsigned BM_RD_DEPTH = 32;  // words read ahead
+  localparam int unsigned BM_WR_DEPTH = 16;  // merged words awaiting a burst
+  localparam int unsigned BM_WR_BURSTS = 8;  // write bursts awaiting response
+  localparam int unsigned BM_RD_BURSTS = BM_RD_DEPTH / BM_BURST;
 
   // Context state, also visible to software through ctx_state_o
   typedef enum logic [3:0] {
@@ -38,5 +49,13 @@ package tpz_pass_pkg;
     SLOT_DRAINED = 3'd4,
     SLOT_STORING = 3'd5
   } slot_state_e;
+
+  // Rebuild handshake with the heap manager
+  typedef enum logic [1:0] {
+    RB_IDLE,
+    RB_WAIT_LOW,
+    RB_WAIT_HIGH,
+    RB_DONE
+  } rebuild_e;
 
 endpackage

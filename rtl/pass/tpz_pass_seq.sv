@@ -1,5 +1,5 @@
 // =============================================================================
-// tpz_pass_seq.sv : pass life cycle, fence, flush and tile scheduling
+// tpz_pass_seq.sv : pass sequencer top, memory client and errors
 // =============================================================================
 `include "tpz_assert.svh"
 
@@ -121,826 +121,179 @@ module tpz_pass_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Context registers
-  // ---------------------------------------------------------------------------
-  ctx_state_e [NUM_CTX-1:0] state_d, state_q;
-  logic [NUM_CTX-1:0][PASS_ID_W-1:0] pass_q;
-  logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_d, epoch_q;
-  logic [NUM_CTX-1:0][TILE_CNT_W-1:0] clean_d, clean_q;
-  logic [NUM_CTX-1:0][TILE_CNT_W-1:0] tiles_q;
-  logic [NUM_CTX-1:0][    ADDR_W-1:0] base_q;
-  logic [NUM_CTX-1:0] aborted_d, aborted_q;
-  logic [NUM_CTX-1:0] flushed_d, flushed_q;
-  logic [NUM_CTX-1:0] drain_lw_d, drain_lw_q;
-  logic [NUM_CTX-1:0] blocked_q;
-  logic [NUM_CTX-1:0][SEQ_W-1:0] fence_seq_d, fence_seq_q;
-  logic [NUM_CTX-1:0][PAGE_W-1:0] keep_page_d, keep_page_q;
-  logic [NUM_CTX-1:0] keep_all_d, keep_all_q;
-  logic [NUM_CTX-1:0][2:0] step_d, step_q;
-  logic heap_fault_d, heap_fault_q;
-  logic low_mark_off_d, low_mark_off_q;
-
-  // Tile count of each bound pass, one clock behind the partition
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tiles_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        tiles_q[c] <= TILE_CNT_W'(ctx_part_i[c].tiles_x * ctx_part_i[c].tiles_y);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Submission order
-  // ---------------------------------------------------------------------------
-  // order_q[0] holds the context of the oldest bound pass. Binning, rendering
-  // and release all follow this order.
-  logic [NUM_CTX-1:0][CTX_W-1:0] order_d, order_q;
-  logic [1:0] order_count_d, order_count_q;
-  logic [NUM_CTX-1:0] bind_now;
-  logic [NUM_CTX-1:0] release_now;
-  logic [  CTX_W-1:0] head_ctx;
-  logic [  CTX_W-1:0] second_ctx;
-
-  assign head_ctx   = order_q[0];
-  assign second_ctx = order_q[1];
-
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_bind
-    assign bind_now[c] = (state_q[c] == CS_IDLE) && ctx_bound_i[c] && !blocked_q[c];
-  end
-
-  always_comb begin
-    logic [PASS_ID_W-1:0] age;
-    order_d       = order_q;
-    order_count_d = order_count_q;
-
-    // Release pops the head
-    if (|release_now) begin
-      order_d[0]    = order_q[1];
-      order_count_d = order_count_d - 1'b1;
-    end
-
-    // Binds append, the older pass first when both arrive together
-    age = ctx_pass_i[1] - ctx_pass_i[0];
-    if (bind_now[0] && bind_now[1]) begin
-      order_d[order_count_d]      = age[PASS_ID_W-1] ? CTX_W'(1) : CTX_W'(0);
-      order_d[order_count_d+1'b1] = age[PASS_ID_W-1] ? CTX_W'(0) : CTX_W'(1);
-      order_count_d               = order_count_d + 2'd2;
-    end else if (bind_now[0] || bind_now[1]) begin
-      order_d[order_count_d] = bind_now[1] ? CTX_W'(1) : CTX_W'(0);
-      order_count_d          = order_count_d + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Errors
-  // ---------------------------------------------------------------------------
-  logic [NUM_CTX-1:0] abort_event;
-  logic               heap_event;
-  logic               too_small;
-
-  always_comb begin
-    abort_event = '0;
-    heap_event  = heap_error_i;
-    for (int k = 0; k < NUM_ERR; k++) begin
-      if (err_i[k].valid) begin
-        abort_event[err_i[k].ctx] = 1'b1;
-        if (err_i[k].cls == CLS_HEAP) begin
-          heap_event = 1'b1;
-        end
-      end
-    end
-    if (heap_event) begin
-      abort_event = '1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Shared engines
-  // ---------------------------------------------------------------------------
-  // Table clear
-  logic clear_start;
-  logic [CTX_W-1:0] clear_ctx_d, clear_ctx_q;
-  logic [TILE_CNT_W-1:0] clear_first;
-  logic [TILE_CNT_W-1:0] clear_end_d, clear_end_q;
-  logic        clear_busy;
-  logic        clear_done;
-  logic        clear_err_q;
-  logic        clear_full_q;
-  err_report_t clear_err;
-
-  // Render
-  logic        render_start;
-  logic [CTX_W-1:0] render_ctx_d, render_ctx_q;
-  logic render_partial_d, render_partial_q;
-  logic                     scan_valid_q;
-  scan_cmd_t                scan_q;
-  logic                     slots_active;
-  logic                     slots_done;
-  logic                     render_idle;
-  logic       [        2:0] in_flight;
-
-  // Page frees, one request at a time
-  logic       [NUM_CTX-1:0] free_want;
-  free_kind_e [NUM_CTX-1:0] free_kind;
-  logic                     free_valid_q;
-  free_req_t                free_q;
-  logic                     free_busy_q;
-  logic       [  CTX_W-1:0] free_owner_q;
-  logic       [NUM_CTX-1:0] free_grant;
-  logic       [NUM_CTX-1:0] free_finished;
-
-  // Heap rebuild
-  typedef enum logic [1:0] {
-    RB_IDLE,
-    RB_WAIT_LOW,
-    RB_WAIT_HIGH,
-    RB_DONE
-  } rebuild_e;
-  rebuild_e rebuild_d, rebuild_q;
-
-  // ---------------------------------------------------------------------------
   // Context state machines
   // ---------------------------------------------------------------------------
-  logic [NUM_CTX-1:0] bin_role;
-  logic [NUM_CTX-1:0] done_binning;
-  logic               bin_busy;
-  logic [NUM_CTX-1:0] bin_turn;
-  logic               barrier_ok;
-  logic [NUM_CTX-1:0] need_clear;
-  logic [NUM_CTX-1:0] wrap_clear;
-  logic [NUM_CTX-1:0] fence_now;
-  logic [NUM_CTX-1:0] replay_now;
-  logic [NUM_CTX-1:0] tail_flush_now;
-  logic [NUM_CTX-1:0] epoch_step;
-  logic               any_rebuild;
+  logic                                         render_start;
+  logic        [     CTX_W-1:0]                 render_start_ctx;
+  logic                                         render_partial;
+  logic        [     CTX_W-1:0]                 render_ctx;
+  logic                                         render_busy;
+  logic                                         render_done;
+  logic        [   NUM_CTX-1:0][     SEQ_W-1:0] fence_seq;
+  logic        [   NUM_CTX-1:0]                 flushed;
+  logic        [   NUM_CTX-1:0]                 aborted;
+  logic        [   NUM_CTX-1:0][ PASS_ID_W-1:0] pass;
+  logic        [   NUM_CTX-1:0][TILE_CNT_W-1:0] tiles;
+  logic        [   NUM_CTX-1:0]                 free_want;
+  free_kind_e  [   NUM_CTX-1:0]                 free_kind;
+  logic        [   NUM_CTX-1:0][    PAGE_W-1:0] keep_page;
+  logic        [     CTX_W-1:0]                 head_ctx;
+  logic        [     CTX_W-1:0]                 second_ctx;
+  logic        [   NUM_CTX-1:0]                 free_grant;
+  logic        [   NUM_CTX-1:0]                 free_finished;
+  logic                                         rebuild_want;
+  logic                                         heap_fault;
+  logic                                         rebuild_done;
+  logic                                         clear_start;
+  logic        [     CTX_W-1:0]                 clear_ctx;
+  logic        [TILE_CNT_W-1:0]                 clear_first;
+  logic        [TILE_CNT_W-1:0]                 clear_end;
+  logic                                         clear_busy;
+  logic                                         clear_done;
+  err_report_t                                  clear_err;
+  err_report_t                                  bitmap_err;
+  logic                                         too_small;
 
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      bin_role[c] = (state_q[c] inside {CS_BIN, CS_ENDING, CS_WAIT_OLDER, CS_FENCE, CS_PARTIAL,
-                                        CS_FREEING, CS_ABORT_DROP});
-      done_binning[c] = (state_q[c] inside {CS_QUEUED, CS_FINAL, CS_RELEASE, CS_ABORT_DRAIN,
-                                            CS_REBUILD, CS_DONE});
-      wrap_clear[c] = (epoch_q[c] == '1);
-      need_clear[c] = (clean_q[c] < tiles_q[c]) || wrap_clear[c];
-    end
-    bin_busy    = |bin_role;
-    any_rebuild = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      any_rebuild |= (state_q[c] == CS_REBUILD);
-    end
-    for (int c = 0; c < NUM_CTX; c++) begin
-      bin_turn[c] = !bin_busy && (order_count_q != '0)
-                 && ((head_ctx == CTX_W'(c))
-                     || ((order_count_q == 2'd2) && (second_ctx == CTX_W'(c))
-                         && done_binning[head_ctx]));
-    end
-  end
-
-  // The previous render's stores and stored bits are acknowledged
-  assign barrier_ok = render_idle && ldst_idle_i && lr_idle_i && order_idle_i;
-
-  always_comb begin
-    state_d          = state_q;
-    epoch_d          = epoch_q;
-    clean_d          = clean_q;
-    aborted_d        = aborted_q | abort_event;
-    flushed_d        = flushed_q;
-    drain_lw_d       = drain_lw_q;
-    fence_seq_d      = fence_seq_q;
-    keep_page_d      = keep_page_q;
-    keep_all_d       = keep_all_q;
-    step_d           = step_q;
-    heap_fault_d     = heap_fault_q || heap_event;
-    low_mark_off_d   = low_mark_off_q;
-    clear_start      = 1'b0;
-    clear_ctx_d      = clear_ctx_q;
-    clear_first      = '0;
-    clear_end_d      = clear_end_q;
-    render_start     = 1'b0;
-    render_ctx_d     = render_ctx_q;
-    render_partial_d = render_partial_q;
-    free_want        = '0;
-    free_kind        = {NUM_CTX{FREE_CONTEXT}};
-    release_now      = '0;
-    fence_now        = '0;
-    replay_now       = '0;
-    tail_flush_now   = '0;
-    epoch_step       = '0;
-    too_small        = 1'b0;
-
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (state_q[c] == CS_IDLE) begin
-        aborted_d[c] = 1'b0;
-      end
-
-      case (state_q[c])
-        // Bind
-        CS_IDLE: begin
-          if (bind_now[c]) begin
-            state_d[c] = CS_BOUND;
-            flushed_d[c] = 1'b0;
-            drain_lw_d[c] = 1'b0;
-            if (ctx_cfg_i[c].table_base != base_q[c]) begin
-              clean_d[c] = '0;
-            end
-          end
-        end
-
-        // Clear the table when it may hold stale entries, then wait for the
-        // binning turn
-        CS_BOUND: begin
-          if (need_clear[c] && !clear_busy && !clear_start && !aborted_q[c]) begin
-            clear_start = 1'b1;
-            clear_ctx_d = CTX_W'(c);
-            clear_first = wrap_clear[c] ? '0 : clean_q[c];
-            clear_end_d = (wrap_clear[c] && (clean_q[c] > tiles_q[c])) ? clean_q[c] : tiles_q[c];
-            state_d[c]  = CS_CLEAR;
-          end else if (bin_turn[c] && (!need_clear[c] || aborted_q[c])) begin
-            if (aborted_q[c]) begin
-              state_d[c] = CS_ABORT_DROP;
-            end else begin
-              epoch_d[c]    = epoch_q[c] + 1'b1;
-              epoch_step[c] = 1'b1;
-              state_d[c]    = CS_BIN;
-            end
-          end
-        end
-
-        CS_CLEAR: begin
-          if (clear_done && (clear_ctx_q == CTX_W'(c))) begin
-            clean_d[c] = clear_err_q ? '0 : clear_end_q;
-            if (clear_full_q) begin
-              epoch_d[c] = '0;
-            end
-            state_d[c] = (step_q[c] == 3'd4) ? CS_FREEING : CS_BOUND;
-          end
-        end
-
-        // Binning
-        CS_BIN: begin
-          if (aborted_q[c]) begin
-            fence_now[c]  = 1'b1;
-            drain_lw_d[c] = 1'b1;
-            state_d[c]    = CS_ABORT_DROP;
-          end else if (eop_accepted_i) begin
-            state_d[c] = CS_ENDING;
-          end else if (overflow_i[c] && low_mark_off_q) begin
-            // The first primitive after a flush does not fit the heap
-            too_small    = 1'b1;
-            aborted_d[c] = 1'b1;
-          end else if (overflow_i[c] && !(oldest_valid_i && oldest_eop_i)) begin
-            state_d[c] = (head_ctx != CTX_W'(c)) ? CS_WAIT_OLDER : CS_FENCE;
-            step_d[c]  = '0;
-          end
-          if (low_mark_off_q && last_commit_valid_i && (last_commit_seq_i >= fence_seq_q[c])) begin
-            low_mark_off_d = 1'b0;
-          end
-        end
-
-        CS_ENDING: begin
-          if (eop_done_i) begin
-            drain_lw_d[c] = 1'b1;
-            state_d[c]    = aborted_q[c] ? CS_ABORT_DRAIN : CS_QUEUED;
-          end
-        end
-
-        // Final render in submission order, behind the render barrier
-        CS_QUEUED: begin
-          if (aborted_q[c]) begin
-            state_d[c] = CS_ABORT_DRAIN;
-          end else if ((head_ctx == CTX_W'(c)) && barrier_ok && !render_start) begin
-            render_start     = 1'b1;
-            render_ctx_d     = CTX_W'(c);
-            render_partial_d = 1'b0;
-            state_d[c]       = CS_FINAL;
-          end
-        end
-
-        CS_FINAL: begin
-          if (slots_done && (render_ctx_q == CTX_W'(c))) begin
-            state_d[c] = aborted_q[c] ? CS_ABORT_DRAIN : CS_RELEASE;
-            step_d[c]  = '0;
-          end
-        end
-
-        // Return every page of the pass
-        CS_RELEASE: begin
-          if (step_q[c] == 3'd0) begin
-            free_want[c] = 1'b1;
-            free_kind[c] = FREE_CONTEXT;
-            if (free_grant[c]) begin
-              step_d[c] = 3'd1;
-            end
-          end else if (free_finished[c]) begin
-            state_d[c] = CS_DONE;
-          end
-        end
-
-        CS_DONE: begin
-          if ((head_ctx == CTX_W'(c)) && !(|release_now)) begin
-            release_now[c] = 1'b1;
-            state_d[c]     = CS_IDLE;
-          end
-        end
-
-        // Overflow: wait for the older pass, which may free enough pages
-        CS_WAIT_OLDER: begin
-          if (aborted_q[c]) begin
-            fence_now[c]  = 1'b1;
-            drain_lw_d[c] = 1'b1;
-            state_d[c]    = CS_ABORT_DROP;
-          end else if (head_ctx == CTX_W'(c)) begin
-            state_d[c] = resume_ok_i ? CS_BIN : CS_FENCE;
-            step_d[c]  = '0;
-          end
-        end
-
-        // Fence at N, empty the pipeline and flush the tail cache
-        CS_FENCE: begin
-          case (step_q[c])
-            3'd0: begin
-              fence_now[c]  = 1'b1;
-              // With no triangle in the replay buffer, N follows the last
-              // committed triangle, whose page is kept because the next
-              // record may be written there
-              keep_all_d[c] = 1'b0;
-              if (oldest_valid_i && !oldest_eop_i) begin
-                fence_seq_d[c] = oldest_seq_i;
-                keep_page_d[c] = PAGE_W'((oldest_attr_i - heap_cfg_i.heap_base) >> 12);
-              end else if (last_commit_valid_i) begin
-                fence_seq_d[c] = last_commit_seq_i + 1'b1;
-                keep_page_d[c] = PAGE_W'((last_commit_attr_i - heap_cfg_i.heap_base) >> 12);
-              end else begin
-                fence_seq_d[c] = '0;
-                keep_all_d[c]  = 1'b1;
-              end
-              step_d[c] = 3'd1;
-            end
-            3'd1: begin
-              if (setup_drained_i) begin
-                tail_flush_now[c] = 1'b1;
-                step_d[c]         = 3'd2;
-              end
-            end
-            default: begin
-              if (tail_flush_done_i) begin
-                state_d[c] = CS_PARTIAL;
-                step_d[c]  = '0;
-              end
-            end
-          endcase
-        end
-
-        // Partial render of every tile with entries below N
-        CS_PARTIAL: begin
-          if (step_q[c] == 3'd0) begin
-            if (barrier_ok && !render_start) begin
-              render_start     = 1'b1;
-              render_ctx_d     = CTX_W'(c);
-              render_partial_d = 1'b1;
-              step_d[c]        = 3'd1;
-            end
-          end else if (slots_done && (render_ctx_q == CTX_W'(c))) begin
-            flushed_d[c] = 1'b1;
-            state_d[c]   = aborted_q[c] ? CS_ABORT_DROP : CS_FREEING;
-            step_d[c]    = '0;
-          end
-        end
-
-        // Free list pages and old vertex pages, advance the epoch, replay
-        CS_FREEING: begin
-          case (step_q[c])
-            3'd0, 3'd2: begin
-              free_want[c] = 1'b1;
-              free_kind[c] = (step_q[c] == 3'd0) ? FREE_LIST_ALL : FREE_VERTEX_TO;
-              if (free_grant[c]) begin
-                step_d[c] = step_q[c] + 1'b1;
-              end
-            end
-            3'd1, 3'd3: begin
-              if (free_finished[c]) begin
-                step_d[c] = (step_q[c] == 3'd1 && keep_all_q[c]) ? 3'd4 : step_q[c] + 1'b1;
-              end
-            end
-            3'd4: begin
-              if (wrap_clear[c] && !clear_busy && !clear_start) begin
-                clear_start = 1'b1;
-                clear_ctx_d = CTX_W'(c);
-                clear_first = '0;
-                clear_end_d = (clean_q[c] > tiles_q[c]) ? clean_q[c] : tiles_q[c];
-                state_d[c]  = CS_CLEAR;
-              end else if (!wrap_clear[c]) begin
-                epoch_d[c]    = epoch_q[c] + 1'b1;
-                epoch_step[c] = 1'b1;
-                step_d[c]     = 3'd5;
-              end
-            end
-            default: begin
-              replay_now[c]  = 1'b1;
-              low_mark_off_d = 1'b1;
-              state_d[c]     = aborted_q[c] ? CS_ABORT_DROP : CS_BIN;
-              step_d[c]      = '0;
-            end
-          endcase
-        end
-
-        // Abort: drop input up to the end marker, then drain and free
-        CS_ABORT_DROP: begin
-          if (eop_accepted_i) begin
-            state_d[c] = CS_ABORT_DRAIN;
-          end
-        end
-
-        CS_ABORT_DRAIN: begin
-          if (!(slots_active && (render_ctx_q == CTX_W'(c))) && (!drain_lw_q[c] || lw_idle_i)
-              && !(clear_busy && (clear_ctx_q == CTX_W'(c)))) begin
-            state_d[c] = heap_fault_q ? CS_REBUILD : CS_RELEASE;
-            step_d[c]  = '0;
-          end
-        end
-
-        CS_REBUILD: begin
-          if (rebuild_q == RB_DONE) begin
-            state_d[c] = CS_DONE;
-          end
-        end
-
-        default: state_d[c] = CS_IDLE;
-      endcase
-
-      // A heap fault ends in a rebuild instead of a free
-      if (heap_fault_q && (state_q[c] == CS_RELEASE) && (step_q[c] == 3'd0)) begin
-        state_d[c]   = CS_REBUILD;
-        free_want[c] = 1'b0;
-      end
-
-      // Epoch written by software. A step backwards may meet stale entries,
-      // so the table is cleared before its next use.
-      if (epoch_wr_i && (epoch_wr_ctx_i == CTX_W'(c))) begin
-        epoch_d[c] = epoch_wr_data_i;
-        if (epoch_wr_data_i <= epoch_q[c]) begin
-          clean_d[c] = '0;
-        end
-      end
-    end
-
-    if ((rebuild_q == RB_DONE) && !any_rebuild) begin
-      heap_fault_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q        <= {NUM_CTX{CS_IDLE}};
-      pass_q         <= '0;
-      epoch_q        <= '0;
-      clean_q        <= '0;
-      base_q         <= '0;
-      aborted_q      <= '0;
-      flushed_q      <= '0;
-      drain_lw_q     <= '0;
-      blocked_q      <= '0;
-      fence_seq_q    <= '0;
-      keep_page_q    <= '0;
-      keep_all_q     <= '0;
-      step_q         <= '0;
-      heap_fault_q   <= 1'b0;
-      low_mark_off_q <= 1'b0;
-      order_q        <= '0;
-      order_count_q  <= '0;
-    end else begin
-      state_q        <= state_d;
-      epoch_q        <= epoch_d;
-      clean_q        <= clean_d;
-      aborted_q      <= aborted_d;
-      flushed_q      <= flushed_d;
-      drain_lw_q     <= drain_lw_d;
-      fence_seq_q    <= fence_seq_d;
-      keep_page_q    <= keep_page_d;
-      keep_all_q     <= keep_all_d;
-      step_q         <= step_d;
-      heap_fault_q   <= heap_fault_d;
-      low_mark_off_q <= low_mark_off_d;
-      order_q        <= order_d;
-      order_count_q  <= order_count_d;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (bind_now[c]) begin
-          pass_q[c] <= ctx_pass_i[c];
-          base_q[c] <= ctx_cfg_i[c].table_base;
-        end
-        if (release_now[c]) begin
-          blocked_q[c] <= 1'b1;
-        end else if (!ctx_bound_i[c]) begin
-          blocked_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Binning outputs
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    bin_ctx_o    = '0;
-    bin_enable_o = 1'b0;
-    bin_drop_o   = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (bin_role[c]) begin
-        bin_ctx_o = CTX_W'(c);
-      end
-      if (state_q[c] == CS_BIN && !aborted_q[c]) begin
-        bin_enable_o = 1'b1;
-      end
-      if (state_q[c] == CS_ABORT_DROP) begin
-        bin_enable_o = 1'b1;
-        bin_drop_o   = 1'b1;
-      end
-    end
-  end
-
-  // Pulses, registered
-  logic fence_q;
-  logic replay_q;
-  logic tail_flush_q;
-  logic epoch_change_q;
-  logic flush_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_q        <= 1'b0;
-      replay_q       <= 1'b0;
-      tail_flush_q   <= 1'b0;
-      epoch_change_q <= 1'b0;
-      flush_q        <= 1'b0;
-      fence_pass_o   <= '0;
-      fence_seq_o    <= '0;
-    end else begin
-      fence_q        <= |fence_now;
-      replay_q       <= |replay_now;
-      tail_flush_q   <= |tail_flush_now;
-      epoch_change_q <= |epoch_step;
-      flush_q        <= |replay_now;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (fence_now[c] && state_q[c] == CS_FENCE) begin
-          fence_pass_o <= pass_q[c];
-          fence_seq_o  <= fence_seq_d[c];
-        end
-      end
-    end
-  end
-
-  logic fence_event_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_event_q <= 1'b0;
-    end else begin
-      fence_event_q <= 1'b0;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (fence_now[c] && state_q[c] == CS_FENCE) begin
-          fence_event_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign fence_o        = fence_q;
-  assign pipe_flush_o   = fence_q;
-  assign replay_o       = replay_q;
-  assign tail_flush_o   = tail_flush_q;
-  assign epoch_change_o = epoch_change_q;
-  assign flush_o        = flush_q;
-  assign fence_event_o  = fence_event_q;
-  assign low_mark_off_o = low_mark_off_q;
-  assign epoch_o        = epoch_q;
-
-  // ---------------------------------------------------------------------------
-  // Heap controls
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_hold_o[c]  = state_q[c] inside {CS_WAIT_OLDER, CS_FENCE, CS_PARTIAL, CS_FREEING};
-      ctx_abort_o[c] = aborted_q[c] && (state_q[c] != CS_IDLE);
-      ctx_state_o[c] = state_q[c];
-    end
-  end
-
-  // Free requests
-  always_comb begin
-    free_grant = '0;
-    if (!free_busy_q) begin
-      if (free_want[head_ctx]) begin
-        free_grant[head_ctx] = 1'b1;
-      end else if (free_want[second_ctx]) begin
-        free_grant[second_ctx] = 1'b1;
-      end
-    end
-    free_finished = '0;
-    if (free_done_i) begin
-      free_finished[free_owner_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-      free_q       <= '0;
-      free_busy_q  <= 1'b0;
-      free_owner_q <= '0;
-    end else begin
-      if (|free_grant) begin
-        free_valid_q <= 1'b1;
-        free_busy_q  <= 1'b1;
-        for (int c = 0; c < NUM_CTX; c++) begin
-          if (free_grant[c]) begin
-            free_owner_q     <= CTX_W'(c);
-            free_q.ctx       <= CTX_W'(c);
-            free_q.kind      <= free_kind[c];
-            free_q.keep_page <= keep_page_q[c];
-          end
-        end
-      end else if (free_ready_i) begin
-        free_valid_q <= 1'b0;
-      end
-      if (free_done_i) begin
-        free_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  assign free_valid_o = free_valid_q;
-  assign free_o       = free_q;
-
-  // Rebuild after a heap fault, once every affected pass has drained
-  logic all_rebuild;
-
-  always_comb begin
-    all_rebuild = heap_fault_q;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (!(state_q[c] inside {CS_IDLE, CS_REBUILD})) begin
-        all_rebuild = 1'b0;
-      end
-    end
-    rebuild_d = rebuild_q;
-    rebuild_o = 1'b0;
-    case (rebuild_q)
-      RB_IDLE: begin
-        if (all_rebuild && !free_busy_q) begin
-          rebuild_o = 1'b1;
-          rebuild_d = RB_WAIT_LOW;
-        end
-      end
-      RB_WAIT_LOW:  if (!heap_ready_i) rebuild_d = RB_WAIT_HIGH;
-      RB_WAIT_HIGH: if (heap_ready_i) rebuild_d = RB_DONE;
-      default:      if (!heap_fault_q) rebuild_d = RB_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rebuild_q <= RB_IDLE;
-    end else begin
-      rebuild_q <= rebuild_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Release
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_release_o <= '0;
-      pass_done_o   <= '0;
-    end else begin
-      ctx_release_o <= release_now;
-      pass_done_o   <= '0;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (release_now[c]) begin
-          pass_done_o.valid   <= 1'b1;
-          pass_done_o.pass    <= pass_q[c];
-          pass_done_o.aborted <= aborted_q[c];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Table clear engine
-  // ---------------------------------------------------------------------------
-  logic      clear_aw_valid;
-  axi_ax_t   clear_aw;
-  logic      clear_w_valid;
-  axi_hp_w_t clear_w;
-
-  tpz_pass_clear u_clear (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (clear_start),
-      .ctx_i       (clear_ctx_d),
-      .base_i      (ctx_cfg_i[clear_ctx_d].table_base),
-      .first_tile_i(clear_first),
-      .end_tile_i  (clear_end_d),
-      .busy_o      (clear_busy),
-      .done_o      (clear_done),
-      .aw_valid_o  (clear_aw_valid),
-      .aw_ready_i  (axi_rsp_i.aw_ready),
-      .aw_o        (clear_aw),
-      .w_valid_o   (clear_w_valid),
-      .w_ready_i   (axi_rsp_i.w_ready),
-      .w_o         (clear_w),
-      .b_valid_i   (axi_rsp_i.b_valid),
-      .b_i         (axi_rsp_i.b),
-      .err_o       (clear_err)
+  tpz_pass_ctx #(
+      .NUM_ERR(NUM_ERR)
+  ) u_ctx (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .heap_cfg_i         (heap_cfg_i),
+      .ctx_cfg_i          (ctx_cfg_i),
+      .ctx_bound_i        (ctx_bound_i),
+      .ctx_pass_i         (ctx_pass_i),
+      .ctx_part_i         (ctx_part_i),
+      .ctx_release_o      (ctx_release_o),
+      .ctx_state_o        (ctx_state_o),
+      .pass_done_o        (pass_done_o),
+      .epoch_wr_i         (epoch_wr_i),
+      .epoch_wr_ctx_i     (epoch_wr_ctx_i),
+      .epoch_wr_data_i    (epoch_wr_data_i),
+      .epoch_o            (epoch_o),
+      .err_i              (err_i),
+      .bin_ctx_o          (bin_ctx_o),
+      .bin_enable_o       (bin_enable_o),
+      .bin_drop_o         (bin_drop_o),
+      .fence_o            (fence_o),
+      .replay_o           (replay_o),
+      .eop_accepted_i     (eop_accepted_i),
+      .setup_drained_i    (setup_drained_i),
+      .oldest_valid_i     (oldest_valid_i),
+      .oldest_eop_i       (oldest_eop_i),
+      .oldest_seq_i       (oldest_seq_i),
+      .oldest_attr_i      (oldest_attr_i),
+      .last_commit_valid_i(last_commit_valid_i),
+      .last_commit_seq_i  (last_commit_seq_i),
+      .last_commit_attr_i (last_commit_attr_i),
+      .pipe_flush_o       (pipe_flush_o),
+      .epoch_change_o     (epoch_change_o),
+      .tail_flush_o       (tail_flush_o),
+      .tail_flush_done_i  (tail_flush_done_i),
+      .eop_done_i         (eop_done_i),
+      .lw_idle_i          (lw_idle_i),
+      .ctx_hold_o         (ctx_hold_o),
+      .ctx_abort_o        (ctx_abort_o),
+      .low_mark_off_o     (low_mark_off_o),
+      .overflow_i         (overflow_i),
+      .resume_ok_i        (resume_ok_i),
+      .heap_error_i       (heap_error_i),
+      .free_want_o        (free_want),
+      .free_kind_o        (free_kind),
+      .keep_page_o        (keep_page),
+      .head_ctx_o         (head_ctx),
+      .second_ctx_o       (second_ctx),
+      .free_grant_i       (free_grant),
+      .free_finished_i    (free_finished),
+      .rebuild_want_o     (rebuild_want),
+      .heap_fault_o       (heap_fault),
+      .rebuild_done_i     (rebuild_done),
+      .backend_idle_i     (ldst_idle_i && lr_idle_i && order_idle_i),
+      .render_busy_i      (render_busy),
+      .render_done_i      (render_done),
+      .render_ctx_i       (render_ctx),
+      .render_start_o     (render_start),
+      .render_ctx_o       (render_start_ctx),
+      .render_partial_o   (render_partial),
+      .fence_seq_o        (fence_seq),
+      .flushed_o          (flushed),
+      .aborted_o          (aborted),
+      .pass_o             (pass),
+      .tiles_o            (tiles),
+      .clear_start_o      (clear_start),
+      .clear_ctx_o        (clear_ctx),
+      .clear_first_o      (clear_first),
+      .clear_end_o        (clear_end),
+      .clear_busy_i       (clear_busy),
+      .clear_done_i       (clear_done),
+      .clear_err_i        (clear_err.valid),
+      .too_small_o        (too_small),
+      .flush_o            (flush_o),
+      .fence_event_o      (fence_event_o),
+      .fence_pass_o       (fence_pass_o),
+      .fence_log_seq_o    (fence_seq_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_ctx_q  <= '0;
-      clear_end_q  <= '0;
-      clear_err_q  <= 1'b0;
-      clear_full_q <= 1'b0;
-    end else begin
-      if (clear_start) begin
-        clear_full_q <= (clear_first == '0);
-        clear_ctx_q  <= clear_ctx_d;
-        clear_end_q  <= clear_end_d;
-        clear_err_q  <= 1'b0;
-      end else if (clear_err.valid) begin
-        clear_err_q <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    axi_req_o          = '0;
-    axi_req_o.aw_valid = clear_aw_valid;
-    axi_req_o.aw       = clear_aw;
-    axi_req_o.w_valid  = clear_w_valid;
-    axi_req_o.w        = clear_w;
-    axi_req_o.b_ready  = live_q;
-    axi_req_o.r_ready  = live_q;
-  end
-
-  // The heap-too-small report goes out on this unit's error port
-  always_comb begin
-    err_o = clear_err;
-    if (!clear_err.valid && too_small) begin
-      err_o       = '0;
-      err_o.valid = 1'b1;
-      err_o.code  = ERR_HEAP_TOO_SMALL;
-      err_o.cls   = CLS_HEAP;
-      err_o.ctx   = bin_ctx_o;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Page frees and rebuild
+  // ---------------------------------------------------------------------------
+  tpz_pass_free u_free (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .want_i        (free_want),
+      .kind_i        (free_kind),
+      .keep_page_i   (keep_page),
+      .head_ctx_i    (head_ctx),
+      .second_ctx_i  (second_ctx),
+      .grant_o       (free_grant),
+      .finished_o    (free_finished),
+      .free_valid_o  (free_valid_o),
+      .free_ready_i  (free_ready_i),
+      .free_o        (free_o),
+      .free_done_i   (free_done_i),
+      .rebuild_want_i(rebuild_want),
+      .heap_fault_i  (heap_fault),
+      .heap_ready_i  (heap_ready_i),
+      .rebuild_o     (rebuild_o),
+      .rebuild_done_o(rebuild_done)
+  );
 
   // ---------------------------------------------------------------------------
-  // Render
+  // Render control
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      render_ctx_q     <= '0;
-      render_partial_q <= 1'b0;
-      scan_valid_q     <= 1'b0;
-      scan_q           <= '0;
-    end else begin
-      render_ctx_q     <= render_ctx_d;
-      render_partial_q <= render_partial_d;
-      if (render_start) begin
-        scan_valid_q     <= 1'b1;
-        scan_q.ctx       <= render_ctx_d;
-        scan_q.partial   <= render_partial_d;
-        scan_q.fence_seq <= render_partial_d ? fence_seq_q[render_ctx_d] : '0;
-        scan_q.epoch     <= epoch_q[render_ctx_d];
-      end else if (scan_ready_i) begin
-        scan_valid_q <= 1'b0;
-      end
-    end
-  end
+  logic      bm_ar_valid;
+  axi_ax_t   bm_ar;
+  logic      bm_aw_valid;
+  logic      bm_aw_ready;
+  axi_ax_t   bm_aw;
+  logic      bm_w_valid;
+  logic      bm_w_ready;
+  axi_hp_w_t bm_w;
+  logic      bm_b_valid;
 
-  assign scan_valid_o  = scan_valid_q;
-  assign scan_o        = scan_q;
-  assign render_ctx_o  = render_ctx_q;
-  assign render_pass_o = pass_q[render_ctx_q];
-  assign render_idle   = !slots_active && !scan_valid_q;
-
-  // Stored bits are not read yet, so every load takes the pass's own action
-  tpz_pass_slots u_slots (
+  tpz_pass_render u_render (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (render_start),
-      .ctx_i         (render_ctx_d),
-      .partial_i     (render_partial_d),
-      .num_slots_i   (ctx_part_i[render_ctx_d].num_slots),
-      .abort_i       (aborted_q[render_ctx_q]),
+      .ctx_i         (render_start_ctx),
+      .partial_i     (render_partial),
+      .reload_i      (flushed[render_start_ctx]),
+      .fence_seq_i   (fence_seq[render_start_ctx]),
+      .epoch_i       (epoch_o[render_start_ctx]),
+      .tiles_i       (tiles[render_start_ctx]),
+      .num_slots_i   (ctx_part_i[render_start_ctx].num_slots),
+      .bitmap_base_i (ctx_cfg_i[render_start_ctx].bitmap_base),
+      .abort_i       (aborted[render_ctx]),
+      .ctx_o         (render_ctx),
+      .busy_o        (render_busy),
+      .done_o        (render_done),
+      .scan_valid_o  (scan_valid_o),
+      .scan_ready_i  (scan_ready_i),
+      .scan_o        (scan_o),
       .scan_done_i   (scan_done_i),
-      .active_o      (slots_active),
-      .done_o        (slots_done),
       .found_valid_i (found_valid_i),
       .found_ready_o (found_ready_o),
       .found_i       (found_i),
-      .reload_i      (1'b0),
       .go_valid_o    (go_valid_o),
       .go_ready_i    (go_ready_i),
       .go_slot_o     (go_slot_o),
@@ -957,8 +310,184 @@ module tpz_pass_seq
       .drained_i     (drained_i),
       .drained_slot_i(drained_slot_i),
       .tile_done_o   (tile_done_o),
-      .in_flight_o   (in_flight)
+      .ar_valid_o    (bm_ar_valid),
+      .ar_ready_i    (axi_rsp_i.ar_ready),
+      .ar_o          (bm_ar),
+      .r_valid_i     (axi_rsp_i.r_valid),
+      .r_i           (axi_rsp_i.r),
+      .aw_valid_o    (bm_aw_valid),
+      .aw_ready_i    (bm_aw_ready),
+      .aw_o          (bm_aw),
+      .w_valid_o     (bm_w_valid),
+      .w_ready_i     (bm_w_ready),
+      .w_o           (bm_w),
+      .b_valid_i     (bm_b_valid),
+      .b_i           (axi_rsp_i.b),
+      .err_o         (bitmap_err)
   );
+
+  assign render_ctx_o  = render_ctx;
+  assign render_pass_o = pass[render_ctx];
+
+  // ---------------------------------------------------------------------------
+  // Table clear engine
+  // ---------------------------------------------------------------------------
+  logic      clear_aw_valid;
+  logic      clear_aw_ready;
+  axi_ax_t   clear_aw;
+  logic      clear_w_valid;
+  logic      clear_w_ready;
+  axi_hp_w_t clear_w;
+  logic      clear_b_valid;
+
+  tpz_pass_clear u_clear (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (clear_start),
+      .ctx_i       (clear_ctx),
+      .base_i      (ctx_cfg_i[clear_ctx].table_base),
+      .first_tile_i(clear_first),
+      .end_tile_i  (clear_end),
+      .busy_o      (clear_busy),
+      .done_o      (clear_done),
+      .aw_valid_o  (clear_aw_valid),
+      .aw_ready_i  (clear_aw_ready),
+      .aw_o        (clear_aw),
+      .w_valid_o   (clear_w_valid),
+      .w_ready_i   (clear_w_ready),
+      .w_o         (clear_w),
+      .b_valid_i   (clear_b_valid),
+      .b_i         (axi_rsp_i.b),
+      .err_o       (clear_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write channel merge
+  // ---------------------------------------------------------------------------
+  // Bursts of the clear engine and the bitmap engine share the write channel.
+  // The address grant is held until accepted, and write data follows the
+  // granted addresses in order. Responses are told apart by sub-ID.
+  localparam int unsigned WR_ORDER_DEPTH = CLEAR_BURSTS;
+
+  logic                                aw_sel_bitmap;
+  logic                                aw_lock_q;
+  logic                                aw_lock_bitmap_q;
+  logic                                aw_last_bitmap_q;
+  logic                                aw_valid;
+  logic                                order_ready;
+  logic                                order_valid;
+  logic                                order_bitmap;
+  logic [$clog2(WR_ORDER_DEPTH+1)-1:0] order_count;
+  logic                                w_take;
+
+  always_comb begin
+    if (aw_lock_q) begin
+      aw_sel_bitmap = aw_lock_bitmap_q;
+    end else if (clear_aw_valid && bm_aw_valid) begin
+      aw_sel_bitmap = !aw_last_bitmap_q;
+    end else begin
+      aw_sel_bitmap = bm_aw_valid;
+    end
+  end
+
+  assign aw_valid       = order_ready && (aw_sel_bitmap ? bm_aw_valid : clear_aw_valid);
+  assign bm_aw_ready    = aw_sel_bitmap && order_ready && axi_rsp_i.aw_ready;
+  assign clear_aw_ready = !aw_sel_bitmap && order_ready && axi_rsp_i.aw_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_lock_q        <= 1'b0;
+      aw_lock_bitmap_q <= 1'b0;
+      aw_last_bitmap_q <= 1'b0;
+    end else begin
+      aw_lock_q        <= aw_valid && !axi_rsp_i.aw_ready;
+      aw_lock_bitmap_q <= aw_sel_bitmap;
+      if (aw_valid && axi_rsp_i.aw_ready) begin
+        aw_last_bitmap_q <= aw_sel_bitmap;
+      end
+    end
+  end
+
+  tpz_fifo #(
+      .WIDTH(1),
+      .DEPTH(WR_ORDER_DEPTH)
+  ) u_wr_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_valid && axi_rsp_i.aw_ready),
+      .in_ready_o (order_ready),
+      .in_data_i  (aw_sel_bitmap),
+      .out_valid_o(order_valid),
+      .out_ready_i(w_take && axi_req_o.w.last),
+      .out_data_o (order_bitmap),
+      .count_o    (order_count)
+  );
+
+  assign w_take        = axi_req_o.w_valid && axi_rsp_i.w_ready;
+  assign bm_w_ready    = order_valid && order_bitmap && axi_rsp_i.w_ready;
+  assign clear_w_ready = order_valid && !order_bitmap && axi_rsp_i.w_ready;
+  assign bm_b_valid    = axi_rsp_i.b_valid && (axi_rsp_i.b.id[AXI_SUB_W-1:0] == SUB_BITMAP);
+  assign clear_b_valid = axi_rsp_i.b_valid && (axi_rsp_i.b.id[AXI_SUB_W-1:0] == SUB_CLEAR);
+
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.aw       = aw_sel_bitmap ? bm_aw : clear_aw;
+    axi_req_o.w_valid  = order_valid && (order_bitmap ? bm_w_valid : clear_w_valid);
+    axi_req_o.w        = order_bitmap ? bm_w : clear_w;
+    axi_req_o.b_ready  = live_q;
+    axi_req_o.ar_valid = bm_ar_valid;
+    axi_req_o.ar       = bm_ar;
+    axi_req_o.r_ready  = live_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error reports
+  // ---------------------------------------------------------------------------
+  // One report leaves per clock. A report that loses is held and sent next,
+  // and a second report of the same source while one is held names the same
+  // context, so dropping it loses no abort.
+  localparam int unsigned NUM_SRC = 3;
+
+  err_report_t [NUM_SRC-1:0] src_err;
+  err_report_t [NUM_SRC-1:0] held_d, held_q;
+  logic sent;
+
+  always_comb begin
+    src_err[0]       = clear_err;
+    src_err[1]       = bitmap_err;
+    src_err[2]       = '0;
+    src_err[2].valid = too_small;
+    src_err[2].code  = ERR_HEAP_TOO_SMALL;
+    src_err[2].cls   = CLS_HEAP;
+    src_err[2].ctx   = bin_ctx_o;
+
+    held_d           = held_q;
+    for (int k = 0; k < NUM_SRC; k++) begin
+      if (!held_q[k].valid && src_err[k].valid) begin
+        held_d[k] = src_err[k];
+      end
+    end
+
+    err_o = '0;
+    sent  = 1'b0;
+    for (int k = 0; k < NUM_SRC; k++) begin
+      if (held_d[k].valid && !sent) begin
+        err_o     = held_d[k];
+        held_d[k] = '0;
+        sent      = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Resident tiles (not used yet)
@@ -967,24 +496,16 @@ module tpz_pass_seq
   assign res_ready_o = 1'b0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctx_desc_i, heap_cfg_i, res_valid_i, res_i, res_done_i, axi_rsp_i.ar_ready,
-                           axi_rsp_i.r_valid, axi_rsp_i.r, in_flight, flushed_q};
+  assign unused_inputs = ^{ctx_desc_i, res_valid_i, res_i, res_done_i, order_count};
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `TPZ_ASSERT(a_seq_one_binner, $onehot0(bin_role))
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_checks
-    `TPZ_ASSERT(a_seq_epoch_nonzero, (state_q[c] == CS_BIN) |-> (epoch_q[c] != '0))
-    `TPZ_ASSERT(a_seq_epoch_wr_idle,
-                epoch_wr_i && (epoch_wr_ctx_i == CTX_W'(c)) |-> (state_q[c] == CS_IDLE))
-  end
-  `TPZ_ASSERT(a_seq_order_count, order_count_q <= 2'(NUM_CTX))
-  `TPZ_ASSERT(a_seq_render_in_order, render_start && !render_partial_d |-> render_ctx_d == head_ctx)
-  `TPZ_ASSERT(a_seq_free_single, free_done_i |-> free_busy_q)
-  `TPZ_ASSERT(a_seq_no_scan_busy, render_start |-> !slots_active && !scan_valid_q)
-  `TPZ_ASSERT_HANDSHAKE(a_seq_scan_hs, scan_valid_o, scan_ready_i, scan_o)
-  `TPZ_ASSERT_HANDSHAKE(a_seq_free_hs, free_valid_o, free_ready_i, free_o)
-  `TPZ_ASSERT_KNOWN(a_seq_state_known, state_q)
+  `TPZ_ASSERT(a_seq_w_order, axi_req_o.w_valid |-> order_valid)
+  `TPZ_ASSERT(a_seq_b_sub, axi_rsp_i.b_valid |-> bm_b_valid || clear_b_valid)
+  `TPZ_ASSERT_HANDSHAKE(a_seq_aw_hs, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `TPZ_ASSERT_HANDSHAKE(a_seq_w_hs, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
+  `TPZ_ASSERT_HANDSHAKE(a_seq_ar_hs, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `TPZ_ASSERT_KNOWN(a_seq_axi_known, {axi_req_o.aw_valid, axi_req_o.w_valid, axi_req_o.ar_valid})
 
 endmodule

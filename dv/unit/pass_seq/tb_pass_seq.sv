@@ -10,7 +10,28 @@ module tb_pass_seq;
   localparam int NUM_ERR = 5;
   localparam longint unsigned TABLE_A = 40'h10_0000_0000;
   localparam longint unsigned TABLE_STEP = 40'h00_0100_0000;
+  localparam longint unsigned BITMAP_A = 40'h20_0000_0FC0;
+  localparam longint unsigned BITMAP_STEP = 40'h00_0100_0000;
+  localparam longint unsigned HEAP_A = 40'h30_0000_0000;
   localparam int WATCHDOG = 2000000;
+  localparam int REPLAY_MAX = 24;
+  localparam int PAGES_PER_PASS = 256;
+
+  // Context states as seen on ctx_state_o
+  localparam int ST_BIN = 3;
+  localparam int ST_ENDING = 4;
+  localparam int ST_WAIT_OLDER = 8;
+  localparam int ST_FENCE = 9;
+
+  // Overflow stimulus per pass
+  typedef enum int {
+    OVF_NONE,
+    OVF_RANDOM,
+    OVF_FIRST,
+    OVF_LAST,
+    OVF_EMPTY,
+    OVF_TOO_SMALL
+  } ovf_mode_e;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -40,9 +61,18 @@ module tb_pass_seq;
   logic                                       fence;
   logic                                       replay;
   logic                                       eop_accepted;
+  logic                                       setup_drained;
+  logic                                       oldest_valid;
+  logic                                       oldest_eop;
+  logic        [    SEQ_W-1:0]                oldest_seq;
+  logic        [   ADDR_W-1:0]                oldest_attr;
+  logic                                       last_commit_valid;
+  logic        [    SEQ_W-1:0]                last_commit_seq;
+  logic        [   ADDR_W-1:0]                last_commit_attr;
   logic                                       pipe_flush;
   logic                                       epoch_change;
   logic                                       tail_flush;
+  logic                                       tail_flush_done;
   logic                                       eop_done;
   logic                                       lw_idle;
   logic                                       res_start;
@@ -50,6 +80,8 @@ module tb_pass_seq;
   logic        [  NUM_CTX-1:0]                ctx_hold;
   logic        [  NUM_CTX-1:0]                ctx_abort;
   logic                                       low_mark_off;
+  logic        [  NUM_CTX-1:0]                overflow;
+  logic                                       resume_ok;
   logic                                       heap_ready;
   logic                                       free_valid;
   logic                                       free_ready;
@@ -118,18 +150,18 @@ module tb_pass_seq;
       .fence_o            (fence),
       .replay_o           (replay),
       .eop_accepted_i     (eop_accepted),
-      .setup_drained_i    (1'b1),
-      .oldest_valid_i     (1'b0),
-      .oldest_eop_i       (1'b0),
-      .oldest_seq_i       ('0),
-      .oldest_attr_i      ('0),
-      .last_commit_valid_i(1'b0),
-      .last_commit_seq_i  ('0),
-      .last_commit_attr_i ('0),
+      .setup_drained_i    (setup_drained),
+      .oldest_valid_i     (oldest_valid),
+      .oldest_eop_i       (oldest_eop),
+      .oldest_seq_i       (oldest_seq),
+      .oldest_attr_i      (oldest_attr),
+      .last_commit_valid_i(last_commit_valid),
+      .last_commit_seq_i  (last_commit_seq),
+      .last_commit_attr_i (last_commit_attr),
       .pipe_flush_o       (pipe_flush),
       .epoch_change_o     (epoch_change),
       .tail_flush_o       (tail_flush),
-      .tail_flush_done_i  (1'b0),
+      .tail_flush_done_i  (tail_flush_done),
       .eop_done_i         (eop_done),
       .lw_idle_i          (lw_idle),
       .res_start_o        (res_start),
@@ -141,8 +173,8 @@ module tb_pass_seq;
       .ctx_hold_o         (ctx_hold),
       .ctx_abort_o        (ctx_abort),
       .low_mark_off_o     (low_mark_off),
-      .overflow_i         ('0),
-      .resume_ok_i        (1'b0),
+      .overflow_i         (overflow),
+      .resume_ok_i        (resume_ok),
       .free_valid_o       (free_valid),
       .free_ready_i       (free_ready),
       .free_o             (free_req),
@@ -208,6 +240,7 @@ module tb_pass_seq;
   int          p_tiles_y   [      $];
   int          p_slots     [      $];
   int          p_beats     [      $];
+  int          p_seq0      [      $];
   int          p_ctx       [      $];
   int unsigned p_epoch     [      $];
   bit          p_abort_exp [      $];
@@ -216,14 +249,43 @@ module tb_pass_seq;
   bit          p_rendered  [      $];
   bit          p_heap_abort[      $];
   int          p_frees     [      $];
+  ovf_mode_e   p_ovf_mode  [      $];
+  int          p_ovf_left  [      $];
+  int          p_fences    [      $];
+  int          p_partials  [      $];
   int          next_bind;
   int          next_input;
   int          next_render;
   int          next_done;
   int          bound_pass  [NUM_CTX];
 
+  // Triangle i of pass p: sequence number, record address and tiles
+  function automatic int tri_seq(int p, int i);
+    return p_seq0[p] + 3 * i + ((i * 7 + p) % 3);
+  endfunction
+
+  function automatic int tri_page(int p, int i);
+    return (p % 4) * PAGES_PER_PASS + i / 3;
+  endfunction
+
+  function automatic longint unsigned tri_attr(int p, int i);
+    return HEAP_A + longint'(tri_page(p, i)) * 4096 + longint'(i % 3) * 32;
+  endfunction
+
+  function automatic int tri_num_tiles(int p, int i);
+    return (p_tiles_x[p] * p_tiles_y[p] > 1 && ((i + p) % 3 == 0)) ? 2 : 1;
+  endfunction
+
+  function automatic int tri_tile(int p, int i, int k);
+    int n;
+    int t0;
+    n  = p_tiles_x[p] * p_tiles_y[p];
+    t0 = int'((longint'(i) * 7919 + longint'(p) * 104729 + 13) % n);
+    return (k == 0) ? t0 : (t0 + 1 + (i % (n - 1 > 0 ? n - 1 : 1))) % n;
+  endfunction
+
   // Table memory, one 32-bit epoch word per entry
-  int unsigned table_epoch [longint unsigned];
+  int unsigned table_epoch[longint unsigned];
 
   function automatic longint unsigned entry_addr(int c, int t);
     return longint'(ctx_cfg[c].table_base) + longint'(t) * 32;
@@ -270,6 +332,10 @@ module tb_pass_seq;
             check(
                 p_heap_abort[p] ? (p_frees[p] <= 1) : (p_frees[p] == 1 && free_wait_q.size() == 0),
                 $sformatf("pass %0d released after %0d page frees", p, p_frees[p]));
+            if (!pass_done.aborted) begin
+              check_pairs(c, p);
+            end
+            drop_entries(c, p);
             p_done[p] = 1'b1;
             next_done++;
           end
@@ -305,46 +371,197 @@ module tb_pass_seq;
     end
   end
 
-  // Epoch checks at every pass start, called from the input stand-in so that
-  // the pass index is read before that clock's input is taken
+  // ---------------------------------------------------------------------------
+  // List model: entries committed by the list writer stand-in
+  // ---------------------------------------------------------------------------
+  int          e_ctx  [$];
+  int          e_pass [$];
+  int          e_tri  [$];
+  int          e_tile [$];
+  int          e_seq  [$];
+  int unsigned e_epoch[$];
+  int          e_done [$];
+
+  function automatic void add_entries(int c, int p, int i);
+    for (int k = 0; k < tri_num_tiles(p, i); k++) begin
+      e_ctx.push_back(c);
+      e_pass.push_back(p);
+      e_tri.push_back(i);
+      e_tile.push_back(tri_tile(p, i, k));
+      e_seq.push_back(tri_seq(p, i));
+      e_epoch.push_back(epoch[c]);
+      e_done.push_back(0);
+      table_epoch[entry_addr(c, tri_tile(p, i, k))] = epoch[c];
+    end
+  endfunction
+
+  // Every primitive-tile pair of a finished pass is rendered exactly once
+  function automatic void check_pairs(int c, int p);
+    int count[longint];
+    int bad;
+    bad = 0;
+    foreach (e_pass[j]) begin
+      if (e_pass[j] == p && e_ctx[j] == c) begin
+        longint key;
+        key = longint'(e_tri[j]) * 4096 + longint'(e_tile[j]);
+        if (!count.exists(key)) begin
+          count[key] = 0;
+        end
+        count[key] += e_done[j];
+        if (e_done[j] != 1) begin
+          bad++;
+        end
+      end
+    end
+    check(bad == 0, $sformatf("pass %0d: %0d list entries rendered other than once", p, bad));
+    bad = 0;
+    for (int i = 0; i < p_beats[p]; i++) begin
+      for (int k = 0; k < tri_num_tiles(p, i); k++) begin
+        longint key;
+        key = longint'(i) * 4096 + longint'(tri_tile(p, i, k));
+        if (!count.exists(key) || count[key] != 1) begin
+          bad++;
+        end
+      end
+    end
+    check(bad == 0, $sformatf("pass %0d: %0d primitive-tile pairs not rendered exactly once", p, bad
+          ));
+    pairs_checked++;
+  endfunction
+
+  function automatic void drop_entries(int c, int p);
+    for (int j = e_pass.size() - 1; j >= 0; j--) begin
+      if (e_pass[j] == p && e_ctx[j] == c) begin
+        e_ctx.delete(j);
+        e_pass.delete(j);
+        e_tri.delete(j);
+        e_tile.delete(j);
+        e_seq.delete(j);
+        e_epoch.delete(j);
+        e_done.delete(j);
+      end
+    end
+  endfunction
+
+  int pairs_checked;
+
+  // ---------------------------------------------------------------------------
+  // Epoch changes: pass start and flush
+  // ---------------------------------------------------------------------------
   int epoch_seen;
+  int fl_phase[NUM_CTX];
+  int unsigned fl_epoch[NUM_CTX];
 
   task automatic check_epoch_change();
     if (rst_n && epoch_change) begin
       int p;
       int c;
-      p = next_input;
       c = int'(bin_ctx);
-      check(p < num_passes && p_ctx[p] == c, $sformatf(
-            "epoch change of context %0d outside a pass start, input at pass %0d", c, p));
-      if (p < num_passes) begin
+      p = bound_pass[c];
+      check(p >= 0, $sformatf("epoch change of unbound context %0d", c));
+      if (p >= 0) begin
         check(epoch[c] != 0, "epoch zero in use");
-        p_epoch[p] = epoch[c];
-        for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
-          check(table_rd(entry_addr(c, t)) != epoch[c], $sformatf(
-                "stale entry of tile %0d matches epoch %h in pass %0d", t, epoch[c], p));
+        if (p_epoch[p] == 0) begin
+          check(fl_phase[c] == 0, "pass start epoch change during a flush");
+          for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
+            check(table_rd(entry_addr(c, t)) != epoch[c], $sformatf(
+                  "stale entry of tile %0d matches epoch %h in pass %0d", t, epoch[c], p));
+          end
+        end else begin
+          check(fl_phase[c] == 9 || ctx_abort[c], $sformatf(
+                "flush epoch change of context %0d in phase %0d", c, fl_phase[c]));
+          check(epoch[c] == p_epoch[p] + 1 || (p_epoch[p] == '1 && epoch[c] == 1), $sformatf(
+                "flush epoch %h after %h", epoch[c], p_epoch[p]));
+          if (fl_phase[c] == 9) begin
+            fl_phase[c] = 10;
+          end
         end
+        p_epoch[p] = epoch[c];
         epoch_seen++;
       end
     end
   endtask
 
   // ---------------------------------------------------------------------------
-  // Setup: triangle input in submission order
+  // Setup: triangle input and the replay buffer
   // ---------------------------------------------------------------------------
-  int beats_left;
-  bit eop_wait_low;
-  int eop_done_wait[$];
-  bit lw_busy;
+  int              rq             [      $];  // triangle index, -1 for the marker
+  int              rq_sent;
+  bit              fenced;
+  int              in_next;
+  bit              eop_wait_low;
+  int              commit_wait;
+  int              eop_wait;
+  int              drained_wait;
+  bit              p_lc_valid     [      $];
+  int              p_lc_seq       [      $];
+  longint unsigned p_lc_attr      [      $];
+  bit              lm_expect      [NUM_CTX];
+  int              lm_after       [NUM_CTX];
+  int              exp_n          [NUM_CTX];
+  int              too_small_exp;
+  int              too_small_seen;
+
+  function automatic int bin_pass();
+    return bound_pass[bin_ctx];
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      eop_accepted <= 1'b0;
+      eop_accepted      <= 1'b0;
+      eop_done          <= 1'b0;
+      setup_drained     <= 1'b1;
+      oldest_valid      <= 1'b0;
+      oldest_eop        <= 1'b0;
+      oldest_seq        <= '0;
+      oldest_attr       <= '0;
+      last_commit_valid <= 1'b0;
+      last_commit_seq   <= '0;
+      last_commit_attr  <= '0;
+      rq.delete();
+      rq_sent      = 0;
+      fenced       = 1'b0;
+      in_next      = 0;
       eop_wait_low = 1'b0;
-      beats_left   = -1;
+      commit_wait  = 0;
+      eop_wait     = -1;
+      drained_wait = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        lm_expect[c] = 1'b0;
+        lm_after[c]  = 0;
+      end
     end else begin
+      int bp;
       check_epoch_change();
       eop_accepted <= 1'b0;
+      eop_done     <= 1'b0;
+      bp = bin_pass();
+
+      // Fence, replay and abort as setup sees them
+      if (pipe_flush) begin
+        check(ctx_abort[bin_ctx] || ctx_state[bin_ctx] == ST_FENCE, "pipe flush outside a fence");
+        fenced       = 1'b1;
+        rq_sent      = 0;
+        eop_wait     = -1;
+        drained_wait = $urandom_range(4);
+      end
+      if (replay) begin
+        check(fenced, "replay without a fence");
+        fenced      = 1'b0;
+        commit_wait = $urandom_range(8, 3);
+      end
+      if (bin_drop) begin
+        rq.delete();
+        rq_sent  = 0;
+        fenced   = 1'b0;
+        eop_wait = -1;
+      end
+      if (drained_wait > 0) begin
+        drained_wait--;
+      end
+      setup_drained <= (drained_wait == 0);
+
+      // Input in submission order
       if (!bin_enable) begin
         eop_wait_low = 1'b0;
       end
@@ -355,87 +572,246 @@ module tb_pass_seq;
               "binning context %0d, input belongs to pass %0d", bin_ctx, p));
         check(!bin_drop || p_abort_exp[p] || p_abort_race[p], $sformatf(
               "input of pass %0d dropped", p));
-        if (beats_left < 0) begin
-          beats_left = p_beats[p];
-        end
-        if ($urandom_range(2) != 0) begin
-          if (beats_left == 0) begin
+        check(bin_drop || !fenced, "input taken while fenced");
+        if ((bin_drop || rq.size() < REPLAY_MAX) && $urandom_range(2) != 0) begin
+          if (in_next == p_beats[p]) begin
             eop_accepted <= 1'b1;
             eop_wait_low = 1'b1;
-            beats_left   = -1;
+            in_next      = 0;
             next_input++;
             if (!bin_drop) begin
-              eop_done_wait.push_back($urandom_range(60, 3));
+              rq.push_back(-1);
             end
           end else begin
-            beats_left--;
-            // The list writer stand-in marks a random tile of the current epoch
-            if (!bin_drop && $urandom_range(3) == 0) begin
-              table_epoch[entry_addr(int'(bin_ctx), $urandom_range(p_tiles_x[p]*p_tiles_y[p]-1))] =
-                  epoch[bin_ctx];
+            if (!bin_drop) begin
+              rq.push_back(in_next);
             end
+            in_next++;
+          end
+        end
+      end
+
+      // Walker: one entry per clock into the pipeline, and an entry takes at
+      // least two clocks to reach the list writer
+      if (!fenced && rq_sent < rq.size()) begin
+        if (rq_sent == 0 && commit_wait < 2) begin
+          commit_wait = 2;
+        end
+        rq_sent++;
+      end
+
+      // List writer: commit in order, the marker after its tail flush
+      if (commit_wait > 0) begin
+        commit_wait--;
+      end
+      if (!fenced && !pipe_flush && rq_sent > 0 && bp >= 0) begin
+        if (rq[0] >= 0) begin
+          if (commit_wait == 0) begin
+            int i;
+            i = rq[0];
+            add_entries(int'(bin_ctx), bp, i);
+            p_lc_valid[bp] = 1'b1;
+            p_lc_seq[bp]   = tri_seq(bp, i);
+            p_lc_attr[bp]  = tri_attr(bp, i);
+            if (lm_expect[bin_ctx] && tri_seq(bp, i) >= exp_n[bin_ctx]) begin
+              lm_expect[bin_ctx] = 1'b0;
+              lm_after[bin_ctx]  = 3;
+            end
+            void'(rq.pop_front());
+            rq_sent--;
+            commit_wait = ($urandom_range(9) == 0) ? $urandom_range(40) : $urandom_range(4);
+          end
+        end else if (eop_wait < 0) begin
+          eop_wait = $urandom_range(60, 3);
+        end else if (eop_wait == 0) begin
+          eop_done <= 1'b1;
+          void'(rq.pop_front());
+          rq_sent--;
+          eop_wait           = -1;
+          lm_expect[bin_ctx] = 1'b0;
+        end else begin
+          eop_wait--;
+        end
+      end
+
+      // Replay-buffer outputs
+      oldest_valid <= (rq.size() > 0);
+      oldest_eop   <= (rq.size() > 0) && (rq[0] < 0);
+      if (rq.size() > 0 && rq[0] >= 0 && bp >= 0) begin
+        oldest_seq  <= SEQ_W'(tri_seq(bp, rq[0]));
+        oldest_attr <= ADDR_W'(tri_attr(bp, rq[0]));
+      end
+      if (bp >= 0) begin
+        last_commit_valid <= p_lc_valid[bp];
+        last_commit_seq   <= SEQ_W'(p_lc_seq[bp]);
+        last_commit_attr  <= ADDR_W'(p_lc_attr[bp]);
+      end else begin
+        last_commit_valid <= 1'b0;
+      end
+
+      // Low watermark off from the replay until the first primitive commits
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_abort[c] || !(ctx_state[c] inside {ST_BIN, ST_ENDING})) begin
+          lm_expect[c] = 1'b0;
+        end
+        if (lm_expect[c] && bin_ctx == CTX_W'(c)) begin
+          check(low_mark_off, "low watermark on before the first primitive after a flush");
+        end
+        if (lm_after[c] > 0) begin
+          lm_after[c]--;
+          if (lm_after[c] == 0) begin
+            check(!low_mark_off || (bin_ctx != CTX_W'(c)),
+                  "low watermark still off after the first primitive committed");
           end
         end
       end
     end
   end
 
-  // List writer: tail flush at the end marker
+  // Tail flush and idle
+  int tf_wait;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      eop_done <= 1'b0;
-      lw_idle  <= 1'b0;
-      eop_done_wait.delete();
+      tail_flush_done <= 1'b0;
+      lw_idle         <= 1'b0;
+      tf_wait = -1;
     end else begin
-      eop_done <= 1'b0;
-      if (eop_done_wait.size() > 0) begin
-        if (eop_done_wait[0] == 0) begin
-          eop_done <= 1'b1;
-          void'(eop_done_wait.pop_front());
-        end else begin
-          eop_done_wait[0]--;
+      tail_flush_done <= 1'b0;
+      if (tail_flush) begin
+        check(tf_wait < 0, "second tail flush before the first is done");
+        tf_wait = $urandom_range(50, 1);
+      end else if (tf_wait > 0) begin
+        tf_wait--;
+      end else if (tf_wait == 0) begin
+        tail_flush_done <= 1'b1;
+        tf_wait = -1;
+        if (fl_phase[bin_ctx] == 2) begin
+          fl_phase[bin_ctx] = 3;
         end
       end
-      lw_idle <= (eop_done_wait.size() == 0) && !(bin_enable && $urandom_range(1));
-      if (pipe_flush) begin
-        check(bin_drop || u_dut.aborted_q != '0, "pipe flush outside an abort");
-      end
+      lw_idle <= (eop_wait < 0) && (tf_wait < 0) && !(bin_enable && $urandom_range(1));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Heap: page frees and rebuild
+  // Heap: overflow, page frees and rebuild
   // ---------------------------------------------------------------------------
   int free_wait_q[$];
   int free_ctx_q[$];
   int rebuilds;
   int rebuild_wait;
   int frees_seen;
+  int flush_frees;
+  bit exp_keep_all[NUM_CTX];
+  int exp_keep[NUM_CTX];
+  int prev_state[NUM_CTX];
+  bit prev_resume_ok;
+  bit prev_marker_oldest;
+  bit prev_eop_done;
+  int waits_resumed;
+  int waits_fenced;
+  int overflows_raised;
+
+  // A render is complete when every tile it visited is stored
+  function automatic bit render_complete();
+    bit ok;
+    ok = !scan_active && await_go.size() == 0 && in_raster_slot.size() == 0 && ld_out == 0
+      && st_out == 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      ok &= (slot_state[s] inside {0, 6});
+    end
+    return ok;
+  endfunction
+
+  function automatic bit ovf_trigger(int c, int p);
+    case (p_ovf_mode[p])
+      OVF_RANDOM: return $urandom_range(p_fences[p] > 0 ? 25 : 120) == 0;
+      OVF_TOO_SMALL: return p_lc_valid[p] && $urandom_range(10) == 0;
+      OVF_FIRST: return rq.size() > 0 && rq[0] == 0 && rq_sent > 0 && !p_lc_valid[p];
+      OVF_LAST: return ctx_state[c] == ST_ENDING && rq.size() > 1 && rq[0] >= 0 && rq_sent > 0;
+      OVF_EMPTY: return ctx_state[c] == ST_BIN && rq.size() == 0 && p_lc_valid[p];
+      default: return 1'b0;
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       free_ready <= 1'b0;
       free_done  <= 1'b0;
       heap_ready <= 1'b1;
+      overflow   <= '0;
+      resume_ok  <= 1'b0;
       free_wait_q.delete();
+      free_ctx_q.delete();
       rebuild_wait = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        fl_phase[c]   = 0;
+        prev_state[c] = 0;
+      end
     end else begin
       free_done <= 1'b0;
       if (free_valid && free_ready) begin
-        check(free_req.kind == FREE_CONTEXT, "free request other than FREE_CONTEXT");
-        check(bound_pass[free_req.ctx] >= 0, "free for an unbound context");
+        int c;
+        c = int'(free_req.ctx);
+        check(bound_pass[c] >= 0, "free for an unbound context");
         check(free_wait_q.size() == 0, "second free request before free_done");
+        // A request granted before an abort may still be presented after it
+        case (ctx_abort[c] ? FREE_CONTEXT : free_req.kind)
+          FREE_CONTEXT: begin
+            check(fl_phase[c] == 0, "context freed during a flush");
+            if (bound_pass[c] >= 0 && free_req.kind == FREE_CONTEXT) begin
+              p_frees[bound_pass[c]]++;
+            end
+          end
+          FREE_LIST_ALL: begin
+            check(fl_phase[c] == 4 && render_complete(), $sformatf(
+                  "list pages freed before the partial render completed (phase %0d, %0d %0d %0d %0d %0d slots %0d %0d %0d %0d abort %0d ctxabort %b)",
+                  fl_phase[c],
+                  scan_active,
+                  await_go.size(),
+                  in_raster_slot.size(),
+                  ld_out,
+                  st_out,
+                  slot_state[0],
+                  slot_state[1],
+                  slot_state[2],
+                  slot_state[3],
+                  p_abort_exp[bound_pass[c]],
+                  ctx_abort
+                  ));
+            fl_phase[c] = 6;
+            flush_frees++;
+          end
+          FREE_VERTEX_TO: begin
+            check(fl_phase[c] == 7 && !exp_keep_all[c], $sformatf(
+                  "vertex pages freed in flush phase %0d", fl_phase[c]));
+            check(int'(free_req.keep_page) == exp_keep[c], $sformatf(
+                  "kept page %0d, expected %0d", free_req.keep_page, exp_keep[c]));
+            fl_phase[c] = 8;
+            flush_frees++;
+          end
+          default: check(1'b0, "free of the whole vertex log");
+        endcase
         free_wait_q.push_back($urandom_range(80, 2));
-        if (bound_pass[free_req.ctx] >= 0) begin
-          p_frees[bound_pass[free_req.ctx]]++;
-        end
+        free_ctx_q.push_back(c);
         frees_seen++;
       end
       free_ready <= ($urandom_range(1) == 0);
       if (free_wait_q.size() > 0) begin
         if (free_wait_q[0] == 0) begin
+          int c;
+          c = free_ctx_q[0];
           free_done <= 1'b1;
+          // Freed pages end every overflow
+          overflow  <= '0;
+          if (fl_phase[c] == 6) begin
+            fl_phase[c] = exp_keep_all[c] ? 9 : 7;
+          end else if (fl_phase[c] == 8) begin
+            fl_phase[c] = 9;
+          end
           void'(free_wait_q.pop_front());
+          void'(free_ctx_q.pop_front());
         end else begin
           free_wait_q[0]--;
         end
@@ -450,6 +826,136 @@ module tb_pass_seq;
           heap_ready <= 1'b1;
         end
       end
+
+      // Overflow of the binning context
+      for (int c = 0; c < NUM_CTX; c++) begin
+        int p;
+        p = bound_pass[c];
+        if (p >= 0 && !overflow[c] && !(free_wait_q.size() > 0 && free_wait_q[0] == 0)
+            && p_ovf_left[p] > 0 && (ctx_state[c] inside {ST_BIN, ST_ENDING}) && !low_mark_off
+            && !ctx_abort[c] && bin_ctx == CTX_W'(c) && ovf_trigger(
+                c, p
+            )) begin
+          overflow[c] <= 1'b1;
+          resume_ok   <= (p_ovf_mode[p] != OVF_TOO_SMALL) && ($urandom_range(2) == 0);
+          // Hold the first primitive back so that the fence meets it
+          if (p_ovf_mode[p] == OVF_FIRST) begin
+            commit_wait = 12;
+          end
+          p_ovf_left[p]--;
+          overflows_raised++;
+        end
+      end
+
+      // Replay ends the flush; a too-small pass overflows again at once
+      if (replay) begin
+        int c;
+        int p;
+        c = int'(bin_ctx);
+        p = bound_pass[c];
+        check(fl_phase[c] == 10, $sformatf("replay in flush phase %0d", fl_phase[c]));
+        fl_phase[c]  = 0;
+        lm_expect[c] = 1'b1;
+        if (p >= 0 && p_ovf_mode[p] == OVF_TOO_SMALL && p_ovf_left[p] == 0) begin
+          overflow[c] <= 1'b1;
+          p_abort_exp[p] = 1'b1;
+          too_small_exp++;
+        end
+      end
+
+      // Leaving the wait for the older pass follows resume_ok
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (prev_state[c] == ST_WAIT_OLDER && ctx_state[c] != ST_WAIT_OLDER && !ctx_abort[c]) begin
+          if (ctx_state[c] == ST_FENCE) begin
+            check(!prev_resume_ok, "fence after the wait although resume_ok was high");
+            waits_fenced++;
+          end else if (ctx_state[c] == ST_BIN || (ctx_state[c] == ST_ENDING && !prev_marker_oldest)) begin
+            check(prev_resume_ok, "resumed without resume_ok");
+            waits_resumed++;
+          end else begin
+            check(
+                (ctx_state[c] == ST_ENDING && prev_marker_oldest) || (prev_eop_done
+                  && ctx_state[c] == 5),
+                $sformatf("left the wait for state %0d", ctx_state[c]));
+          end
+        end
+        if (ctx_abort[c]) begin
+          fl_phase[c] = 0;
+        end
+        prev_state[c] = int'(ctx_state[c]);
+      end
+      prev_resume_ok     = resume_ok;
+      prev_marker_oldest = oldest_valid && oldest_eop;
+      prev_eop_done      = eop_done;
+    end
+  end
+
+  // Fence log, fence point and the kept page
+  int fences_seen;
+  int cov_fence_first;
+  int cov_fence_marker;
+  int cov_fence_empty;
+  int cov_two_flushes;
+  int cov_fence_ctx[NUM_CTX];
+  int flushes_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fence_event) begin
+        int c;
+        int p;
+        int n;
+        c = int'(bin_ctx);
+        p = bound_pass[c];
+        check(p >= 0 && ctx_state[c] == ST_FENCE, "fence event outside a fence");
+        if (p >= 0) begin
+          exp_keep_all[c] = 1'b0;
+          if (rq.size() > 0 && rq[0] >= 0) begin
+            n           = tri_seq(p, rq[0]);
+            exp_keep[c] = tri_page(p, rq[0]);
+          end else if (p_lc_valid[p]) begin
+            n           = p_lc_seq[p] + 1;
+            exp_keep[c] = int'((p_lc_attr[p] - HEAP_A) >> 12);
+          end else begin
+            n               = 0;
+            exp_keep_all[c] = 1'b1;
+          end
+          check(int'(fence_seq) == n, $sformatf(
+                "pass %0d fenced at %0d, expected %0d", p, fence_seq, n));
+          check(int'(fence_pass) == p, "fence log pass");
+          check(fl_phase[c] == 0, "fence during a flush");
+          exp_n[c]    = n;
+          fl_phase[c] = 1;
+          p_fences[p]++;
+
+          // Cover points
+          cov_fence_ctx[c]++;
+          cov_two_flushes += (p_fences[p] == 2);
+          cov_fence_first += (rq.size() > 0 && rq[0] == 0 && !p_lc_valid[p]);
+          cov_fence_empty += (rq.size() == 0);
+          cov_fence_marker += (rq.size() > 0 && rq[0] >= 0 && rq[rq.size()-1] < 0);
+        end
+        fences_seen++;
+      end
+      if (tail_flush) begin
+        check(fl_phase[bin_ctx] == 1 || ctx_abort[bin_ctx], $sformatf(
+              "tail flush in flush phase %0d", fl_phase[bin_ctx]));
+        if (fl_phase[bin_ctx] == 1) begin
+          fl_phase[bin_ctx] = 2;
+        end
+      end
+      if (flush_event) begin
+        flushes_seen++;
+      end
+      if (err_out.valid) begin
+        check(err_out.code == ERR_HEAP_TOO_SMALL || err_out.code == ERR_BUS, "error code");
+        if (err_out.code == ERR_HEAP_TOO_SMALL) begin
+          too_small_seen++;
+          check(err_out.ctx == bin_ctx, "heap-too-small context");
+        end else begin
+          check(1'b0, $sformatf("bus error reported by the unit at %h", err_out.addr));
+        end
+      end
     end
   end
 
@@ -458,13 +964,38 @@ module tb_pass_seq;
   // ---------------------------------------------------------------------------
   bit scan_active;
   int scan_pass;
-  int scan_next_tile;
-  int scan_tiles;
+  int scan_ctx;
+  bit scan_partial;
+  int scan_fence;
+  int unsigned scan_epoch;
+  bit scan_read_ok;
+  int visit[$];
   int found_gap;
   int await_go[$];
   int in_raster_slot[$];
   int in_raster_wait[$];
-  int tile_go_order[$];
+  int renders_partial;
+  int renders_final;
+  int max_tiles_seen;
+
+  function automatic bit has_entries(int c, int p, int t);
+    foreach (e_pass[j]) begin
+      if (e_ctx[j] == c && e_pass[j] == p && e_tile[j] == t && e_epoch[j] == scan_epoch
+          && (!scan_partial || e_seq[j] < scan_fence)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void render_tile(int c, int p, int t);
+    foreach (e_pass[j]) begin
+      if (e_ctx[j] == c && e_pass[j] == p && e_tile[j] == t && e_epoch[j] == scan_epoch
+          && (!scan_partial || e_seq[j] < scan_fence)) begin
+        e_done[j]++;
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -475,53 +1006,106 @@ module tb_pass_seq;
       lr_idle     <= 1'b1;
       scan_active = 1'b0;
       await_go.delete();
+      visit.delete();
     end else begin
       scan_done <= 1'b0;
       if (scan_valid && scan_ready) begin
         int p;
-        p = bound_pass[scan.ctx];
+        int c;
+        c = int'(scan.ctx);
+        p = bound_pass[c];
         check(!scan_active, "scan while a scan is active");
-        check(p >= 0, $sformatf("render of unbound context %0d", scan.ctx));
+        check(p >= 0, $sformatf("render of unbound context %0d", c));
         for (int q = 0; q < p; q++) begin
-          check(p_rendered[q] || p_abort_exp[q], $sformatf("pass %0d rendered before pass %0d", p, q
-                ));
+          check(p_done[q] || (!scan.partial && (p_rendered[q] || p_abort_exp[q])), $sformatf(
+                "pass %0d rendered before pass %0d", p, q));
         end
-        check(!scan.partial, "partial render without an overflow");
-        check(ld_out == 0 && st_out == 0 && writes_out == 0 && ldst_idle,
-              "render started before the previous stores were acknowledged");
+        check(ld_out == 0 && st_out == 0 && writes_out == 0 && ldst_idle, $sformatf(
+              "render started before the previous stores and stored bits were acknowledged (%0d %0d %0d %0d %0d %0d %0d)",
+              ld_out,
+              st_out,
+              writes_out,
+              ldst_idle,
+              aw_addr_q.size(),
+              b_id.size(),
+              ar_addr_q.size()
+              ));
         if (p >= 0) begin
-          check(scan.epoch == p_epoch[p], "scan epoch differs from the pass epoch");
-          check(int'(render_pass) == p || render_ctx == scan.ctx, "render context");
-          p_rendered[p] = 1'b1;
-          next_render   = p + 1;
+          check(scan.epoch == epoch[c] && scan.epoch == p_epoch[p],
+                "scan epoch differs from the pass epoch");
+          check(int'(render_pass) == p && render_ctx == scan.ctx, "render context");
+          if (scan.partial) begin
+            check(fl_phase[c] == 3 || ctx_abort[c], $sformatf(
+                  "partial render in flush phase %0d", fl_phase[c]));
+            check(int'(scan.fence_seq) == exp_n[c], $sformatf(
+                  "partial render below %0d, fenced at %0d", scan.fence_seq, exp_n[c]));
+            if (fl_phase[c] == 3) begin
+              fl_phase[c] = 4;
+            end
+          end else begin
+            check(fl_phase[c] == 0, "final render during a flush");
+            p_rendered[p] = 1'b1;
+            next_render   = p + 1;
+          end
+          // Stored bits in memory match every earlier partial render of the pass
+          scan_read_ok = (p_partials[p] > 0);
+          if (scan_read_ok) begin
+            check_bitmap(c, p);
+          end
+          if (scan.partial) begin
+            p_partials[p]++;
+            renders_partial++;
+          end else begin
+            renders_final++;
+          end
           scan_pass     = p;
-          scan_tiles    = p_tiles_x[p] * p_tiles_y[p];
+          scan_ctx      = c;
+          scan_partial  = scan.partial;
+          scan_fence    = int'(scan.fence_seq);
+          scan_epoch    = scan.epoch;
           num_slots_cur = p_slots[p];
+          visit.delete();
+          for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
+            if (!scan.partial || has_entries(c, p, t)) begin
+              visit.push_back(t);
+            end
+          end
+          if (p_tiles_x[p] * p_tiles_y[p] > max_tiles_seen) begin
+            max_tiles_seen = p_tiles_x[p] * p_tiles_y[p];
+          end
         end
-        scan_active    = 1'b1;
-        scan_next_tile = 0;
-        found_gap      = $urandom_range(5);
+        scan_active = 1'b1;
+        found_gap   = $urandom_range(5);
+        if (visit.size() == 0) begin
+          scan_done <= 1'b1;
+          scan_active = 1'b0;
+        end
       end
       scan_ready <= !scan_active && ($urandom_range(1) == 0);
 
       // Found tiles
       if (found_valid && found_ready) begin
-        await_go.push_back(int'(found.tile));
+        int t;
+        t = int'(found.tile);
+        await_go.push_back(t);
+        render_tile(scan_ctx, scan_pass, t);
         found_valid <= 1'b0;
-        scan_next_tile++;
+        void'(visit.pop_front());
         found_gap = $urandom_range(8);
-        if (scan_next_tile == scan_tiles) begin
+        if (visit.size() == 0) begin
           scan_done <= 1'b1;
           scan_active = 1'b0;
         end
-      end else if (scan_active && !found_valid && scan_next_tile < scan_tiles) begin
+      end else if (scan_active && !found_valid && visit.size() > 0) begin
         if (found_gap == 0) begin
+          int t;
+          t = visit[0];
           found_valid    <= 1'b1;
-          found.tile     <= TILE_IDX_W'(scan_next_tile);
-          found.tile_x   <= TILE_COORD_W'(scan_next_tile % p_tiles_x[scan_pass]);
-          found.tile_y   <= TILE_COORD_W'(scan_next_tile / p_tiles_x[scan_pass]);
-          found.has_list <= $urandom_range(1);
-          found.last     <= (scan_next_tile == scan_tiles - 1);
+          found.tile     <= TILE_IDX_W'(t);
+          found.tile_x   <= TILE_COORD_W'(t % p_tiles_x[scan_pass]);
+          found.tile_y   <= TILE_COORD_W'(t / p_tiles_x[scan_pass]);
+          found.has_list <= has_entries(scan_ctx, scan_pass, t);
+          found.last     <= (visit.size() == 1);
         end else begin
           found_gap--;
         end
@@ -587,6 +1171,12 @@ module tb_pass_seq;
   int write_wait[$];
   int max_in_flight;
   int tiles_stored;
+  int reloads_seen;
+  bit stored[longint];
+
+  function automatic longint stored_key(int p, int t);
+    return longint'(p) * 64'h100_0000 + longint'(t);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -612,20 +1202,33 @@ module tb_pass_seq;
       st_done <= 1'b0;
 
       if (ld_valid && ld_ready) begin
+        int t;
+        bit exp;
+        t   = int'(ld_job.tile_y) * p_tiles_x[scan_pass] + int'(ld_job.tile_x);
+        exp = stored.exists(stored_key(scan_pass, t));
         check(int'(ld_job.slot) < num_slots_cur, $sformatf("slot %0d beyond num_slots", ld_job.slot
               ));
         check(slot_state[ld_job.slot] inside {0, 6}, $sformatf(
               "slot %0d loaded while in use", ld_job.slot));
-        check(!ld_job.reload && !ld_job.partial, "reload or partial load without a flush");
+        check(ld_job.reload == exp, $sformatf(
+              "pass %0d tile %0d reload %0d, stored bit %0d", scan_pass, t, ld_job.reload, exp));
+        check(ld_job.partial == scan_partial, "load job partial flag");
+        check(int'(ld_job.ctx) == scan_ctx, "load job context");
+        reloads_seen += ld_job.reload;
         slot_state[ld_job.slot] = 1;
         ld_wait_slot.push_back(int'(ld_job.slot));
         ld_wait.push_back($urandom_range(40, 1));
         ld_out++;
       end
       if (st_valid && st_ready) begin
+        int t;
+        t = int'(st_job.tile_y) * p_tiles_x[scan_pass] + int'(st_job.tile_x);
         check(slot_state[st_job.slot] inside {4, 6}, $sformatf(
               "store of slot %0d before it drained", st_job.slot));
-        check(!st_job.partial, "partial store without a flush");
+        check(st_job.partial == scan_partial, "store job partial flag");
+        if (st_job.partial) begin
+          stored[stored_key(scan_pass, t)] = 1'b1;
+        end
         slot_state[st_job.slot] = 5;
         st_wait_slot.push_back(int'(st_job.slot));
         st_wait.push_back($urandom_range(40, 1));
@@ -683,64 +1286,224 @@ module tb_pass_seq;
   end
 
   // ---------------------------------------------------------------------------
-  // Memory: table clear writes
+  // Memory: table clear writes and the stored bitmap
   // ---------------------------------------------------------------------------
-  longint unsigned aw_addr_q   [$];
-  int              aw_len_q    [$];
-  int              b_wait      [$];
-  int              w_beat;
-  longint          clear_beats;
+  logic            [HP_DATA_W-1:0] bm_mem         [longint unsigned];
+  longint unsigned                 aw_addr_q      [$];
+  int                              aw_len_q       [$];
+  logic            [ AXI_ID_W-1:0] aw_id_q        [$];
+  logic            [ AXI_ID_W-1:0] b_id           [$];
+  int                              b_wait         [$];
+  longint unsigned                 ar_addr_q      [$];
+  int                              ar_len_q       [$];
+  logic            [ AXI_ID_W-1:0] ar_id_q        [$];
+  int                              ar_wait        [$];
+  int                              r_beat;
+  int                              w_beat;
+  longint                          clear_beats;
+  longint                          bm_write_beats;
+  longint                          bm_read_beats;
+
+  function automatic longint unsigned bm_base(int c);
+    return longint'(ctx_cfg[c].bitmap_base);
+  endfunction
+
+  function automatic int bm_words(int p);
+    return (p_tiles_x[p] * p_tiles_y[p] + 127) / 128;
+  endfunction
+
+  function automatic logic [HP_DATA_W-1:0] bm_rd(longint unsigned a);
+    if (bm_mem.exists(a)) begin
+      return bm_mem[a];
+    end
+    return '1;
+  endfunction
+
+  // Clear writes of the other context are not behind the render barrier
+  function automatic bit bm_idle();
+    bit idle;
+    idle = (ar_addr_q.size() == 0);
+    foreach (aw_id_q[i]) begin
+      idle &= (aw_id_q[i][AXI_SUB_W-1:0] == 0);
+    end
+    foreach (b_id[i]) begin
+      idle &= (b_id[i][AXI_SUB_W-1:0] == 0);
+    end
+    return idle;
+  endfunction
+
+  function automatic void check_bitmap(int c, int p);
+    int bad;
+    bad = 0;
+    for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
+      logic [HP_DATA_W-1:0] word;
+      word = bm_rd(bm_base(c) + longint'(t / 128) * 16);
+      if (word[t%128] != stored.exists(stored_key(p, t))) begin
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf(
+          "pass %0d: %0d stored bits in memory differ from the stored tiles", p, bad));
+  endfunction
+
+  // The render as the unit starts it, which is ahead of the scan handshake
+  bit cur_scan_seen;
+  int cur_ctx;
+  int cur_pass;
+  bit cur_partial;
+  bit cur_read_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_scan_seen = 1'b0;
+    end else begin
+      if (scan_valid && !cur_scan_seen) begin
+        cur_ctx     = int'(scan.ctx);
+        cur_pass    = bound_pass[cur_ctx];
+        cur_partial = scan.partial;
+        cur_read_ok = (cur_pass >= 0) && (p_partials[cur_pass] > 0);
+        check(bm_idle(), "render started before the previous stored bits were acknowledged");
+      end
+      cur_scan_seen = scan_valid;
+    end
+  end
+
+  function automatic bit in_bitmap(longint unsigned a, int len);
+    int c;
+    int p;
+    c = cur_ctx;
+    p = cur_pass;
+    return a >= bm_base(
+        c
+    ) && (a + longint'(len + 1) * 16) <= bm_base(
+        c
+    ) + longint'(bm_words(
+        p
+    )) * 16;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       axi_rsp <= '0;
       aw_addr_q.delete();
       aw_len_q.delete();
+      aw_id_q.delete();
+      b_id.delete();
       b_wait.delete();
+      ar_addr_q.delete();
+      ar_len_q.delete();
+      ar_id_q.delete();
+      ar_wait.delete();
       w_beat = 0;
+      r_beat = 0;
     end else begin
+      logic [AXI_SUB_W-1:0] sub;
+
+      // Write addresses
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        sub = axi_req.aw.id[AXI_SUB_W-1:0];
         check(axi_req.aw.id[AXI_ID_W-1-:AXI_CLASS_W] == CLS_BITMAP,
               "write outside the BITMAP class");
         check(((axi_req.aw.addr % 4096) + (int'(axi_req.aw.len) + 1) * 16) <= 4096,
               "burst crosses 4 KB");
+        if (sub != 0) begin
+          check(cur_partial && in_bitmap(longint'(axi_req.aw.addr), int'(axi_req.aw.len)),
+                $sformatf(
+                "stored-bitmap write at %h outside a partial render's bitmap", axi_req.aw.addr));
+        end
         aw_addr_q.push_back(longint'(axi_req.aw.addr));
         aw_len_q.push_back(int'(axi_req.aw.len));
+        aw_id_q.push_back(axi_req.aw.id);
       end
+
+      // Write data
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         longint unsigned a;
         check(aw_addr_q.size() > 0, "write data before its address");
         if (aw_addr_q.size() > 0) begin
           a = aw_addr_q[0] + longint'(w_beat) * 16;
-          check(axi_req.w.data == '0 && axi_req.w.strb == '1, "table clear writes other than zero");
-          if (a % 32 == 0) begin
-            table_epoch[a] = 32'd0;
+          check(axi_req.w.strb == '1, "partial write strobe");
+          if (aw_id_q[0][AXI_SUB_W-1:0] == 0) begin
+            check(axi_req.w.data == '0, "table clear writes other than zero");
+            if (a % 32 == 0) begin
+              table_epoch[a] = 32'd0;
+            end
+            clear_beats++;
+          end else begin
+            bm_mem[a] = axi_req.w.data;
+            bm_write_beats++;
           end
-          clear_beats++;
           check(axi_req.w.last == (w_beat == aw_len_q[0]), "w.last misplaced");
           if (w_beat == aw_len_q[0]) begin
             w_beat = 0;
+            b_id.push_back(aw_id_q[0]);
+            b_wait.push_back($urandom_range(30, 1));
             void'(aw_addr_q.pop_front());
             void'(aw_len_q.pop_front());
-            b_wait.push_back($urandom_range(30, 1));
+            void'(aw_id_q.pop_front());
           end else begin
             w_beat++;
           end
         end
       end
+
+      // Read addresses, only for passes that have flushed
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        check(axi_req.ar.id == axi_id(CLS_BITMAP, 3'd1), "stored-bitmap read ID");
+        check(cur_read_ok, $sformatf(
+              "stored bitmap read for pass %0d, which has not flushed", cur_pass));
+        check(in_bitmap(longint'(axi_req.ar.addr), int'(axi_req.ar.len)), $sformatf(
+              "stored-bitmap read at %h outside the bitmap", axi_req.ar.addr));
+        check(((axi_req.ar.addr % 4096) + (int'(axi_req.ar.len) + 1) * 16) <= 4096,
+              "read burst crosses 4 KB");
+        ar_addr_q.push_back(longint'(axi_req.ar.addr));
+        ar_len_q.push_back(int'(axi_req.ar.len));
+        ar_id_q.push_back(axi_req.ar.id);
+        ar_wait.push_back($urandom_range(60, 10));
+      end
+
       axi_rsp.aw_ready <= ($urandom_range(1) == 0);
       axi_rsp.w_ready  <= ($urandom_range(3) != 0);
+      axi_rsp.ar_ready <= ($urandom_range(1) == 0);
+
+      // Write responses
       axi_rsp.b_valid  <= 1'b0;
       foreach (b_wait[i]) begin
         if (b_wait[i] > 0) begin
           b_wait[i]--;
         end
       end
-      if (b_wait.size() > 0 && b_wait[0] == 0 && !(axi_rsp.b_valid && !axi_req.b_ready)) begin
+      if (b_wait.size() > 0 && b_wait[0] == 0) begin
         axi_rsp.b_valid <= 1'b1;
-        axi_rsp.b.id    <= axi_id(CLS_BITMAP, '0);
+        axi_rsp.b.id    <= b_id[0];
         axi_rsp.b.resp  <= RESP_OKAY;
         void'(b_wait.pop_front());
+        void'(b_id.pop_front());
+      end
+
+      // Read data in order, with gaps
+      axi_rsp.r_valid <= 1'b0;
+      foreach (ar_wait[i]) begin
+        if (ar_wait[i] > 0) begin
+          ar_wait[i]--;
+        end
+      end
+      if (ar_wait.size() > 0 && ar_wait[0] == 0 && $urandom_range(3) != 0) begin
+        axi_rsp.r_valid <= 1'b1;
+        axi_rsp.r.id    <= ar_id_q[0];
+        axi_rsp.r.data  <= bm_rd(ar_addr_q[0] + longint'(r_beat) * 16);
+        axi_rsp.r.resp  <= RESP_OKAY;
+        axi_rsp.r.last  <= (r_beat == ar_len_q[0]);
+        bm_read_beats++;
+        if (r_beat == ar_len_q[0]) begin
+          r_beat = 0;
+          void'(ar_addr_q.pop_front());
+          void'(ar_len_q.pop_front());
+          void'(ar_id_q.pop_front());
+          void'(ar_wait.pop_front());
+        end else begin
+          r_beat++;
+        end
       end
     end
   end
@@ -795,24 +1558,37 @@ module tb_pass_seq;
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
-  task automatic add_passes(int count, int max_tiles);
-    for (int i = 0; i < count; i++) begin
-      int tx;
-      tx = $urandom_range(max_tiles, 1);
-      p_tiles_x.push_back(tx);
-      p_tiles_y.push_back($urandom_range(max_tiles, 1));
-      p_slots.push_back($urandom_range(NUM_SLOTS, 1));
-      p_beats.push_back($urandom_range(40));
-      p_ctx.push_back(-1);
-      p_epoch.push_back(0);
-      p_abort_exp.push_back(1'b0);
-      p_abort_race.push_back(1'b0);
-      p_done.push_back(1'b0);
-      p_rendered.push_back(1'b0);
-      p_heap_abort.push_back(1'b0);
-      p_frees.push_back(0);
-    end
+  task automatic add_pass(int tiles_x, int tiles_y, int beats, ovf_mode_e mode, int overflows);
+    p_tiles_x.push_back(tiles_x);
+    p_tiles_y.push_back(tiles_y);
+    p_slots.push_back($urandom_range(NUM_SLOTS, 1));
+    p_beats.push_back(beats);
+    p_seq0.push_back($urandom_range(1000));
+    p_ctx.push_back(-1);
+    p_epoch.push_back(0);
+    p_abort_exp.push_back(1'b0);
+    p_abort_race.push_back(1'b0);
+    p_done.push_back(1'b0);
+    p_rendered.push_back(1'b0);
+    p_heap_abort.push_back(1'b0);
+    p_frees.push_back(0);
+    p_ovf_mode.push_back(mode);
+    p_ovf_left.push_back(overflows);
+    p_fences.push_back(0);
+    p_partials.push_back(0);
+    p_lc_valid.push_back(1'b0);
+    p_lc_seq.push_back(0);
+    p_lc_attr.push_back(0);
     num_passes = p_tiles_x.size();
+  endtask
+
+  task automatic add_passes(int count, int max_tiles, ovf_mode_e mode = OVF_NONE,
+                            int max_overflows = 0);
+    for (int i = 0; i < count; i++) begin
+      add_pass($urandom_range(max_tiles, 1), $urandom_range(max_tiles, 1),
+               (mode == OVF_NONE) ? $urandom_range(40) : $urandom_range(40, 4), mode,
+               (mode == OVF_NONE) ? 0 : $urandom_range(max_overflows, 1));
+    end
   endtask
 
   task automatic run_until_done(string phase);
@@ -823,10 +1599,16 @@ module tb_pass_seq;
       @(posedge clk);
       cycles++;
     end
+    if (next_done != num_passes) begin
+      $display(
+          "tb_pass_seq: states %0d %0d, phases %0d %0d, bound %0d %0d, replay %0d sent %0d fenced %0d, overflow %b, scan %0d visit %0d",
+          ctx_state[0], ctx_state[1], fl_phase[0], fl_phase[1], bound_pass[0], bound_pass[1],
+          rq.size(), rq_sent, fenced, overflow, scan_active, visit.size());
+    end
     check(next_done == num_passes, $sformatf(
           "%s: watchdog, %0d of %0d passes done", phase, next_done, num_passes));
     repeat (20) @(posedge clk);
-    check(u_dut.state_q == '0, $sformatf("%s: contexts not idle at the end", phase));
+    check(ctx_state == '0, $sformatf("%s: contexts not idle at the end", phase));
   endtask
 
   task automatic apply_reset();
@@ -834,22 +1616,30 @@ module tb_pass_seq;
     repeat (3) @(posedge clk);
     check(!found_ready && !res_ready && !axi_req.b_ready && !axi_req.r_ready,
           "ready output high in reset");
-    check(!scan_valid && !ld_valid && !st_valid && !free_valid && !bin_enable && !axi_req.aw_valid,
-          "valid output high in reset");
+    check(
+        !scan_valid && !ld_valid && !st_valid && !free_valid && !bin_enable && !axi_req.aw_valid
+          && !axi_req.ar_valid,
+        "valid output high in reset");
     rst_n <= 1'b1;
   endtask
 
   initial begin
-    heap_cfg      = '0;
-    ctx_desc      = '0;
-    ctx_part      = '0;
-    ctx_pass      = '0;
-    epoch_wr      = 1'b0;
-    epoch_wr_ctx  = '0;
-    epoch_wr_data = '0;
+    heap_cfg           = '0;
+    heap_cfg.heap_base = ADDR_W'(HEAP_A);
+    ctx_desc           = '0;
+    ctx_part           = '0;
+    ctx_pass           = '0;
+    epoch_wr           = 1'b0;
+    epoch_wr_ctx       = '0;
+    epoch_wr_data      = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_cfg[c]            = '0;
-      ctx_cfg[c].table_base = ADDR_W'(TABLE_A + longint'(c) * TABLE_STEP);
+      ctx_cfg[c]             = '0;
+      ctx_cfg[c].table_base  = ADDR_W'(TABLE_A + longint'(c) * TABLE_STEP);
+      ctx_cfg[c].bitmap_base = ADDR_W'(BITMAP_A + longint'(c) * BITMAP_STEP);
+      // Stale stored bits from an earlier frame
+      for (int w = 0; w < 64; w++) begin
+        bm_mem[bm_base(c)+longint'(w)*16] = {$urandom, $urandom, $urandom, $urandom};
+      end
     end
     num_passes  = 0;
     next_bind   = 0;
@@ -878,20 +1668,45 @@ module tb_pass_seq;
     add_passes(4, 8);
     run_until_done("table base change");
 
+    // Overflow in either context during back-to-back passes, one or two
+    // flushes per pass
+    add_passes(16, 12, OVF_RANDOM, 2);
+    run_until_done("overflow, back to back");
+
+    // Fence points at the edges of a pass
+    add_passes(6, 6, OVF_FIRST, 1);
+    run_until_done("overflow on the first primitive");
+    add_passes(6, 6, OVF_LAST, 1);
+    run_until_done("overflow after the marker");
+    add_passes(6, 6, OVF_EMPTY, 1);
+    run_until_done("overflow with an empty replay buffer");
+
+    // More tiles than one bitmap burst, across a 4 KB boundary
+    add_pass(40, 45, 60, OVF_RANDOM, 2);
+    add_pass(33, 20, 60, OVF_RANDOM, 2);
+    add_pass(40, 45, 30, OVF_NONE, 0);
+    run_until_done("large frames");
+
+    // The first primitive after a flush does not fit
+    add_passes(6, 6, OVF_TOO_SMALL, 1);
+    run_until_done("heap too small");
+    add_passes(3, 6, OVF_RANDOM, 1);
+    run_until_done("overflow after heap too small");
+
     // Epoch wrap: jump forward close to the wrap on both contexts
     bind_enable = 1'b0;
     repeat (5) @(posedge clk);
     for (int c = 0; c < NUM_CTX; c++) begin
       epoch_wr      <= 1'b1;
       epoch_wr_ctx  <= CTX_W'(c);
-      epoch_wr_data <= 32'hFFFF_FFFD;
+      epoch_wr_data <= 32'hFFFF_FFFC;
       @(posedge clk);
     end
     epoch_wr <= 1'b0;
     bind_enable = 1'b1;
-    add_passes(10, 6);
+    add_passes(10, 6, OVF_RANDOM, 2);
     run_until_done("epoch wrap");
-    check(epoch[0] < 32'h10 && epoch[1] < 32'h10, "epoch did not wrap");
+    check(epoch[0] < 32'h20 && epoch[1] < 32'h20, "epoch did not wrap");
 
     // Reset with memory kept; the first passes must clear their tables
     apply_reset();
@@ -900,12 +1715,12 @@ module tb_pass_seq;
         table_epoch[entry_addr(c, t)] = 32'd1;
       end
     end
-    add_passes(4, 6);
+    add_passes(4, 6, OVF_RANDOM, 1);
     run_until_done("reset with memory kept");
 
-    // Bus errors in every class
+    // Bus errors in every class, with overflows
     inject_every = 300;
-    add_passes(16, 5);
+    add_passes(16, 5, OVF_RANDOM, 2);
     run_until_done("bus errors");
     inject_every = 0;
     add_passes(3, 4);
@@ -914,7 +1729,7 @@ module tb_pass_seq;
     // Heap errors abort both contexts and rebuild
     inject_every = 500;
     inject_heap  = 1'b1;
-    add_passes(8, 4);
+    add_passes(8, 4, OVF_RANDOM, 1);
     run_until_done("heap errors");
     inject_every = 0;
     inject_heap  = 1'b0;
@@ -922,9 +1737,32 @@ module tb_pass_seq;
     run_until_done("clean passes after heap errors");
     check(rebuilds > 0, "no rebuild after heap errors");
 
+    // Overflow path cover points
+    check(cov_fence_ctx[0] > 0 && cov_fence_ctx[1] > 0, "no fence in one of the contexts");
+    check(cov_fence_first > 0, "no fence on the first primitive");
+    check(cov_fence_marker > 0, "no fence with the marker accepted");
+    check(cov_fence_empty > 0, "no fence with an empty replay buffer");
+    check(cov_two_flushes > 0, "no pass with two flushes");
+    check(waits_resumed > 0 && waits_fenced > 0, "wait for the older pass not seen both ways");
+    check(reloads_seen > 0, "no reload after a flush");
+    check(max_tiles_seen > 256, "no frame of more than two bitmap words");
+    check(flushes_seen == renders_partial, $sformatf(
+          "%0d flush pulses for %0d partial renders", flushes_seen, renders_partial));
+    check(too_small_seen == too_small_exp && too_small_exp > 0, $sformatf(
+          "%0d heap-too-small reports, %0d expected", too_small_seen, too_small_exp));
+
     $display(
         "tb_pass_seq: %0d passes, %0d tiles stored, %0d errors injected, %0d rebuilds, %0d frees, at most %0d tiles in flight, %0d clear beats",
         num_passes, tiles_stored, injected, rebuilds, frees_seen, max_in_flight, clear_beats);
+    $display(
+        "tb_pass_seq: %0d overflows, %0d fences (%0d/%0d by context), %0d partial and %0d final renders, %0d reloads, %0d pair checks",
+        overflows_raised, fences_seen, cov_fence_ctx[0], cov_fence_ctx[1], renders_partial,
+        renders_final, reloads_seen, pairs_checked);
+    $display(
+        "tb_pass_seq: fences on the first primitive %0d, after the marker %0d, with an empty replay buffer %0d, second flushes %0d, waits resumed %0d, waits fenced %0d, too small %0d",
+        cov_fence_first, cov_fence_marker, cov_fence_empty, cov_two_flushes, waits_resumed,
+        waits_fenced, too_small_seen);
+    $display("tb_pass_seq: bitmap beats %0d read, %0d written", bm_read_beats, bm_write_beats);
     $display("tb_pass_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_pass_seq: FAILED");

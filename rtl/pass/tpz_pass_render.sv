@@ -1,0 +1,210 @@
+// =============================================================================
+// tpz_pass_render.sv : render control, scan command, slots and stored bits
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_pass_render
+  import tpz_pkg::*;
+  import tpz_pass_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // Command from the context state machines
+    input  logic                         start_i,
+    input  logic        [     CTX_W-1:0] ctx_i,
+    input  logic                         partial_i,
+    input  logic                         reload_i,
+    input  logic        [     SEQ_W-1:0] fence_seq_i,
+    input  logic        [   EPOCH_W-1:0] epoch_i,
+    input  logic        [TILE_CNT_W-1:0] tiles_i,
+    input  logic        [           2:0] num_slots_i,
+    input  logic        [    ADDR_W-1:0] bitmap_base_i,
+    input  logic                         abort_i,
+    output logic        [     CTX_W-1:0] ctx_o,
+    output logic                         busy_o,
+    output logic                         done_o,
+    // List reader
+    output logic                         scan_valid_o,
+    input  logic                         scan_ready_i,
+    output scan_cmd_t                    scan_o,
+    input  logic                         scan_done_i,
+    input  logic                         found_valid_i,
+    output logic                         found_ready_o,
+    input  tile_found_t                  found_i,
+    output logic                         go_valid_o,
+    input  logic                         go_ready_i,
+    output logic        [    SLOT_W-1:0] go_slot_o,
+    // Load and store
+    output logic                         ld_valid_o,
+    input  logic                         ld_ready_i,
+    output tile_job_t                    ld_job_o,
+    input  logic                         ld_done_i,
+    input  logic        [    SLOT_W-1:0] ld_done_slot_i,
+    output logic                         st_valid_o,
+    input  logic                         st_ready_i,
+    output tile_job_t                    st_job_o,
+    input  logic                         st_done_i,
+    input  logic        [    SLOT_W-1:0] st_done_slot_i,
+    // Ordering buffer
+    input  logic                         drained_i,
+    input  logic        [    SLOT_W-1:0] drained_slot_i,
+    output logic                         tile_done_o,
+    // Stored-bitmap traffic
+    output logic                         ar_valid_o,
+    input  logic                         ar_ready_i,
+    output axi_ax_t                      ar_o,
+    input  logic                         r_valid_i,
+    input  axi_hp_r_t                    r_i,
+    output logic                         aw_valid_o,
+    input  logic                         aw_ready_i,
+    output axi_ax_t                      aw_o,
+    output logic                         w_valid_o,
+    input  logic                         w_ready_i,
+    output axi_hp_w_t                    w_o,
+    input  logic                         b_valid_i,
+    input  axi_b_t                       b_i,
+    output err_report_t                  err_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Scan command
+  // ---------------------------------------------------------------------------
+  logic                  active_q;
+  logic      [CTX_W-1:0] ctx_q;
+  logic                  scan_valid_q;
+  scan_cmd_t             scan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q        <= '0;
+      scan_valid_q <= 1'b0;
+      scan_q       <= '0;
+    end else begin
+      if (start_i) begin
+        ctx_q            <= ctx_i;
+        scan_valid_q     <= 1'b1;
+        scan_q.ctx       <= ctx_i;
+        scan_q.partial   <= partial_i;
+        scan_q.fence_seq <= partial_i ? fence_seq_i : '0;
+        scan_q.epoch     <= epoch_i;
+      end else if (scan_ready_i) begin
+        scan_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign scan_valid_o = scan_valid_q;
+  assign scan_o       = scan_q;
+  assign ctx_o        = ctx_q;
+
+  // ---------------------------------------------------------------------------
+  // Found tiles wait for their bitmap word
+  // ---------------------------------------------------------------------------
+  logic slots_found_ready;
+  logic slots_active;
+  logic slots_done;
+  logic bm_ready;
+  logic bm_reload;
+  logic bm_busy;
+  logic take;
+  logic [2:0] in_flight;
+
+  assign found_ready_o = slots_found_ready && bm_ready;
+  assign take          = found_valid_i && found_ready_o;
+
+  tpz_pass_bitmap u_bitmap (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .ctx_i       (ctx_i),
+      .base_i      (bitmap_base_i),
+      .tiles_i     (tiles_i),
+      .read_i      (reload_i),
+      .write_i     (partial_i),
+      .scan_done_i (scan_done_i),
+      .busy_o      (bm_busy),
+      .tile_valid_i(found_valid_i),
+      .tile_i      (found_i.tile),
+      .tile_ready_o(bm_ready),
+      .reload_o    (bm_reload),
+      .tile_take_i (take),
+      .ar_valid_o  (ar_valid_o),
+      .ar_ready_i  (ar_ready_i),
+      .ar_o        (ar_o),
+      .r_valid_i   (r_valid_i),
+      .r_i         (r_i),
+      .aw_valid_o  (aw_valid_o),
+      .aw_ready_i  (aw_ready_i),
+      .aw_o        (aw_o),
+      .w_valid_o   (w_valid_o),
+      .w_ready_i   (w_ready_i),
+      .w_o         (w_o),
+      .b_valid_i   (b_valid_i),
+      .b_i         (b_i),
+      .err_o       (err_o)
+  );
+
+  tpz_pass_slots u_slots (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .ctx_i         (ctx_i),
+      .partial_i     (partial_i),
+      .num_slots_i   (num_slots_i),
+      .abort_i       (abort_i),
+      .scan_done_i   (scan_done_i),
+      .active_o      (slots_active),
+      .done_o        (slots_done),
+      .found_valid_i (found_valid_i && bm_ready),
+      .found_ready_o (slots_found_ready),
+      .found_i       (found_i),
+      .reload_i      (bm_reload),
+      .go_valid_o    (go_valid_o),
+      .go_ready_i    (go_ready_i),
+      .go_slot_o     (go_slot_o),
+      .ld_valid_o    (ld_valid_o),
+      .ld_ready_i    (ld_ready_i),
+      .ld_job_o      (ld_job_o),
+      .ld_done_i     (ld_done_i),
+      .ld_done_slot_i(ld_done_slot_i),
+      .st_valid_o    (st_valid_o),
+      .st_ready_i    (st_ready_i),
+      .st_job_o      (st_job_o),
+      .st_done_i     (st_done_i),
+      .st_done_slot_i(st_done_slot_i),
+      .drained_i     (drained_i),
+      .drained_slot_i(drained_slot_i),
+      .tile_done_o   (tile_done_o),
+      .in_flight_o   (in_flight)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+  // A render is complete when every slot is free again and every stored-bit
+  // write has its response, so the next render never reads a stale word.
+  assign done_o = active_q && !start_i && !scan_valid_q && !slots_active && !bm_busy;
+  assign busy_o = active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+    end else if (done_o) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  logic unused_bits;
+  assign unused_bits = ^{in_flight, slots_done};
+
+  `TPZ_ASSERT(a_render_no_restart, start_i |-> !active_q)
+  `TPZ_ASSERT(a_render_scan_first, slots_active |-> active_q)
+  `TPZ_ASSERT_HANDSHAKE(a_render_scan_hs, scan_valid_o, scan_ready_i, scan_o)
+  `TPZ_ASSERT_KNOWN(a_render_ctrl_known, {busy_o, done_o, scan_valid_o, found_ready_o})
+
+endmodule
