@@ -5,8 +5,11 @@ package tpz_bin_pkg;
 
   import tpz_pkg::*;
 
+  // ---------------------------------------------------------------------------
+  // Edge equations
+  // ---------------------------------------------------------------------------
   localparam int unsigned EDGE_AB_W = COORD_W + 1;
-  localparam int unsigned EDGE_C_W  = 2 * COORD_W + 3;
+  localparam int unsigned EDGE_C_W = 2 * COORD_W + 3;
 
   typedef struct packed {
     logic signed [EDGE_AB_W-1:0] a;
@@ -14,13 +17,46 @@ package tpz_bin_pkg;
     logic signed [EDGE_C_W-1:0]  c;
   } edge_eq_t;
 
+  // ---------------------------------------------------------------------------
+  // Walker values
+  // ---------------------------------------------------------------------------
+  // Every tile corner is a multiple of 2^STEP_SHIFT in 1/256-pixel units, so
+  // the walker compares floor(E / 2^STEP_SHIFT), which has the sign of E there.
+  localparam int unsigned STEP_SHIFT = 11;
+  localparam int unsigned STEP_W = EDGE_AB_W + 2;
+  localparam int unsigned STEP3_W = STEP_W + 2;
+  localparam int unsigned OFFSET_W = STEP_W + 4;
+  localparam int unsigned WALK_W = 40;
+  localparam int unsigned WALK_LO_W = 20;
+  localparam int unsigned WALK_HI_W = WALK_W - WALK_LO_W;
+  localparam int unsigned FINE_W = 32;
+  localparam int unsigned FINE_LIMIT = 30;
+  localparam int unsigned BLOCK_TILES = 4;
+  localparam int unsigned BLOCK_AREA = BLOCK_TILES * BLOCK_TILES;
+
+  // One edge in tile units. start is the value at the test corner of the
+  // first tile of the range, step_x and step_y the change per tile, and
+  // block_max and block_min take a block's first-tile value to the block's
+  // largest and smallest corner value.
+  typedef struct packed {
+    logic signed [WALK_W-1:0]   start;
+    logic signed [STEP_W-1:0]   step_x;
+    logic signed [STEP_W-1:0]   step_y;
+    logic signed [STEP3_W-1:0]  step_x3;
+    logic signed [OFFSET_W-1:0] block_max;
+    logic signed [OFFSET_W-1:0] block_min;
+  } walk_edge_t;
+
+  // ---------------------------------------------------------------------------
+  // Setup to walker
+  // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                    eop;
     logic                    culled;
     logic [CTX_W-1:0]        ctx;
     logic [SEQ_W-1:0]        seq;
     logic [REC_W-1:0]        rec;
-    edge_eq_t [2:0]          edges;
+    walk_edge_t [2:0]        edges;
     logic [TILE_COORD_W-1:0] tile_x0;
     logic [TILE_COORD_W-1:0] tile_x1;
     logic [TILE_COORD_W-1:0] tile_y0;
