@@ -40,6 +40,14 @@ written. ``drained`` is high while setup's pipeline is empty. A ``replay``
 pulse sends every replay-buffer entry again from the oldest, after which
 setup takes input again while ``bin_enable`` is high.
 
+While an end-of-pass marker is uncommitted setup takes no further input beat.
+``eop_accepted`` pulses only for a marker taken from the input, never for a
+replayed one, and ``drained`` also covers replay reads. While ``bin_drop`` is
+high, setup empties its replay buffer, flushes its pipeline, and takes and
+drops input beats up to and including the pass's marker, pulsing
+``eop_accepted`` on it. Triangle beats dropped this way still count in the
+triangle counter.
+
 ``oldest_*`` describe the oldest replay-buffer entry (``oldest_valid`` low
 when the buffer is empty). ``last_commit_*`` describe the last triangle of
 the current pass that was committed. Each ``commit`` pulse from the list
