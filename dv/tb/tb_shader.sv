@@ -58,15 +58,33 @@ module tb_shader
   // SHADER_MIN cycles, then returns the most recent quad first, so
   // neighbouring quads come back reversed. A quad that has waited SHADER_MAX
   // goes first to keep a busy stream from starving it.
-  function automatic int pick();
+  // In the Wide build a result returns on the lane its quad was issued on,
+  // which is bit 0 of the tag.
+  function automatic bit lane_match(int lane, int index);
+    return QUADS_PER_CLK == 1 || int'(pending[index].tag[0]) == lane;
+  endfunction
+
+  function automatic int pick(int lane);
     int candidates[$];
+    int first;
+    int newest;
     if (pending.size() == 0) return -1;
     if (tb_config::shader_newest) begin
-      if (cycle - pending[0].issued >= longint'(tb_config::shader_max)) return 0;
+      first  = -1;
+      newest = -1;
+      foreach (pending[i]) begin
+        if (!lane_match(lane, i)) continue;
+        if (first < 0) first = i;
+        newest = i;
+      end
+      if (first < 0) return -1;
+      if (cycle - pending[first].issued >= longint'(tb_config::shader_max)) return first;
       if (cycle - last_issue < longint'(tb_config::shader_min)) return -1;
-      return pending.size() - 1;
+      return newest;
     end
-    foreach (pending[i]) if (pending[i].ready_cycle <= cycle) candidates.push_back(i);
+    foreach (pending[i]) begin
+      if (pending[i].ready_cycle <= cycle && lane_match(lane, i)) candidates.push_back(i);
+    end
     if (candidates.size() == 0) return -1;
     return candidates[rng.range(0, candidates.size()-1)];
   endfunction
@@ -153,7 +171,7 @@ module tb_shader
         next = '0;
         for (int lane = 0; lane < QUADS_PER_CLK; lane++) begin
           if (!lane_busy[lane]) begin
-            index = pick();
+            index = pick(lane);
             if (index < 0) continue;
             lane_job[lane]  = pending[index];
             lane_busy[lane] = 1'b1;

@@ -391,8 +391,10 @@ module tpz_pass_ctx
           end
         end
 
+        // A pass is done only when every store of its final render has
+        // been acknowledged, so the counters and memory are final.
         CS_DONE: begin
-          if ((head_ctx == CTX_W'(c)) && !(|release_now)) begin
+          if ((head_ctx == CTX_W'(c)) && !(|release_now) && backend_idle_i) begin
             release_now[c] = 1'b1;
             state_d[c]     = CS_IDLE;
           end
