@@ -88,6 +88,7 @@ module tpz_core
   // Binning path
   logic [CTX_W-1:0]                   bin_ctx;
   logic                               bin_enable;
+  logic                               bin_drop;
   logic                               fence;
   logic                               replay;
   logic                               eop_accepted;
@@ -142,6 +143,7 @@ module tpz_core
   logic [PASS_ID_W-1:0]               render_pass;
   logic                               scan_valid;
   logic                               scan_ready;
+  logic                               scan_done;
   scan_cmd_t                          scan;
   logic                               found_valid;
   logic                               found_ready;
@@ -215,6 +217,16 @@ module tpz_core
   axi_rt_req_t                        rt_axi_req;
   axi_rt_rsp_t                        rt_axi_rsp;
 
+  // Port handshakes ahead of the reset gate
+  logic                               port_pready;
+  logic                               port_tri_ready;
+  logic                               port_page_req_ready;
+  logic                               port_page_rsp_valid;
+  logic                               port_quad_valid;
+  logic                               port_result_ready;
+  axi_hp_req_t                        port_hp_req;
+  axi_rt_req_t                        port_rt_req;
+
   // Counter events
   logic                               tile_done;
   logic                               flush_event;
@@ -250,7 +262,7 @@ module tpz_core
     .apb_pwdata_i       (apb_pwdata_i),
     .apb_pstrb_i        (apb_pstrb_i),
     .apb_pprot_i        (apb_pprot_i),
-    .apb_pready_o       (apb_pready_o),
+    .apb_pready_o       (port_pready),
     .apb_prdata_o       (apb_prdata_o),
     .apb_pslverr_o      (apb_pslverr_o),
     .irq_o              (irq_o),
@@ -284,7 +296,7 @@ module tpz_core
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
     .tri_valid_i         (tri_valid_i),
-    .tri_ready_o         (tri_ready_o),
+    .tri_ready_o         (port_tri_ready),
     .tri_i               (tri_i),
     .ctx_desc_i          (ctx_desc),
     .ctx_part_i          (ctx_part),
@@ -292,6 +304,7 @@ module tpz_core
     .bin_enable_i        (bin_enable),
     .fence_i             (fence),
     .replay_i            (replay),
+    .bin_drop_i          (bin_drop),
     .eop_accepted_o      (eop_accepted),
     .drained_o           (setup_drained),
     .oldest_valid_o      (oldest_valid),
@@ -365,9 +378,9 @@ module tpz_core
     .list_pages_o     (ctx_list_pages),
     .vertex_pages_o   (ctx_vertex_pages),
     .page_req_valid_i (page_req_valid_i),
-    .page_req_ready_o (page_req_ready_o),
+    .page_req_ready_o (port_page_req_ready),
     .page_req_i       (page_req_i),
-    .page_rsp_valid_o (page_rsp_valid_o),
+    .page_rsp_valid_o (port_page_rsp_valid),
     .page_rsp_ready_i (page_rsp_ready_i),
     .page_rsp_o       (page_rsp_o),
     .ctx_bound_i      (ctx_bound),
@@ -376,6 +389,7 @@ module tpz_core
     .ctx_abort_i      (ctx_abort),
     .bin_ctx_i        (bin_ctx),
     .oldest_valid_i   (oldest_valid),
+    .oldest_eop_i     (oldest_eop),
     .oldest_attr_i    (oldest_attr),
     .low_mark_off_i   (low_mark_off),
     .overflow_o       (overflow),
@@ -420,6 +434,7 @@ module tpz_core
     .err_i               (err),
     .bin_ctx_o           (bin_ctx),
     .bin_enable_o        (bin_enable),
+    .bin_drop_o          (bin_drop),
     .fence_o             (fence),
     .replay_o            (replay),
     .eop_accepted_i      (eop_accepted),
@@ -459,6 +474,7 @@ module tpz_core
     .scan_valid_o        (scan_valid),
     .scan_ready_i        (scan_ready),
     .scan_o              (scan),
+    .scan_done_i         (scan_done),
     .found_valid_i       (found_valid),
     .found_ready_o       (found_ready),
     .found_i             (found),
@@ -509,6 +525,7 @@ module tpz_core
     .scan_valid_i  (scan_valid),
     .scan_ready_o  (scan_ready),
     .scan_i        (scan),
+    .scan_done_o   (scan_done),
     .found_valid_o (found_valid),
     .found_ready_i (found_ready),
     .found_o       (found),
@@ -574,11 +591,11 @@ module tpz_core
     .issue_valid_i  (issue_valid),
     .issue_ready_o  (issue_ready),
     .issue_i        (issue),
-    .quad_valid_o   (quad_valid_o),
+    .quad_valid_o   (port_quad_valid),
     .quad_ready_i   (quad_ready_i),
     .quad_o         (quad_o),
     .result_valid_i (result_valid_i),
-    .result_ready_o (result_ready_o),
+    .result_ready_o (port_result_ready),
     .result_i       (result_i),
     .retire_valid_o (retire_valid),
     .retire_ready_i (retire_ready),
@@ -673,11 +690,39 @@ module tpz_core
     .bm_rsp_o   (bm_axi_rsp),
     .rt_req_i   (rt_axi_req),
     .rt_rsp_o   (rt_axi_rsp),
-    .hp_req_o   (hp_req_o),
+    .hp_req_o   (port_hp_req),
     .hp_rsp_i   (hp_rsp_i),
-    .rtp_req_o  (rt_req_o),
+    .rtp_req_o  (port_rt_req),
     .rtp_rsp_i  (rt_rsp_i)
   );
+
+  // ---------------------------------------------------------------------------
+  // Port handshakes in reset
+  // ---------------------------------------------------------------------------
+  // Every port valid and ready is gated with the synchronized reset. When the
+  // synchronizer starts low, its output has no falling edge, so in simulation
+  // the unit flops keep their start state until the first clock.
+  assign apb_pready_o     = port_pready && rst_n;
+  assign tri_ready_o      = port_tri_ready && rst_n;
+  assign page_req_ready_o = port_page_req_ready && rst_n;
+  assign page_rsp_valid_o = port_page_rsp_valid && rst_n;
+  assign quad_valid_o     = port_quad_valid && rst_n;
+  assign result_ready_o   = port_result_ready && rst_n;
+
+  always_comb begin
+    hp_req_o          = port_hp_req;
+    hp_req_o.aw_valid = port_hp_req.aw_valid && rst_n;
+    hp_req_o.w_valid  = port_hp_req.w_valid && rst_n;
+    hp_req_o.b_ready  = port_hp_req.b_ready && rst_n;
+    hp_req_o.ar_valid = port_hp_req.ar_valid && rst_n;
+    hp_req_o.r_ready  = port_hp_req.r_ready && rst_n;
+    rt_req_o          = port_rt_req;
+    rt_req_o.aw_valid = port_rt_req.aw_valid && rst_n;
+    rt_req_o.w_valid  = port_rt_req.w_valid && rst_n;
+    rt_req_o.b_ready  = port_rt_req.b_ready && rst_n;
+    rt_req_o.ar_valid = port_rt_req.ar_valid && rst_n;
+    rt_req_o.r_ready  = port_rt_req.r_ready && rst_n;
+  end
 
 
 endmodule
