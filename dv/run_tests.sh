@@ -6,23 +6,22 @@
 #             or: [known] scene SCENE BUILD SIM
 #             or: [known] cmd NAME COMMAND...
 # Tests marked known are failing tests on the known-issues list; they run and
-# are reported, and do not fail the run.
+# are reported, and do not fail the run. JOBS sets the tests run at once.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 list=$1
+jobs=${JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 logdir=$root/build/tests
 mkdir -p "$logdir"
-passed=0
-failed=0
-known_failed=0
-known_passed=0
-failures=()
 
+names=()
+knowns=()
+commands=()
 while read -r line; do
   line=${line%%#*}
   [[ -z "${line// }" ]] && continue
-  known=0
   set -- $line
+  known=0
   if [[ $1 == known ]]; then
     known=1
     shift
@@ -30,19 +29,45 @@ while read -r line; do
   kind=$1
   shift
   case $kind in
-    unit)  name="unit-$1-$2-$3-$4"; cmd=(bash "$root/dv/run_unit.sh" "$@") ;;
-    scene) name="scene-$1-$2-$3";   cmd=(bash "$root/dv/run_scene.sh" "$@") ;;
-    cmd)   name=$1; shift;           cmd=("$@") ;;
-    *)     echo "bad list line: $line"; failed=$((failed + 1)); continue ;;
+    unit)  name="unit-$1-$2-$3-$4"; cmd="bash dv/run_unit.sh $*" ;;
+    scene) name="scene-$1-$2-$3";   cmd="bash dv/run_scene.sh --build $2 --sim $3 $1" ;;
+    cmd)   name=$1; shift;           cmd="$*" ;;
+    *)     echo "bad list line: $line"; exit 1 ;;
   esac
+  names+=("$name")
+  knowns+=("$known")
+  commands+=("$cmd")
+done < "$list"
+
+# Run, at most $jobs at once. Every test writes only its own build folder.
+run_one() {
+  local index=$1 start status
   start=$(date +%s)
-  if (cd "$root" && "${cmd[@]}") > "$logdir/$name.log" 2>&1; then
+  if (cd "$root" && eval "${commands[$index]}") > "$logdir/${names[$index]}.log" 2>&1; then
     status=pass
   else
     status=fail
   fi
-  secs=$(( $(date +%s) - start ))
-  if [[ $known == 1 ]]; then
+  echo "$status $(( $(date +%s) - start ))" > "$logdir/${names[$index]}.result"
+}
+
+for index in "${!names[@]}"; do
+  rm -f "$logdir/${names[$index]}.result"
+  while (( $(jobs -rp | wc -l) >= jobs )); do
+    wait -n
+  done
+  run_one "$index" &
+done
+wait
+
+passed=0
+failed=0
+known_failed=0
+known_passed=0
+for index in "${!names[@]}"; do
+  name=${names[$index]}
+  read -r status secs < "$logdir/$name.result" || { status=fail; secs=0; }
+  if [[ ${knowns[$index]} == 1 ]]; then
     if [[ $status == pass ]]; then
       known_passed=$((known_passed + 1))
       echo "KNOWN-PASS $name (${secs}s): listed as a known issue but passed"
@@ -55,11 +80,10 @@ while read -r line; do
     echo "PASS $name (${secs}s)"
   else
     failed=$((failed + 1))
-    failures+=("$name")
     echo "FAIL $name (${secs}s), log build/tests/$name.log"
     tail -5 "$logdir/$name.log" | sed 's/^/    /'
   fi
-done < "$list"
+done
 
 echo "known issues: $known_failed failing, $known_passed passing"
 echo "$passed passed, $failed failed"
