@@ -9,9 +9,9 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from tpz_model import render, scene as scene_mod  # noqa: E402
-from tpz_model.regs import (REG_FENCE_COUNT, REG_FENCE_LOG, REG_RT_RD_HI, REG_RT_RD_LO,  # noqa: E402
-                            REG_RT_WR_HI, REG_RT_WR_LO)
+from tpz_model import program, scene as scene_mod  # noqa: E402
+from tpz_model.regs import (REG_FENCE_COUNT, REG_FENCE_LOG, REG_FLUSHES, REG_RT_RD_HI,  # noqa: E402
+                            REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO)
 
 MAX_REPORTED = 8
 
@@ -99,17 +99,38 @@ def parse_log(directory):
     last = {}
     for addr, data in pairs:
         last[addr] = data
-    count_index = max((i for i, (addr, _) in enumerate(pairs) if addr == REG_FENCE_COUNT), default=None)
-    if count_index is None:
+    counts = [i for i, (addr, _) in enumerate(pairs) if addr == REG_FENCE_COUNT]
+    if not counts:
         raise ValueError("no read of the fence count")
-    count = pairs[count_index][1] & 0x1F
-    entries = [data for addr, data in pairs[count_index + 1:] if addr == REG_FENCE_LOG]
-    if count > len(entries):
-        raise ValueError("%d fence entries but only %d reads of the log" % (count, len(entries)))
     fences = {}
-    for data in entries[:count]:
-        fences.setdefault(data >> 24, []).append(data & 0xFFFFFF)
+    for start, end in zip(counts, counts[1:] + [len(pairs)]):
+        count = pairs[start][1] & 0x1F
+        entries = [data for addr, data in pairs[start + 1:end] if addr == REG_FENCE_LOG]
+        if count > len(entries):
+            raise ValueError("%d fence entries but only %d reads of the log" % (count, len(entries)))
+        # A fence logged after the count was read is taken too. An empty log reads zero, which
+        # is also pass 0 fenced at 0, so such an entry is lost and the completeness check fails.
+        for data in entries[:count] + [d for d in entries[count:] if d]:
+            fences.setdefault(data >> 24, []).append(data & 0xFFFFFF)
     return last, fences
+
+
+def check_fence_cover(report, scene, fences):
+    """The fence cases that the scene was written to reach."""
+    hits = {"any": bool(fences), "first": False, "last": False, "multi_tile": False,
+            "both_contexts": len({p % 2 for p in fences}) == 2,
+            "repeat": any(len(points) > 1 for points in fences.values())}
+    for pass_id, points in fences.items():
+        p = scene.passes[pass_id]
+        by_seq = {tri.seq: tri for tri in p.triangles}
+        for point in points:
+            hits["first"] |= bool(p.triangles) and point == p.triangles[0].seq
+            hits["last"] |= bool(p.triangles) and point == p.triangles[-1].seq
+            tri = by_seq.get(point)
+            if tri is not None and not tri.culled_by_mode(p.cull) and tri.pixel_box(p.clip) is not None:
+                hits["multi_tile"] |= len(tri.tiles(p.clip, p.tile_w, p.tile_h)[0]) > 1
+    for name in scene.fence_cover:
+        report.check(hits[name], "fence cover %s" % name, "not reached" if not hits[name] else "")
 
 
 def check_traffic(report, directory, scene, expected):
@@ -122,10 +143,17 @@ def check_traffic(report, directory, scene, expected):
         if needed not in last:
             report.check(False, "register log", "no read of %03x" % needed)
             return
-    unknown = [p for p in fences if p >= len(scene.passes)]
+    unknown = [p for p in fences if not scene.first_counted() <= p < len(scene.passes)]
     if not report.check(not unknown, "fence log", "fence for unknown pass %s" % unknown if unknown else ""):
         return
-    memory, counters = render.run_scene(scene, fences)
+    logged = sum(len(points) for points in fences.values())
+    flushes = last.get(REG_FLUSHES)
+    if flushes is not None and (flushes != logged or scene.fence_cover):
+        # Fences past the log's depth are dropped, and the byte count needs all of them
+        report.check(flushes == logged, "fence log complete", "%d partial renders, %d fences logged"
+                     % (flushes, logged))
+    check_fence_cover(report, scene, fences)
+    memory, counters = program.run(scene, fences)
     read_bytes = last[REG_RT_RD_HI] << 32 | last[REG_RT_RD_LO]
     write_bytes = last[REG_RT_WR_HI] << 32 | last[REG_RT_WR_LO]
     summary = ", ".join("pass %d at %s" % (p, fences[p]) for p in sorted(fences)) or "no fence"

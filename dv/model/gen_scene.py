@@ -12,10 +12,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from tpz_model import render, scene as scene_mod  # noqa: E402
+from tpz_model import program as program_mod, render, scene as scene_mod  # noqa: E402
 from tpz_model.regs import *  # noqa: E402,F401,F403
 
 HEAP_REGION = 0x10_0000_0000
+TRAFFIC_HEAP = scene_mod.TRAFFIC_CLASSES["heap"]
 SURFACE_REGION = 0x20_0000_0000
 PAGE = 4096
 
@@ -40,15 +41,74 @@ def heap_pages(scene):
     return 2 * total + 64
 
 
+def pass_pages(p):
+    """List and vertex pages one pass needs when it never fences."""
+    chunks = 0
+    for tile_entries in tile_lists(p).values():
+        size = 0
+        last_page = None
+        for index in tile_entries:
+            page = index // 128
+            size += 2 if last_page == page else 8
+            last_page = page
+        chunks += -(-size // 60)
+    return -(-chunks // 64) + -(-len(p.triangles) // 128)
+
+
+def tile_lists(p):
+    lists = {}
+    for index, tri in enumerate(p.triangles):
+        if tri.culled_by_mode(p.cull) or tri.pixel_box(p.clip) is None:
+            continue
+        tx, ty = tri.tiles(p.clip, p.tile_w, p.tile_h)
+        for tile in (ty * p.tiles_x + tx).tolist():
+            lists.setdefault(tile, []).append(index)
+    return lists
+
+
+def heap_need(scene):
+    """Pages of the two adjacent passes that need the most, as both contexts can hold a pass."""
+    pages = [pass_pages(p) for p in scene.passes]
+    return max(a + b for a, b in zip(pages, pages[1:] + [0]))
+
+
+def heap_min(scene, vertex_cap):
+    tiles = 0
+    for p in scene.passes:
+        x0, y0, x1, y1 = p.clip
+        tiles = max(tiles, (-(-x1 // p.tile_w) - x0 // p.tile_w) * (-(-y1 // p.tile_h) - y0 // p.tile_h))
+    return -(-tiles // 64) + 2 * vertex_cap + 3
+
+
+def heap_size(scene, spec, vertex_cap):
+    """A page count, "unlimited", a fraction of the need ("1/8") or "min+k"."""
+    if spec == "unlimited":
+        return heap_pages(scene)
+    if isinstance(spec, int):
+        return spec
+    text = str(spec).replace(" ", "")
+    minimum = heap_min(scene, vertex_cap)
+    if text.startswith("min+"):
+        return minimum + int(text[4:])
+    if "/" in text:
+        numerator, denominator = (int(v) for v in text.split("/"))
+        pages = -(-heap_need(scene) * numerator // denominator)
+        if pages <= minimum:
+            raise scene_mod.SceneError("heap of %s is %d pages, not above the minimum of %d"
+                                       % (text, pages, minimum))
+        return pages
+    return int(text)
+
+
 def layout(scene):
     heap = scene.heap
-    pages = heap.get("pages", "unlimited")
-    pages = heap_pages(scene) if pages == "unlimited" else int(pages)
+    vertex_cap = int(heap.get("vertex_cap", 4))
+    pages = heap_size(scene, heap.get("pages", "unlimited"), vertex_cap)
     cfg = {
         "pages": pages,
         "low_mark": int(heap.get("low_mark", 4)),
         "resume_mark": int(heap.get("resume_mark", 8)),
-        "vertex_cap": int(heap.get("vertex_cap", 4)),
+        "vertex_cap": vertex_cap,
         "heap_base": HEAP_REGION,
     }
     cursor = align(HEAP_REGION + pages * PAGE)
@@ -131,8 +191,7 @@ def descriptor(program, p):
         program.write(base + RT_RESOLVE_PITCH, resolve.pitch if resolve else 0)
 
 
-def apb_program(scene, cfg):
-    program = Program()
+def heap_setup(program, cfg):
     program.read(REG_ID, TPZ_ID_VALUE, 0xFFFFFFFF)
 
     program.write64(REG_HEAP_BASE_LO, REG_HEAP_BASE_HI, cfg["heap_base"])
@@ -150,12 +209,64 @@ def apb_program(scene, cfg):
     program.write(REG_CTRL, 1)
     program.poll(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY)
 
+
+def submit(program, scene, cfg, p):
+    error = scene.error
+    alone = p.epoch is not None or (error is not None and p.pass_id in (error.pass_id, error.last + 1))
+    if alone:
+        # Every earlier pass finished, so the count cannot step past the polled value
+        program.poll(REG_DONE_PASS, p.pass_id << 16, 0xFFFF0000)
+    elif p.pass_id >= QUEUE_DEPTH:
+        # Keep the queue from overflowing: wait for the pass four places back
+        program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
+    if p.epoch is not None:
+        program.write(REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE + CTX_EPOCH, p.epoch)
+    if error is not None and p.pass_id == error.last + 1:
+        aborted_report(program, scene, cfg)
+    descriptor(program, p)
+    program.write(REG_SUBMIT, 1)
+
+
+def aborted_report(program, scene, cfg):
+    """Check the aborted pass's report, then clear the error and the counters."""
+    error = scene.error
+    done = error.last + 1
+    program.read(REG_DONE_PASS, done << 16 | 1 << 8 | error.last, 0xFFFF01FF)
+    info = (1 | ERR_BUS << 1 | error.traffic_class << 4 | error.resp << 7
+            | error.pass_id << 16 | (error.pass_id % 2) << 24)
+    # A heap transfer can belong to no pass, so its pass and context fields are not checked
+    mask = 0x000001FF if error.traffic_class == TRAFFIC_HEAP else 0x01FF01FF
+    program.read(REG_ERR_INFO, info, mask)
+    program.read(REG_ERR_ADDR_LO)
+    program.read(REG_ERR_ADDR_HI)
+    program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
+    program.write(REG_IRQ_STATUS, IRQ_ERROR)
+    program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
+
+
+def apb_program(scene, cfg):
+    program = Program()
+    reset = scene.reset
+    if reset:
+        heap_setup(program, cfg)
+        for p in scene.passes[:reset.after_pass + 1]:
+            submit(program, scene, cfg, p)
+        if reset.wait == "done":
+            program.poll(REG_DONE_PASS, (reset.after_pass + 1) << 16, 0xFFFF0000)
+        if reset.idle:
+            program.lines.append("IDLE %d" % reset.idle)
+        program.lines.append("RESET %d" % reset.cycles)
+
+    heap_setup(program, cfg)
     for p in scene.passes:
-        if p.pass_id >= QUEUE_DEPTH:
-            # Keep the queue from overflowing: wait for the pass four places back
-            program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
-        descriptor(program, p)
-        program.write(REG_SUBMIT, 1)
+        submit(program, scene, cfg, p)
+
+    # Empty the fence log while the passes run, as it holds only 16 entries
+    for _ in range(scene.drain_times):
+        program.lines.append("IDLE %d" % scene.drain_every)
+        program.read(REG_FENCE_COUNT)
+        for _ in range(16):
+            program.read(REG_FENCE_LOG)
 
     count = len(scene.passes)
     program.poll(REG_DONE_PASS, count << 16, 0xFFFF0000)
@@ -166,6 +277,8 @@ def apb_program(scene, cfg):
         program.read(addr)
     for _ in range(scene.fence_log_reads):
         program.read(REG_FENCE_LOG)
+    if scene.error or scene.no_error:
+        program.read(REG_ERR_INFO, 0, 1)
     program.lines.append("END")
     return program.lines
 
@@ -198,7 +311,7 @@ def write_lines(path, lines):
 def generate(scene_path, build, out):
     scene = scene_mod.load(scene_path, build)
     cfg = layout(scene)
-    memory, counters = render.run_scene(scene)
+    memory, counters = program_mod.run(scene)
     os.makedirs(out, exist_ok=True)
 
     write_lines(os.path.join(out, "apb.txt"), apb_program(scene, cfg))
@@ -224,6 +337,13 @@ def generate(scene_path, build, out):
     plusargs = dict(scene.plusargs)
     plusargs.setdefault("SHADE_ALPHA", int(scene.shade_alpha))
     plusargs.setdefault("SHADE_DISCARD", int(scene.shade_discard))
+    if scene.error:
+        error = scene.error
+        nth = error.nth
+        if error.after_heap_init:
+            # Initialization writes the whole free stack in 64-byte bursts
+            nth += -(-cfg["pages"] * 4 // 64)
+        plusargs.update({"ERR_CLASS": error.traffic_class, "ERR_NTH": nth, "ERR_RESP": error.resp})
     write_lines(os.path.join(out, "plusargs.txt"), ["+%s=%s" % (k, v) for k, v in plusargs.items()])
 
     shutil.copyfile(scene_path, os.path.join(out, "scene.json"))

@@ -239,7 +239,8 @@ class Pass:
     def __init__(self, spec, surfaces, build, pass_id):
         where = "pass %d" % pass_id
         _known(spec, ("frame", "samples", "cull", "front_ccw", "scissor", "sample_pos", "blend_const",
-                      "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step"), where)
+                      "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step",
+                      "epoch"), where)
         limits = BUILDS[build]
         self.pass_id = pass_id
         self.width, self.height = (int(v) for v in spec["frame"])
@@ -284,6 +285,11 @@ class Pass:
         self.tiles_x = -(-self.width // self.tile_w)
         self.tiles_y = -(-self.height // self.tile_h)
         self.triangles = self._triangles(spec, where)
+        self.epoch = None
+        if "epoch" in spec:
+            self.epoch = int(str(spec["epoch"]), 16)
+            if not 0 < self.epoch < (1 << 32):
+                raise SceneError("%s: epoch must be 1 to ffffffff" % where)
 
     def attachments(self):
         return self.targets + ([self.ds] if self.ds else [])
@@ -302,8 +308,8 @@ class Pass:
         step = int(spec.get("seq_step", 1))
         raw = list(spec.get("triangles", []))
         random_spec = spec.get("random_triangles")
-        if random_spec:
-            raw += random_triangles(random_spec, self.width, self.height)
+        for group in (random_spec if isinstance(random_spec, list) else [random_spec] if random_spec else []):
+            raw += random_triangles(group, self.width, self.height)
         triangles = []
         last = -1
         for i, item in enumerate(raw):
@@ -354,7 +360,8 @@ def random_triangles(spec, width, height):
 class Scene:
     def __init__(self, spec, build):
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
-                      "surfaces", "passes", "fence_log_reads"), "scene")
+                      "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
+                      "fence_drain", "no_error"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -372,6 +379,70 @@ class Scene:
         self.passes = [Pass(p, self.surfaces, build, i) for i, p in enumerate(spec["passes"])]
         if not self.passes:
             raise SceneError("scene has no pass")
+        self.error = BusError(spec["error"], len(self.passes)) if "error" in spec else None
+        self.reset = MidReset(spec["reset"], len(self.passes)) if "reset" in spec else None
+        if self.error and self.reset:
+            raise SceneError("a scene has an error or a reset, not both")
+        self.fence_cover = list(spec.get("fence_cover", []))
+        self.no_error = bool(spec.get("no_error", False))
+        drain = spec.get("fence_drain", {})
+        _known(drain, ("every", "times"), "fence_drain")
+        self.drain_every = int(drain.get("every", 0))
+        self.drain_times = int(drain.get("times", 0))
+        unknown = set(self.fence_cover) - set(FENCE_COVERS)
+        if unknown:
+            raise SceneError("unknown fence cover(s) %s" % ", ".join(sorted(unknown)))
+
+    def first_counted(self):
+        """First pass whose render-target bytes the counters hold at the end."""
+        if self.error:
+            return self.error.last + 1
+        return 0
+
+
+# -----------------------------------------------------------------------------
+# Errors, resets and fence covers
+# -----------------------------------------------------------------------------
+TRAFFIC_CLASSES = {"list_write": 0, "heap": 1, "list_read": 2, "vertex": 3,
+                   "bitmap": 4, "rt_load": 5, "rt_store": 6}
+RESPONSES = {"slverr": 2, "decerr": 3}
+FENCE_COVERS = ("any", "first", "last", "multi_tile", "both_contexts", "repeat")
+
+
+class BusError:
+    """One error response that aborts the passes listed, which run without earlier passes."""
+
+    def __init__(self, spec, passes):
+        _known(spec, ("class", "nth", "after_heap_init", "resp", "pass"), "error")
+        self.traffic_class = _pick(TRAFFIC_CLASSES, spec["class"], "traffic class")
+        self.nth = int(spec.get("nth", 1))
+        self.after_heap_init = bool(spec.get("after_heap_init", False))
+        self.resp = _pick(RESPONSES, spec.get("resp", "slverr"), "error response")
+        aborted = spec.get("pass", 0)
+        self.passes = sorted(int(v) for v in (aborted if isinstance(aborted, list) else [aborted]))
+        self.pass_id = self.passes[0]
+        self.last = self.passes[-1]
+        if self.passes != list(range(self.pass_id, self.last + 1)):
+            raise SceneError("error: the aborted passes must be consecutive")
+        if self.nth < 1 or not 0 <= self.pass_id <= self.last < passes - 1:
+            raise SceneError("error: nth from 1, and a clean pass must follow the aborted ones")
+
+
+class MidReset:
+    """A reset after pass after_pass is done, or idle clocks after it is submitted."""
+
+    def __init__(self, spec, passes):
+        _known(spec, ("after_pass", "wait", "idle", "cycles"), "reset")
+        self.after_pass = int(spec["after_pass"])
+        self.wait = str(spec.get("wait", "done")).lower()
+        self.idle = int(spec.get("idle", 0))
+        self.cycles = int(spec.get("cycles", 16))
+        if self.wait not in ("done", "submitted") or not 0 <= self.after_pass < passes:
+            raise SceneError("reset: wait is done or submitted, after a pass of the scene")
+        if self.wait == "submitted" and self.after_pass >= 4:
+            raise SceneError("reset: at most four passes can be in flight at the reset")
+        if self.cycles < 1:
+            raise SceneError("reset: at least one cycle")
 
 
 def load(path, build):
