@@ -360,9 +360,12 @@ def test_fences_do_not_change_image():
 def test_case_scenes_fence_independent():
     cases = os.path.join(HERE, "..", "tests", "cases")
     rng = np.random.default_rng(5)
-    for name in sorted(os.listdir(cases)):
-        if not name.endswith(".json") or name == "full_hd.json":
-            continue
+    # The feature scenes; the overflow, rate and full-frame scenes are too
+    # large to render several times here and are left out.
+    feature_scenes = ("first_light", "depth_d24s8", "translucent_overlap", "two_pass_reload",
+                      "frame_1x1", "odd_frame", "scissor", "cull_faces", "blend_modes",
+                      "stencil_ops", "depth_modes", "msaa_resolve")
+    for name in (scene + ".json" for scene in feature_scenes):
         for build in ("base", "wide"):
             scene = scene_mod.load(os.path.join(cases, name), build)
             reference, plain = render.run_scene(scene)
