@@ -9,7 +9,7 @@ BUILD    := $(TPZ_ROOT)/build
 
 include $(TPZ_ROOT)/tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test test-verilator elab model clean
+.PHONY: ci lint lint-verilator lint-slang test test-verilator test-long test-known elab model clean
 
 ci: lint test elab
 
@@ -40,6 +40,18 @@ test:
 test-verilator:
 	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/verilator.list
 
+test-long:
+	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/long.list
+
+test-known:
+	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/known.list
+
+# -----------------------------------------------------------------------------
+# Binning and back-end rates, outside CI
+# -----------------------------------------------------------------------------
+rates:
+	@bash $(TPZ_ROOT)/dv/rates/run.sh
+
 # -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
@@ -67,6 +79,9 @@ synth:
 # -----------------------------------------------------------------------------
 model:
 	@bash $(TPZ_ROOT)/dv/protocol/run_models.sh
+
+formal:
+	@bash $(TPZ_ROOT)/formal/run.sh
 
 clean:
 	rm -rf $(BUILD)
