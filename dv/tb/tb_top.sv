@@ -254,6 +254,37 @@ module tb_top;
   );
 
   // ---------------------------------------------------------------------------
+  // Rate windows
+  // ---------------------------------------------------------------------------
+`ifdef TPZ_WIDE
+  `define TB_RATE_BUS axi_rt
+`else
+  `define TB_RATE_BUS axi
+`endif
+
+  tb_rate_monitor u_rate (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tri_valid_i (tri_valid),
+      .tri_ready_i (tri_ready),
+      .tri_i       (tri_beat),
+      .quad_valid_i(quad_valid),
+      .quad_ready_i(quad_ready),
+      .quad_i      (quad),
+      .awvalid_i   (`TB_RATE_BUS.awvalid),
+      .awready_i   (`TB_RATE_BUS.awready),
+      .awid_i      (`TB_RATE_BUS.awid),
+      .wvalid_i    (`TB_RATE_BUS.wvalid),
+      .wready_i    (`TB_RATE_BUS.wready),
+      .wlast_i     (`TB_RATE_BUS.wlast),
+      .bvalid_i    (`TB_RATE_BUS.bvalid),
+      .bready_i    (`TB_RATE_BUS.bready),
+      .bid_i       (`TB_RATE_BUS.bid)
+  );
+
+  `undef TB_RATE_BUS
+
+  // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
   task automatic finish_test(string reason);

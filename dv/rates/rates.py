@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rates.py : binning and back-end rates from the rate scenes
+# =============================================================================
+import argparse
+import json
+import os
+import re
+import sys
+
+PEAK_PIXELS = {"base": 4, "wide": 8}
+
+# scene: (kind, target, note)
+SCENES = {
+    "rate_backend":        ("render", 0.90, "shader latency 50"),
+    "rate_backend_lat100": ("render", None, "shader latency 100, recorded only"),
+    "rate_bin_mesh":       ("bin",    0.90, "one mesh"),
+    "rate_bin_overdraw":   ("bin",    0.90, "second mesh over the first"),
+    "rate_bin_abab":       ("bin",    0.90, "A B A B"),
+    "rate_bin_abcabc":     ("bin",    0.90, "A B C A B C"),
+    "rate_bin_scattered":  ("bin",    None, "scattered tiles, design limit 0.25 to 0.33"),
+}
+
+BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (\d+) marker (-?\d+) "
+                      r"idle (\d+) quarter (\d+)$")
+RENDER_LINE = re.compile(r"^rate: render pass (\d+) pixels (\d+) quads (\d+) beats (\d+) first (\d+) last (\d+) "
+                         r"write (-?\d+) response (-?\d+)$")
+
+
+class NotMeasured(Exception):
+    pass
+
+
+def scene_failure(runner_log):
+    try:
+        with open(runner_log) as handle:
+            lines = handle.read().splitlines()
+    except OSError:
+        return "no runner log"
+    for line in reversed(lines):
+        if ": FAIL" in line:
+            return line.split(": FAIL", 1)[1].strip() or "FAIL"
+        if line.endswith(": PASS"):
+            return None
+    return "runner gave no result"
+
+
+def monitor_lines(sim_log, pattern):
+    try:
+        with open(sim_log) as handle:
+            lines = handle.read().splitlines()
+    except OSError:
+        raise NotMeasured("no simulator log")
+    matched = []
+    for line in lines:
+        if line.startswith("rate:"):
+            found = pattern.match(line)
+            if found:
+                matched.append([int(value) for value in found.groups()])
+            elif not (BIN_LINE.match(line) or RENDER_LINE.match(line)):
+                raise NotMeasured("unparsed monitor line: %s" % line)
+    return matched
+
+
+def measure(kind, build, scene_dir):
+    with open(os.path.join(scene_dir, "scene.json")) as handle:
+        spec = json.load(handle)
+    first_pass = spec["passes"][0]
+    sim_log = os.path.join(scene_dir, "sim.log")
+
+    if kind == "bin":
+        records = [r for r in monitor_lines(sim_log, BIN_LINE) if r[0] == 0]
+        if not records:
+            raise NotMeasured("no binning window of pass 0")
+        _, triangles, first, last, marker, idle, quarter = records[0]
+        expected = len(first_pass["triangles"])
+        if triangles != expected:
+            raise NotMeasured("%d triangles accepted of %d" % (triangles, expected))
+        if triangles < 8:
+            raise NotMeasured("too few triangles for a steady-state window")
+        # The pass must bin with the back end idle
+        renders = [r for r in monitor_lines(sim_log, RENDER_LINE) if r[4] <= last]
+        if renders:
+            raise NotMeasured("quads of pass %d issued inside the binning window" % renders[0][0])
+        rate = triangles / (last - first + 1)
+        steady = (triangles // 4) / (last - quarter)
+        return min(rate, steady), "%.3f tri/clk, last quarter %.3f (%d in %d clocks, input idle %d)" % (
+            rate, steady, triangles, last - first + 1, idle)
+
+    records = [r for r in monitor_lines(sim_log, RENDER_LINE) if r[0] == 0]
+    if not records:
+        raise NotMeasured("no render window of pass 0")
+    _, pixels, quads, beats, first, last, write, _ = records[0]
+    width, height = first_pass["frame"]
+    if pixels != width * height:
+        raise NotMeasured("%d pixels shaded of %d" % (pixels, width * height))
+    if write < first:
+        raise NotMeasured("no render-target write after the first quad")
+    clocks = write - first + 1
+    rate = pixels / clocks / PEAK_PIXELS[build]
+    return rate, "%.1f%% of peak (%.3f px/clk, %d px in %d clocks, %d quads in %d issue beats, " \
+        "last quad %d clocks before the last write)" % (100 * rate, pixels / clocks, pixels, clocks, quads,
+                                                        beats, write - last)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("runs", nargs="+", help="SCENE:BUILD")
+    args = parser.parse_args()
+
+    failed = 0
+    for run in args.runs:
+        scene, build = run.split(":")
+        kind, target, note = SCENES[scene]
+        failure = scene_failure(os.path.join(args.logs, "%s.%s.log" % (scene, build)))
+        try:
+            if failure:
+                raise NotMeasured("scene fails: %s" % failure)
+            rate, text = measure(kind, build, os.path.join(args.root, "build", "scenes", scene, build))
+            if target is None:
+                verdict = "RECORD"
+            elif rate >= target:
+                verdict = "PASS"
+            else:
+                verdict = "MISS"
+                failed += 1
+            target_text = "target %.2f" % target if target is not None else "no target"
+        except NotMeasured as reason:
+            text = "not measured (%s)" % reason
+            verdict = "FAIL"
+            target_text = "target %.2f" % target if target is not None else "no target"
+            failed += 1
+        print("%-20s %-4s %-6s %s, %s, %s" % (scene, build, verdict, text, target_text, note))
+
+    print("rates: %d of %d runs missed or not measured" % (failed, len(args.runs)))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
