@@ -202,6 +202,48 @@ module tpz_heap
   assign heap_error_o = err_flag_q;
 
   // ---------------------------------------------------------------------------
+  // Page port input buffer
+  // ---------------------------------------------------------------------------
+  // Requests are taken into a two-entry buffer, so the port's ready depends
+  // on no input. The grant rules below apply to the request at the buffer
+  // head, which waits there in order.
+  logic            alive_q;
+  logic            preq_ready;
+  logic            preq_valid;
+  page_req_t       preq;
+  logic            preq_pop;
+  logic      [1:0] preq_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign page_req_ready_o = alive_q && preq_ready;
+
+  logic unused_count;
+  assign unused_count = ^preq_count;
+
+  tpz_fifo #(
+      .WIDTH($bits(page_req_t)),
+      .DEPTH(2)
+  ) u_page_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (page_req_valid_i && page_req_ready_o),
+      .in_ready_o (preq_ready),
+      .in_data_i  (page_req_i),
+      .out_valid_o(preq_valid),
+      .out_ready_i(preq_pop),
+      .out_data_o (preq),
+      .count_o    (preq_count)
+  );
+
+  // ---------------------------------------------------------------------------
   // Page port context lookup
   // ---------------------------------------------------------------------------
   logic [NUM_CTX-1:0] pass_match;
@@ -212,7 +254,7 @@ module tpz_heap
     req_found = 1'b0;
     req_ctx   = '0;
     for (int ctx = NUM_CTX - 1; ctx >= 0; ctx--) begin
-      pass_match[ctx] = ctx_bound_i[ctx] && (ctx_pass_i[ctx] == page_req_i.pass);
+      pass_match[ctx] = ctx_bound_i[ctx] && (ctx_pass_i[ctx] == preq.pass);
       if (pass_match[ctx]) begin
         req_found = 1'b1;
         req_ctx   = CTX_W'(ctx);
@@ -312,7 +354,7 @@ module tpz_heap
       end
     end
 
-    if (page_req_valid_i && rsp_free && req_found) begin
+    if (preq_valid && rsp_free && req_found) begin
       if (ctx_abort_i[req_ctx]) begin
         pp_abort = 1'b1;
       end else if (running && !ctx_hold_i[req_ctx] && cap_ok) begin
@@ -326,13 +368,13 @@ module tpz_heap
     end
   end
 
-  assign pp_take          = pp_grant || pp_abort;
-  assign page_req_ready_o = pp_take;
-  assign pop_fire         = lp_grant || pp_grant;
-  assign push_ready       = stack_can_push || pop_fire;
-  assign push_fire        = push_valid && push_ready;
-  assign append           = pop_fire;
-  assign append_log       = lp_grant ? {lpage_ctx_i, 1'b0} : {req_ctx, 1'b1};
+  assign pp_take    = pp_grant || pp_abort;
+  assign preq_pop   = pp_take;
+  assign pop_fire   = lp_grant || pp_grant;
+  assign push_ready = stack_can_push || pop_fire;
+  assign push_fire  = push_valid && push_ready;
+  assign append     = pop_fire;
+  assign append_log = lp_grant ? {lpage_ctx_i, 1'b0} : {req_ctx, 1'b1};
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_push
     assign window_push[ctx] = pp_grant && (req_ctx == CTX_W'(ctx));

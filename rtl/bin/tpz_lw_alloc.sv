@@ -65,6 +65,15 @@ module tpz_lw_alloc
   logic                                        victim_ok_q;
   logic [     LW_LINE_W-1:0]                   victim_q;
 
+  logic                                        vi_ok_q;
+  logic [     LW_LINE_W-1:0]                   vi_line_q;
+  logic                                        vi_evict_q;
+  logic [         CTX_W-1:0]                   vi_ctx_q;
+  logic [    TILE_IDX_W-1:0]                   vi_tile_q;
+  logic                                        vi_slot_hit_q;
+  logic [   LW_VICTIM_W-1:0]                   vi_slot_q;
+  logic                                        vi_slot_full_q;
+
   logic [    LW_VICTIMS-1:0]                   vs_valid_q;
   logic [    LW_VICTIMS-1:0][       CTX_W-1:0] vs_ctx_q;
   logic [    LW_VICTIMS-1:0][  TILE_IDX_W-1:0] vs_tile_q;
@@ -113,20 +122,10 @@ module tpz_lw_alloc
 
   assign hit = (match != '0);
 
-  assign evict    = valid_q[victim_q];
-  assign old_ctx  = tag_ctx_q[victim_q];
-  assign old_tile = tag_tile_q[victim_q];
-
   always_comb begin
-    old_slot_hit = 1'b0;
-    old_slot     = '0;
     new_slot_hit = 1'b0;
     new_slot     = '0;
     for (int slot = 0; slot < LW_VICTIMS; slot++) begin
-      if (vs_valid_q[slot] && vs_ctx_q[slot] == old_ctx && vs_tile_q[slot] == old_tile) begin
-        old_slot_hit = 1'b1;
-        old_slot     = LW_VICTIM_W'(slot);
-      end
       if (vs_valid_q[slot] && vs_ctx_q[slot] == in_i.ctx && vs_tile_q[slot] == in_i.tile) begin
         new_slot_hit = 1'b1;
         new_slot     = LW_VICTIM_W'(slot);
@@ -134,14 +133,20 @@ module tpz_lw_alloc
     end
   end
 
+  // The victim line and its slot come from the registered look-ahead
+  assign evict = vi_evict_q;
+  assign old_ctx = vi_ctx_q;
+  assign old_tile = vi_tile_q;
+  assign old_slot_hit = vi_slot_hit_q;
+  assign old_slot = vi_slot_q;
+
   // The filter tells a tile never evicted in this epoch from one whose state
   // may be in memory. Tiles that share the low index bits read the table.
   assign in_filter = filter_q[in_i.tile[LW_FILTER_W-1:0]];
   assign need_read = !new_slot_hit && in_filter;
   assign evict_slot = old_slot_hit ? old_slot : free_slot_q;
-  assign evict_ok   = !evict || (evict_room_i && (old_slot_hit
-                                                  ? (vs_writes_q[old_slot] != '1) : free_ok_q));
-  assign miss_ok    = victim_ok_q && evict_ok
+  assign evict_ok = !evict || (evict_room_i && (old_slot_hit ? !vi_slot_full_q : free_ok_q));
+  assign miss_ok    = vi_ok_q && evict_ok
                    && (!need_read || (rd_ready_i && (refills_q != REFILL_W'(LW_REFILLS))));
   assign accept     = in_valid_i && enable_i && !pipe_flush_i && q_ready_i
                    && (!is_tile || hit || miss_ok);
@@ -158,7 +163,7 @@ module tpz_lw_alloc
     q_item_o.ctx     = in_i.ctx;
     q_item_o.seq     = in_i.seq;
     q_item_o.rec     = in_i.rec;
-    q_item_o.line    = hit ? hit_line : victim_q;
+    q_item_o.line    = hit ? hit_line : vi_line_q;
     q_item_o.victim  = new_slot;
     if (!is_tile || hit) begin
       q_item_o.fill = FILL_NONE;
@@ -175,7 +180,7 @@ module tpz_lw_alloc
   assign rd_o.ctx     = in_i.ctx;
   assign rd_o.tile    = in_i.tile;
   assign ev_rd_en_o   = take_miss && evict;
-  assign ev_rd_line_o = victim_q;
+  assign ev_rd_line_o = vi_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,11 +197,13 @@ module tpz_lw_alloc
   end
 
   // ---------------------------------------------------------------------------
-  // Victim line choice for the next miss
+  // Victim line choice
   // ---------------------------------------------------------------------------
-  // Chosen one clock ahead among lines with nothing queued, preferring free
-  // lines and lines not hit since the last sweep.
+  // A line is picked two clocks before a miss can take it. The pick leaves out
+  // the two lines already on their way, and reads no lookup of the entry, so
+  // the tag compare and the rotating pick stay in separate paths.
   logic [LW_LINES-1:0] touched;
+  logic [LW_LINES-1:0] idle_line;
   logic [LW_LINES-1:0] candidate;
   logic [LW_LINES-1:0] preferred;
 
@@ -213,16 +220,14 @@ module tpz_lw_alloc
   endfunction
 
   always_comb begin
-    // The line taken in this clock is left out, using the match vector so
-    // the tag compare does not feed an encoder and a decoder in series
-    touched = '0;
-    if (in_valid_i && is_tile) begin
-      touched = match;
-      touched[victim_q] = 1'b1;
+    touched           = '0;
+    touched[victim_q] = 1'b1;
+    if (vi_ok_q) begin
+      touched[vi_line_q] = 1'b1;
     end
     for (int line = 0; line < LW_LINES; line++) begin
-      candidate[line] = !touched[line]
-                     && (!valid_q[line] || (filled_q[line] && pending_q[line] == '0));
+      idle_line[line] = !valid_q[line] || (filled_q[line] && pending_q[line] == '0);
+      candidate[line] = !touched[line] && idle_line[line];
       preferred[line] = candidate[line] && (!valid_q[line] || !ref_q[line]);
     end
   end
@@ -232,6 +237,39 @@ module tpz_lw_alloc
 
   assign pick_preferred = first_from(preferred, hand_q);
   assign pick_any       = first_from(candidate, hand_q);
+
+  // ---------------------------------------------------------------------------
+  // Victim tag and slot look-ahead
+  // ---------------------------------------------------------------------------
+  // The picked line's tag is searched among the victim slots here, a clock
+  // before use. Within that clock the line can only be lost to a hit, and its
+  // slot only to a release or unpin, since no miss can name the tile of a
+  // valid line. Those are forwarded.
+  logic                   next_evict;
+  logic [      CTX_W-1:0] next_ctx;
+  logic [ TILE_IDX_W-1:0] next_tile;
+  logic                   next_slot_hit;
+  logic [LW_VICTIM_W-1:0] next_slot;
+  logic [ LW_VICTIMS-1:0] slot_drained;
+
+  assign next_evict = valid_q[victim_q] && !epoch_change_i;
+  assign next_ctx   = tag_ctx_q[victim_q];
+  assign next_tile  = tag_tile_q[victim_q];
+
+  always_comb begin
+    next_slot_hit = 1'b0;
+    next_slot     = '0;
+    for (int slot = 0; slot < LW_VICTIMS; slot++) begin
+      slot_drained[slot] =
+          (vs_pins_q[slot] == PIN_W'(unpin_valid_i && unpin_slot_i == LW_VICTIM_W'(slot)))
+          && (vs_writes_q[slot]
+              == WRITES_W'(release_valid_i && release_slot_i == LW_VICTIM_W'(slot)));
+      if (vs_valid_q[slot] && vs_ctx_q[slot] == next_ctx && vs_tile_q[slot] == next_tile) begin
+        next_slot_hit = 1'b1;
+        next_slot     = LW_VICTIM_W'(slot);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Victim slot choice
@@ -250,24 +288,32 @@ module tpz_lw_alloc
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      filled_q    <= '0;
-      ref_q       <= '0;
-      tag_ctx_q   <= '0;
-      tag_tile_q  <= '0;
-      pending_q   <= '0;
-      hand_q      <= '0;
-      victim_ok_q <= 1'b0;
-      victim_q    <= '0;
-      vs_valid_q  <= '0;
-      vs_ctx_q    <= '0;
-      vs_tile_q   <= '0;
-      vs_pins_q   <= '0;
-      vs_writes_q <= '0;
-      free_ok_q   <= 1'b0;
-      free_slot_q <= '0;
-      filter_q    <= '0;
-      refills_q   <= '0;
+      valid_q        <= '0;
+      filled_q       <= '0;
+      ref_q          <= '0;
+      tag_ctx_q      <= '0;
+      tag_tile_q     <= '0;
+      pending_q      <= '0;
+      hand_q         <= '0;
+      victim_ok_q    <= 1'b0;
+      victim_q       <= '0;
+      vi_ok_q        <= 1'b0;
+      vi_line_q      <= '0;
+      vi_evict_q     <= 1'b0;
+      vi_ctx_q       <= '0;
+      vi_tile_q      <= '0;
+      vi_slot_hit_q  <= 1'b0;
+      vi_slot_q      <= '0;
+      vi_slot_full_q <= 1'b0;
+      vs_valid_q     <= '0;
+      vs_ctx_q       <= '0;
+      vs_tile_q      <= '0;
+      vs_pins_q      <= '0;
+      vs_writes_q    <= '0;
+      free_ok_q      <= 1'b0;
+      free_slot_q    <= '0;
+      filter_q       <= '0;
+      refills_q      <= '0;
     end else begin
       // Victim choice, ref bits are swept when no line is left unreferenced
       victim_ok_q <= pick_preferred[LW_LINE_W] || pick_any[LW_LINE_W];
@@ -277,10 +323,20 @@ module tpz_lw_alloc
         ref_q <= '0;
       end
       if (take_miss) begin
-        hand_q <= victim_q + 1'b1;
+        hand_q <= vi_line_q + 1'b1;
       end
 
-      free_ok_q <= (slot_free != '0);
+      // Look-ahead of the picked line, lost if an entry hits it in this clock
+      vi_ok_q        <= victim_ok_q && idle_line[victim_q] && !(accept && hit && match[victim_q]);
+      vi_line_q      <= victim_q;
+      vi_evict_q     <= next_evict;
+      vi_ctx_q       <= next_ctx;
+      vi_tile_q      <= next_tile;
+      vi_slot_hit_q  <= next_slot_hit && !slot_drained[next_slot];
+      vi_slot_q      <= next_slot;
+      vi_slot_full_q <= (vs_writes_q[next_slot] == '1);
+
+      free_ok_q      <= (slot_free != '0);
       for (int slot = LW_VICTIMS - 1; slot >= 0; slot--) begin
         if (slot_free[slot]) begin
           free_slot_q <= LW_VICTIM_W'(slot);
@@ -291,7 +347,7 @@ module tpz_lw_alloc
       for (int line = 0; line < LW_LINES; line++) begin
         logic [LW_PENDING_W-1:0] count;
         count = pending_q[line];
-        if (accept && is_tile && q_item_o.line == LW_LINE_W'(line)) begin
+        if (accept && is_tile && (hit ? match[line] : vi_line_q == LW_LINE_W'(line))) begin
           count = count + 1'b1;
         end
         if (done_valid_i && done_line_i == LW_LINE_W'(line)) begin
@@ -299,15 +355,17 @@ module tpz_lw_alloc
         end
         pending_q[line] <= count;
       end
-      if (accept && is_tile && hit) begin
-        ref_q[hit_line] <= 1'b1;
+      for (int line = 0; line < LW_LINES; line++) begin
+        if (accept && is_tile && match[line]) begin
+          ref_q[line] <= 1'b1;
+        end
       end
       if (take_miss) begin
-        valid_q[victim_q]    <= 1'b1;
-        filled_q[victim_q]   <= 1'b0;
-        ref_q[victim_q]      <= 1'b1;
-        tag_ctx_q[victim_q]  <= in_i.ctx;
-        tag_tile_q[victim_q] <= in_i.tile;
+        valid_q[vi_line_q]    <= 1'b1;
+        filled_q[vi_line_q]   <= 1'b0;
+        ref_q[vi_line_q]      <= 1'b1;
+        tag_ctx_q[vi_line_q]  <= in_i.ctx;
+        tag_tile_q[vi_line_q] <= in_i.tile;
       end
       if (done_valid_i) begin
         filled_q[done_line_i] <= 1'b1;
@@ -372,11 +430,38 @@ module tpz_lw_alloc
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `TPZ_ASSERT(a_alloc_victim_idle, take_miss |-> pending_q[victim_q] == '0)
-  `TPZ_ASSERT(a_alloc_victim_filled, take_miss && evict |-> filled_q[victim_q])
+  `TPZ_ASSERT(a_alloc_victim_idle, take_miss |-> pending_q[vi_line_q] == '0)
+  `TPZ_ASSERT(a_alloc_victim_filled, take_miss && evict |-> filled_q[vi_line_q])
+  `TPZ_ASSERT(a_alloc_victim_apart, vi_ok_q |-> victim_q != vi_line_q)
   `TPZ_ASSERT(a_alloc_one_slot_per_tile,
               take_miss && evict && old_slot_hit |-> !(new_slot_hit && new_slot == old_slot))
   `TPZ_ASSERT(a_alloc_done_pending, done_valid_i |-> pending_q[done_line_i] != '0)
   `TPZ_ASSERT(a_alloc_epoch_idle, epoch_change_i |-> pending_q == '0)
+
+`ifndef SYNTHESIS
+  // Look-ahead against a search of the current tags and slots
+  logic                   check_slot_hit;
+  logic [LW_VICTIM_W-1:0] check_slot;
+
+  always_comb begin
+    check_slot_hit = 1'b0;
+    check_slot     = '0;
+    for (int slot = 0; slot < LW_VICTIMS; slot++) begin
+      if (vs_valid_q[slot] && vs_ctx_q[slot] == tag_ctx_q[vi_line_q]
+          && vs_tile_q[slot] == tag_tile_q[vi_line_q]) begin
+        check_slot_hit = 1'b1;
+        check_slot     = LW_VICTIM_W'(slot);
+      end
+    end
+  end
+
+  `TPZ_ASSERT(a_alloc_ahead_line, take_miss |-> evict == valid_q[vi_line_q])
+  `TPZ_ASSERT(
+      a_alloc_ahead_tag,
+      take_miss && evict |-> old_ctx == tag_ctx_q[vi_line_q] && old_tile == tag_tile_q[vi_line_q])
+  `TPZ_ASSERT(
+      a_alloc_ahead_slot,
+      take_miss && evict |-> old_slot_hit == check_slot_hit && (!old_slot_hit || old_slot == check_slot))
+`endif
 
 endmodule

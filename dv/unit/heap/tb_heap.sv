@@ -131,6 +131,7 @@ module tb_heap;
   bit freeing;
   int free_log[2];
   int unsigned stall_cycles[NUM_CTX];
+  int unsigned open_pass[$];  // passes of accepted requests not yet answered
   bind tpz_heap tpz_heap_props u_props (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -328,6 +329,18 @@ module tb_heap;
     end
   end
 
+  // Requests taken by the port and not yet answered, oldest first
+  always @(posedge clk) begin
+    if (!rst_n) open_pass.delete();
+    else begin
+      if (page_rsp_valid && page_rsp_ready) begin
+        check(open_pass.size() != 0, "page response without a request");
+        if (open_pass.size() != 0) void'(open_pass.pop_front());
+      end
+      if (page_req_valid && page_req_ready) open_pass.push_back(page_req.pass);
+    end
+  end
+
   // Traffic classes seen on the port
   int unsigned stack_writes, stack_reads, log_writes, log_reads;
   always @(posedge clk) begin
@@ -341,11 +354,11 @@ module tb_heap;
     end
   end
 
-  // Progress: a vertex request that the rules allow is answered
+  // Progress: the oldest open request is answered when the rules allow it
   always @(posedge clk) begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (rst_n && ready && run_traffic && page_req_valid && !page_req_ready && ctx_bound[ctx]
-          && ctx_pass[ctx] == page_req.pass && !ctx_hold[ctx] && !ctx_abort[ctx]
+      if (rst_n && ready && run_traffic && open_pass.size() != 0 && !page_rsp_valid
+          && ctx_bound[ctx] && ctx_pass[ctx] == open_pass[0] && !ctx_hold[ctx] && !ctx_abort[ctx]
           && !freeing && model_ahead(
               ctx
           ) + 2 < int'(heap_cfg.vertex_cap) && pages - held_count() > 2) begin
@@ -380,9 +393,10 @@ module tb_heap;
     end
   end
 
-  // Oldest primitive of the binning context walks forward through its pages
+  // Oldest primitive of the binning context walks forward through its pages.
+  // An aborted context drops its primitives, so its oldest one stays put.
   always @(posedge clk) begin
-    if (rst_n && run_traffic && ($urandom % 100) < 3) begin
+    if (rst_n && run_traffic && !ctx_abort[bin_ctx] && ($urandom % 100) < 3) begin
       int log;
       int pos;
       log = bin_ctx * 2 + 1;
@@ -412,6 +426,16 @@ module tb_heap;
       lpage_req <= 1'b0;
       @(posedge clk);
     end
+  endtask
+
+  // One page request, handed over on the port
+  task automatic request_page(logic [PASS_ID_W-1:0] pass);
+    @(posedge clk);
+    page_req_valid <= 1'b1;
+    page_req.pass  <= pass;
+    do @(negedge clk); while (!page_req_ready);
+    @(posedge clk);
+    page_req_valid <= 1'b0;
   endtask
 
   task automatic wait_cycles(int unsigned n);
@@ -470,7 +494,7 @@ module tb_heap;
       int unsigned stuck = 0;
       logic [NUM_CTX-1:0] abort_entry = ctx_abort;
       ctx_hold = '0;
-      while (page_req_valid || lpage_req) begin
+      while (page_req_valid || lpage_req || open_pass.size() != 0) begin
         @(posedge clk);
         stuck++;
         // After a heap error the sequencer aborts both contexts
@@ -480,9 +504,9 @@ module tb_heap;
         end
         // A request that waits on an empty heap or on the cap is released by
         // freeing its context
-        if (stuck == 300 && page_req_valid && ready) begin
+        if (stuck == 300 && open_pass.size() != 0 && ready) begin
           for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-            if (ctx_pass[ctx] == page_req.pass) do_free(ctx, FREE_CONTEXT, 0);
+            if (ctx_pass[ctx] == open_pass[0]) do_free(ctx, FREE_CONTEXT, 0);
           end
           stuck = 0;
         end
@@ -562,9 +586,14 @@ module tb_heap;
     phase = "Reset";
     rst_n = 1'b0;
     wait_cycles(5);
+    @(negedge clk);
     rst_n = 1'b1;
-    @(posedge clk);
+    #0.1;
     check(!ready && !faulted && !page_req_ready && !lpage_gnt && !free_ready, "quiet out of reset");
+    @(posedge clk);
+    #0.1;
+    check(!ready && !faulted && !lpage_gnt && !free_ready && !page_rsp_valid,
+          "quiet in the first clock after reset");
     $display("tb_heap: seed %0d, %0d pages, cap %0d", seed, pages, heap_cfg.vertex_cap);
 
     // Initialization image
@@ -618,20 +647,17 @@ module tb_heap;
     check(lpage_fail, "list page request fails on an empty heap");
     lpage_req <= 1'b0;
     check(overflow[1], "overflow after a failed allocation");
-    page_req_valid <= 1'b1;
-    page_req.pass  <= ctx_pass[0];
+    request_page(ctx_pass[0]);
     wait_cycles(50);
-    check(!page_rsp_valid && page_req_valid, $sformatf(
-          "vertex request waits on an empty heap (free %0d, rsp %0d, req %0d)",
+    check(!page_rsp_valid && open_pass.size() == 1, $sformatf(
+          "vertex request waits on an empty heap (free %0d, rsp %0d, open %0d)",
           free_count,
           page_rsp_valid,
-          page_req_valid
+          open_pass.size()
           ));
     check(overflow[0], "overflow while a vertex request waits on an empty heap");
     do_free(1, FREE_CONTEXT, 0);
-    do @(negedge clk); while (!page_req_ready);
-    @(posedge clk);
-    page_req_valid <= 1'b0;
+    do @(negedge clk); while (open_pass.size() != 0);
     wait_cycles(4);
     do_free(0, FREE_CONTEXT, 0);
     check(free_count == pages, "every page back after freeing both contexts");
@@ -639,24 +665,16 @@ module tb_heap;
     // A pass that is not bound waits, and an aborted one is answered at once
     phase = "A pass that is not bound waits, and an aborted one is answered at once";
     heap_cfg.vertex_cap = 8'd16;
-    @(posedge clk);
-    page_req_valid <= 1'b1;
-    page_req.pass  <= 8'd99;
+    request_page(8'd99);
     wait_cycles(60);
-    check(page_req_valid && !page_rsp_valid, "request for an unbound pass waits");
+    check(open_pass.size() == 1 && !page_rsp_valid, "request for an unbound pass waits");
     ctx_pass[1] = 8'd99;
-    do @(negedge clk); while (!page_req_ready);
-    @(posedge clk);
-    page_req_valid <= 1'b0;
+    do @(negedge clk); while (open_pass.size() != 0);
     wait_cycles(10);
     ctx_abort = 2'b01;
-    @(posedge clk);
-    page_req_valid <= 1'b1;
-    page_req.pass  <= ctx_pass[0];
-    do @(negedge clk); while (!page_req_ready);
-    @(posedge clk);
-    page_req_valid <= 1'b0;
+    request_page(ctx_pass[0]);
     wait_cycles(10);
+    check(open_pass.size() == 0, "request of an aborted pass answered");
     ctx_abort   = '0;
     ctx_pass[1] = 8'd21;
     do_free(1, FREE_CONTEXT, 0);
@@ -731,13 +749,17 @@ module tb_heap;
         page_req_valid <= 1'b1;
         page_req.pass  <= ctx_pass[0];
         lpage_req      <= 1'b1;
+        #0.1;
+        check(!page_req_ready && !ready && !free_ready,
+              "nothing taken in the first clock after reset");
         @(posedge clk);
         #0.1;
-        check(!page_req_ready && !ready && !free_ready, "no grant in the first clock after reset");
+        page_req_valid = 1'b0;
+        check(!ready && !free_ready && !page_rsp_valid && open_pass.size() == 0,
+              "no grant in the first clock after reset");
         @(posedge clk);
         check(lpage_fail && !lpage_gnt, "list request refused before initialization");
-        page_req_valid <= 1'b0;
-        lpage_req      <= 1'b0;
+        lpage_req <= 1'b0;
       end
     join
     do_init();
