@@ -104,7 +104,8 @@ state is evicted, and the entry records where the line's state will come
 from: an empty list, the victim buffer, or a table read that is issued in
 the same clock. The append stage therefore finds every line filled, and
 neither a first touch nor a re-touch stalls it while the queue holds more
-entries than a memory round trip. A victim is chosen one clock ahead among
+entries than a memory round trip. A victim is chosen two clocks ahead, and its tag and victim slot are looked
+up one clock ahead, among
 the lines with no entry still queued, preferring free lines and lines not
 hit since the last sweep of a rotating hand. An entry waits at the queue
 input when no line can be taken, when the table read has no credit, or when

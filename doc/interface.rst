@@ -131,11 +131,13 @@ status      40      ``PAGE_OK`` (0) or ``PAGE_ABORTED`` (1)
 addr        39:0    page address, 4 KB aligned, valid with ``PAGE_OK``
 ==========  ======  ==========================================================
 
-A request for a pass that is not yet bound to a context is held (ready low)
-until the pass is bound. A request is also held while its context is fenced
-or waiting for pages, and while the context holds its limit under the vertex
-cap of section 5.2 (``REG_VERTEX_CAP``). When the pass has been aborted the response is
-``PAGE_ABORTED`` with no page. The geometry stage must then stop writing
+Requests enter a two-entry buffer, so ``page_req_ready_o`` depends on no
+input in the same clock. It is low while the buffer is full and in the first
+clock after reset. The oldest buffered request for a pass that is not yet
+bound to a context waits until the pass is bound. It also waits while its
+context is fenced or waiting for pages, and while the context holds its limit
+under the vertex cap of section 5.2 (``REG_VERTEX_CAP``). When the pass has
+been aborted the response is ``PAGE_ABORTED`` with no page. The geometry stage must then stop writing
 records for that pass and present the pass's end-of-pass marker, after which
 the block returns every page of the pass.
 
