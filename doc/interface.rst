@@ -223,7 +223,8 @@ and 64 in the Wide build.
 2.7 Register map
 ================
 
-The registers are 32 bits wide and word aligned. A write to an address not
+The registers are 32 bits wide and word aligned. The slave registers each
+request in the setup phase and completes every transfer after one wait state. A write to an address not
 marked writable, or an access to an unmapped address, completes with
 ``PSLVERR``. The registers are listed in the table below.
 

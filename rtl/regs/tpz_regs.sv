@@ -85,19 +85,26 @@ module tpz_regs
   // ---------------------------------------------------------------------------
   // APB access
   // ---------------------------------------------------------------------------
-  logic                  active_q;
-  logic                  access;
-  logic                  wr_access;
-  logic                  rd_capture;
-  logic [31:0]           wr_mask;
-  logic [31:0]           rd_word;
-  logic                  rd_hit;
-  logic                  wr_hit;
-  logic [31:0]           prdata_q;
-  logic                  pslverr_q;
+  // The request is registered in the setup phase and every transfer takes one
+  // wait state, so no APB input reaches register decode in the same clock.
+  logic                    active_q;
+  logic                    access;
+  logic                    wr_access;
+  logic                    rd_capture;
+  logic                    done_q;
+  logic [APB_ADDR_W-1:0]   req_addr_q;
+  logic [31:0]             req_wdata_q;
+  logic [3:0]              req_strb_q;
+  logic                    req_write_q;
+  logic [31:0]             wr_mask;
+  logic [31:0]             rd_word;
+  logic                    rd_hit;
+  logic                    wr_hit;
+  logic [31:0]             prdata_q;
+  logic                    pslverr_q;
 
-  // The slave answers with no wait state once it has left reset; PREADY stays
-  // low while reset is asserted so no transfer completes into reset logic.
+  // PREADY stays low while reset is asserted, so no transfer completes into
+  // reset logic.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -106,19 +113,37 @@ module tpz_regs
     end
   end
 
-  assign access    = apb_psel_i && apb_penable_i && active_q;
-  assign wr_access = access && apb_pwrite_i;
-  assign rd_capture  = apb_psel_i && !apb_pwrite_i;
-
-  always_comb begin
-    for (int b = 0; b < 4; b++) begin
-      wr_mask[8*b+:8] = {8{apb_pstrb_i[b]}};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_addr_q  <= '0;
+      req_wdata_q <= '0;
+      req_strb_q  <= '0;
+      req_write_q <= 1'b0;
+      done_q      <= 1'b0;
+    end else begin
+      if (apb_psel_i && !apb_penable_i) begin
+        req_addr_q  <= apb_paddr_i;
+        req_wdata_q <= apb_pwdata_i;
+        req_strb_q  <= apb_pstrb_i;
+        req_write_q <= apb_pwrite_i;
+      end
+      done_q <= apb_psel_i && apb_penable_i && !done_q && active_q;
     end
   end
 
-  assign apb_pready_o  = active_q;
+  assign access     = apb_psel_i && apb_penable_i && done_q;
+  assign wr_access  = access && req_write_q;
+  assign rd_capture = apb_psel_i && apb_penable_i && !done_q;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      wr_mask[8*b+:8] = {8{req_strb_q[b]}};
+    end
+  end
+
+  assign apb_pready_o  = done_q;
   assign apb_prdata_o  = prdata_q;
-  assign apb_pslverr_o = access && (apb_pwrite_i ? !wr_hit : pslverr_q);
+  assign apb_pslverr_o = access && pslverr_q;
 
   // ---------------------------------------------------------------------------
   // Configuration registers
@@ -144,8 +169,8 @@ module tpz_regs
   logic [31:0] stage_word;
   logic        stage_hit;
 
-  assign stage_word = desc_read(stage_q, apb_paddr_i);
-  assign stage_hit  = desc_hit(apb_paddr_i);
+  assign stage_word = desc_read(stage_q, req_addr_q);
+  assign stage_hit  = desc_hit(req_addr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,67 +179,67 @@ module tpz_regs
       stage_q      <= '0;
       irq_enable_q <= '0;
     end else if (wr_access) begin
-      unique case (apb_paddr_i)
-        REG_IRQ_ENABLE:    irq_enable_q <= IRQ_W'(merge(32'(irq_enable_q), apb_pwdata_i, wr_mask));
+      unique case (req_addr_q)
+        REG_IRQ_ENABLE:    irq_enable_q <= IRQ_W'(merge(32'(irq_enable_q), req_wdata_q, wr_mask));
         REG_HEAP_BASE_LO:  heap_cfg_q.heap_base[31:0] <= merge(heap_cfg_q.heap_base[31:0],
-                                                               apb_pwdata_i, wr_mask) & ~32'hFFF;
+                                                               req_wdata_q, wr_mask) & ~32'hFFF;
         REG_HEAP_BASE_HI:  heap_cfg_q.heap_base[ADDR_W-1:32] <=
                              (ADDR_W - 32)'(merge(32'(heap_cfg_q.heap_base[ADDR_W-1:32]),
-                                                  apb_pwdata_i, wr_mask));
+                                                  req_wdata_q, wr_mask));
         REG_HEAP_PAGES:    heap_cfg_q.heap_pages <= (PAGE_W + 1)'(merge(32'(heap_cfg_q.heap_pages),
-                                                                        apb_pwdata_i, wr_mask));
+                                                                        req_wdata_q, wr_mask));
         REG_STACK_BASE_LO: heap_cfg_q.stack_base[31:0] <= merge(heap_cfg_q.stack_base[31:0],
-                                                                apb_pwdata_i, wr_mask) & ~32'h3F;
+                                                                req_wdata_q, wr_mask) & ~32'h3F;
         REG_STACK_BASE_HI: heap_cfg_q.stack_base[ADDR_W-1:32] <=
                              (ADDR_W - 32)'(merge(32'(heap_cfg_q.stack_base[ADDR_W-1:32]),
-                                                  apb_pwdata_i, wr_mask));
+                                                  req_wdata_q, wr_mask));
         REG_LOW_MARK:      heap_cfg_q.low_mark <= (PAGE_W + 1)'(merge(32'(heap_cfg_q.low_mark),
-                                                                      apb_pwdata_i, wr_mask));
+                                                                      req_wdata_q, wr_mask));
         REG_RESUME_MARK:   heap_cfg_q.resume_mark <= (PAGE_W + 1)'(merge(32'(heap_cfg_q.resume_mark),
-                                                                         apb_pwdata_i, wr_mask));
+                                                                         req_wdata_q, wr_mask));
         REG_VERTEX_CAP:    heap_cfg_q.vertex_cap <= 8'(merge(32'(heap_cfg_q.vertex_cap),
-                                                             apb_pwdata_i, wr_mask));
+                                                             req_wdata_q, wr_mask));
         default: begin
           for (int c = 0; c < NUM_CTX; c++) begin
-            if (is_ctx_reg(apb_paddr_i, c, CTX_TABLE_LO)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_TABLE_LO)) begin
               ctx_cfg_q[c].table_base[31:0] <= merge(ctx_cfg_q[c].table_base[31:0],
-                                                     apb_pwdata_i, wr_mask) & ~32'h3F;
+                                                     req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(apb_paddr_i, c, CTX_TABLE_HI)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_TABLE_HI)) begin
               ctx_cfg_q[c].table_base[ADDR_W-1:32] <=
-                (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].table_base[ADDR_W-1:32]), apb_pwdata_i,
+                (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].table_base[ADDR_W-1:32]), req_wdata_q,
                                      wr_mask));
             end
-            if (is_ctx_reg(apb_paddr_i, c, CTX_BITMAP_LO)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_LO)) begin
               ctx_cfg_q[c].bitmap_base[31:0] <= merge(ctx_cfg_q[c].bitmap_base[31:0],
-                                                      apb_pwdata_i, wr_mask) & ~32'h3F;
+                                                      req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(apb_paddr_i, c, CTX_BITMAP_HI)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_HI)) begin
               ctx_cfg_q[c].bitmap_base[ADDR_W-1:32] <=
-                (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].bitmap_base[ADDR_W-1:32]), apb_pwdata_i,
+                (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].bitmap_base[ADDR_W-1:32]), req_wdata_q,
                                      wr_mask));
             end
-            if (is_ctx_reg(apb_paddr_i, c, CTX_LIST_LOG_LO)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_LO)) begin
               ctx_cfg_q[c].list_log_base[31:0] <= merge(ctx_cfg_q[c].list_log_base[31:0],
-                                                        apb_pwdata_i, wr_mask) & ~32'h3F;
+                                                        req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(apb_paddr_i, c, CTX_LIST_LOG_HI)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_HI)) begin
               ctx_cfg_q[c].list_log_base[ADDR_W-1:32] <=
-                (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].list_log_base[ADDR_W-1:32]), apb_pwdata_i,
+                (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].list_log_base[ADDR_W-1:32]), req_wdata_q,
                                      wr_mask));
             end
-            if (is_ctx_reg(apb_paddr_i, c, CTX_VERTEX_LOG_LO)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_LO)) begin
               ctx_cfg_q[c].vertex_log_base[31:0] <= merge(ctx_cfg_q[c].vertex_log_base[31:0],
-                                                          apb_pwdata_i, wr_mask) & ~32'h3F;
+                                                          req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(apb_paddr_i, c, CTX_VERTEX_LOG_HI)) begin
+            if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_HI)) begin
               ctx_cfg_q[c].vertex_log_base[ADDR_W-1:32] <=
                 (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].vertex_log_base[ADDR_W-1:32]),
-                                     apb_pwdata_i, wr_mask));
+                                     req_wdata_q, wr_mask));
             end
           end
           if (stage_hit) begin
-            stage_q <= desc_write(stage_q, apb_paddr_i, merge(stage_word, apb_pwdata_i, wr_mask));
+            stage_q <= desc_write(stage_q, req_addr_q, merge(stage_word, req_wdata_q, wr_mask));
           end
         end
       endcase
@@ -229,11 +254,11 @@ module tpz_regs
   logic ctrl_wr;
   logic counters_clear;
 
-  assign ctrl_wr        = wr_access && (apb_paddr_i == REG_CTRL) && apb_pstrb_i[0];
-  assign heap_init_o    = ctrl_wr && apb_pwdata_i[0];
-  assign counters_clear = ctrl_wr && apb_pwdata_i[1];
-  assign submit_req     = wr_access && (apb_paddr_i == REG_SUBMIT) && apb_pstrb_i[0] &&
-                          apb_pwdata_i[0];
+  assign ctrl_wr        = wr_access && (req_addr_q == REG_CTRL) && req_strb_q[0];
+  assign heap_init_o    = ctrl_wr && req_wdata_q[0];
+  assign counters_clear = ctrl_wr && req_wdata_q[1];
+  assign submit_req     = wr_access && (req_addr_q == REG_SUBMIT) && req_strb_q[0] &&
+                          req_wdata_q[0];
 
   logic epoch_wr_any;
 
@@ -242,9 +267,9 @@ module tpz_regs
   always_comb begin
     epoch_wr_any    = 1'b0;
     epoch_wr_ctx_o  = '0;
-    epoch_wr_data_o = apb_pwdata_i;
+    epoch_wr_data_o = req_wdata_q;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (wr_access && is_ctx_reg(apb_paddr_i, c, CTX_EPOCH) && (&apb_pstrb_i)) begin
+      if (wr_access && is_ctx_reg(req_addr_q, c, CTX_EPOCH) && (&req_strb_q)) begin
         epoch_wr_any   = 1'b1;
         epoch_wr_ctx_o = CTX_W'(c);
       end
@@ -432,8 +457,8 @@ module tpz_regs
     end
   end
 
-  assign err_clear = wr_access && (apb_paddr_i == REG_IRQ_STATUS) && apb_pstrb_i[0] &&
-                     apb_pwdata_i[IRQ_ERROR];
+  assign err_clear = wr_access && (req_addr_q == REG_IRQ_STATUS) && req_strb_q[0] &&
+                     req_wdata_q[IRQ_ERROR];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,8 +505,8 @@ module tpz_regs
       irq_status_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      if (wr_access && apb_paddr_i == REG_IRQ_STATUS && apb_pstrb_i[0]) begin
-        irq_status_q <= (irq_status_q & ~apb_pwdata_i[IRQ_W-1:0]) | irq_set;
+      if (wr_access && req_addr_q == REG_IRQ_STATUS && req_strb_q[0]) begin
+        irq_status_q <= (irq_status_q & ~req_wdata_q[IRQ_W-1:0]) | irq_set;
       end else begin
         irq_status_q <= irq_status_q | irq_set;
       end
@@ -536,7 +561,7 @@ module tpz_regs
   logic [31:0]            fence_out;
   logic [FENCE_CNT_W-1:0] fence_count;
 
-  assign fence_pop = access && !apb_pwrite_i && (apb_paddr_i == REG_FENCE_LOG) && fence_out_valid;
+  assign fence_pop = access && !req_write_q && (req_addr_q == REG_FENCE_LOG) && fence_out_valid;
 
   tpz_fifo #(
     .WIDTH (32),
@@ -555,8 +580,7 @@ module tpz_regs
   );
 
   // ---------------------------------------------------------------------------
-  // Read data, captured in every clock of a read so that the access phase
-  // presents a registered value even when reset release stretched the transfer
+  // Read data and error, captured in the wait state of the access phase
   // ---------------------------------------------------------------------------
   function automatic logic [15:0] sat16(logic [PAGE_W:0] value);
     return (value > (PAGE_W + 1)'(16'hFFFF)) ? 16'hFFFF : 16'(value);
@@ -565,7 +589,7 @@ module tpz_regs
   always_comb begin
     rd_word = '0;
     rd_hit  = 1'b1;
-    unique case (apb_paddr_i)
+    unique case (req_addr_q)
       REG_ID:            rd_word = TPZ_ID_VALUE;
       REG_BUILD:         rd_word = {16'd0, 4'(QUADS_PER_CLK), 4'(MAX_SAMPLES_LOG),
                                     4'(MAX_TARGETS), 3'd0, WIDE};
@@ -609,43 +633,43 @@ module tpz_regs
         rd_hit = stage_hit;
         rd_word = stage_word;
         for (int c = 0; c < NUM_CTX; c++) begin
-          if (is_ctx_reg(apb_paddr_i, c, CTX_TABLE_LO)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_TABLE_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].table_base[31:0];
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_TABLE_HI)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_TABLE_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].table_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_BITMAP_LO)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].bitmap_base[31:0];
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_BITMAP_HI)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].bitmap_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_LIST_LOG_LO)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].list_log_base[31:0];
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_LIST_LOG_HI)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].list_log_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_VERTEX_LOG_LO)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].vertex_log_base[31:0];
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_VERTEX_LOG_HI)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].vertex_log_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_EPOCH)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_EPOCH)) begin
             rd_hit  = 1'b1;
             rd_word = epoch_i[c];
           end
-          if (is_ctx_reg(apb_paddr_i, c, CTX_STATE)) begin
+          if (is_ctx_reg(req_addr_q, c, CTX_STATE)) begin
             rd_hit  = 1'b1;
             rd_word = {15'd0, bound_q[c], ctx_pass_q[c], 4'd0, ctx_state_i[c]};
           end
@@ -656,7 +680,7 @@ module tpz_regs
 
   // Writable offsets; everything else answers SLVERR on a write
   always_comb begin
-    unique case (apb_paddr_i)
+    unique case (req_addr_q)
       REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_SUBMIT,
       REG_HEAP_BASE_LO, REG_HEAP_BASE_HI, REG_HEAP_PAGES, REG_STACK_BASE_LO,
       REG_STACK_BASE_HI, REG_LOW_MARK, REG_RESUME_MARK, REG_VERTEX_CAP: wr_hit = 1'b1;
@@ -664,7 +688,7 @@ module tpz_regs
         wr_hit = stage_hit;
         for (int c = 0; c < NUM_CTX; c++) begin
           for (int r = 0; r <= int'(CTX_EPOCH); r += 4) begin
-            if (is_ctx_reg(apb_paddr_i, c, APB_ADDR_W'(r))) begin
+            if (is_ctx_reg(req_addr_q, c, APB_ADDR_W'(r))) begin
               wr_hit = 1'b1;
             end
           end
@@ -678,8 +702,8 @@ module tpz_regs
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else if (rd_capture) begin
-      prdata_q  <= rd_word;
-      pslverr_q <= !rd_hit;
+      prdata_q  <= req_write_q ? '0 : rd_word;
+      pslverr_q <= req_write_q ? !wr_hit : !rd_hit;
     end
   end
 
@@ -693,6 +717,6 @@ module tpz_regs
   `TPZ_ASSERT(a_part_fits, bind_state_q == BIND_LOAD |->
               32'(bind_part_q.slot_slices) <= SLICES_PER_BANK)
   `TPZ_ASSERT_KNOWN(a_irq_known, irq_o)
-  `TPZ_ASSERT_KNOWN(a_prdata_known, apb_prdata_o, apb_psel_i && apb_penable_i && !apb_pwrite_i)
+  `TPZ_ASSERT_KNOWN(a_prdata_known, apb_prdata_o, access && !req_write_q)
 
 endmodule
