@@ -313,9 +313,15 @@ module tb_top;
     $finish;
   endtask
 
+  // The driver clears program_done at time zero, and a random start state can
+  // set it before that, so the end is taken only from a rising edge seen after
+  // the first clock.
   initial begin
+    @(posedge clk_i);
+    wait (program_done === 1'b0);
     wait (program_done === 1'b1);
     @(posedge clk_i);
+    if (cycle < 10) finish_test($sformatf("program ended after %0d cycles", cycle));
     if (!geometry_done) $display("tb_top: geometry program not finished at END");
     finish_test("");
   end
