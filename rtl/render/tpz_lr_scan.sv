@@ -69,13 +69,14 @@ module tpz_lr_scan
   logic [TILE_COORD_W-1:0] next_y_q;
   logic [  TILE_IDX_W-1:0] next_tile_q;
   logic [      ADDR_W-1:0] next_addr_q;
-  logic [TILE_COORD_W-1:0] tiles_x;
-  logic [TILE_COORD_W-1:0] tiles_y;
+  logic [TILE_COORD_W-1:0] last_x;
+  logic [TILE_COORD_W-1:0] last_y;
   logic                    last_tile;
 
-  assign tiles_x      = ctx_part_i[ctx_q].tiles_x;
-  assign tiles_y      = ctx_part_i[ctx_q].tiles_y;
-  assign last_tile    = (next_x_q == tiles_x - 1'b1) && (next_y_q == tiles_y - 1'b1);
+  // Counts run to 2048, so the last index still fits the coordinate width
+  assign last_x       = TILE_COORD_W'(ctx_part_i[ctx_q].tiles_x - 1'b1);
+  assign last_y       = TILE_COORD_W'(ctx_part_i[ctx_q].tiles_y - 1'b1);
+  assign last_tile    = (next_x_q == last_x) && (next_y_q == last_y);
 
   assign scan_ready_o = (state_q == ST_IDLE);
   assign ctx_o        = ctx_q;
@@ -317,7 +318,7 @@ module tpz_lr_scan
         next_addr_q <= next_addr_q + ADDR_W'(TABLE_ENTRY_BYTES);
         if (last_tile) begin
           issuing_q <= 1'b0;
-        end else if (next_x_q == tiles_x - 1'b1) begin
+        end else if (next_x_q == last_x) begin
           next_x_q <= '0;
           next_y_q <= next_y_q + 1'b1;
         end else begin
