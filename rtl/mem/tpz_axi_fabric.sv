@@ -72,13 +72,16 @@ module tpz_axi_fabric
     assign rtp_req_o = rt_req_i;
     assign rt_rsp_o  = rtp_rsp_i;
   end else begin : g_rt_shared
+    logic unused_rtp_rsp;
+
+    assign unused_rtp_rsp = ^rtp_rsp_i;
     assign rtp_req_o = '0;
     assign rt_rsp_o  = axi_rt_rsp_t'(cl_rsp[NUM_HP-1]);
   end
 
   // Response routing by the class field of the ID
-  function automatic logic [IDX_W-1:0] class_client(logic [AXI_ID_W-1:0] id);
-    unique case (axi_class_e'(id[AXI_ID_W-1-:AXI_CLASS_W]))
+  function automatic logic [IDX_W-1:0] class_client(logic [AXI_CLASS_W-1:0] cls);
+    unique case (axi_class_e'(cls))
       CLS_LIST_WRITE: return IDX_W'(C_LW);
       CLS_HEAP:       return IDX_W'(C_HEAP);
       CLS_LIST_READ:  return IDX_W'(C_LR);
@@ -142,6 +145,7 @@ module tpz_axi_fabric
   logic                      w_in_valid;
   logic                      w_in_ready;
   logic                      w_last_take;
+  logic [$clog2(AW_FIFO+1)-1:0] unused_w_order_count;
 
   for (genvar c = 0; c < NUM_HP; c++) begin : g_aw_req
     assign aw_req[c] = cl_req[c].aw_valid;
@@ -187,7 +191,7 @@ module tpz_axi_fabric
     .out_valid_o (w_owner_valid),
     .out_ready_i (w_last_take),
     .out_data_o  (w_owner),
-    .count_o     ()
+    .count_o     (unused_w_order_count)
   );
 
   // Write data follows the address order; only the owner's beats pass
@@ -243,8 +247,13 @@ module tpz_axi_fabric
     .out_data_o  (b_beat)
   );
 
-  assign r_ready = cl_req[class_client(r_beat.id)].r_ready;
-  assign b_ready = cl_req[class_client(b_beat.id)].b_ready;
+  logic [IDX_W-1:0] r_client;
+  logic [IDX_W-1:0] b_client;
+
+  assign r_client = class_client(r_beat.id[AXI_ID_W-1-:AXI_CLASS_W]);
+  assign b_client = class_client(b_beat.id[AXI_ID_W-1-:AXI_CLASS_W]);
+  assign r_ready  = cl_req[r_client].r_ready;
+  assign b_ready  = cl_req[b_client].b_ready;
 
   always_comb begin
     for (int c = 0; c < NUM_HP; c++) begin
@@ -252,9 +261,9 @@ module tpz_axi_fabric
       cl_rsp[c].ar_ready = ar_take && (ar_grant == IDX_W'(c));
       cl_rsp[c].aw_ready = aw_take && (aw_grant == IDX_W'(c));
       cl_rsp[c].w_ready  = w_owner_valid && (w_owner == IDX_W'(c)) && w_in_ready;
-      cl_rsp[c].r_valid  = r_valid && (class_client(r_beat.id) == IDX_W'(c));
+      cl_rsp[c].r_valid  = r_valid && (r_client == IDX_W'(c));
       cl_rsp[c].r        = r_beat;
-      cl_rsp[c].b_valid  = b_valid && (class_client(b_beat.id) == IDX_W'(c));
+      cl_rsp[c].b_valid  = b_valid && (b_client == IDX_W'(c));
       cl_rsp[c].b        = b_beat;
     end
   end
@@ -262,8 +271,8 @@ module tpz_axi_fabric
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `TPZ_ASSERT(a_fab_r_known_client, r_valid |-> int'(class_client(r_beat.id)) < NUM_HP)
-  `TPZ_ASSERT(a_fab_b_known_client, b_valid |-> int'(class_client(b_beat.id)) < NUM_HP)
+  `TPZ_ASSERT(a_fab_r_known_client, r_valid |-> int'(r_client) < NUM_HP)
+  `TPZ_ASSERT(a_fab_b_known_client, b_valid |-> int'(b_client) < NUM_HP)
   `TPZ_ASSERT(a_fab_ar_4k, hp_req_o.ar_valid |->
               ({1'b0, hp_req_o.ar.addr[11:0]} + ((13'(hp_req_o.ar.len) + 1) << hp_req_o.ar.size))
               <= 13'h1000)

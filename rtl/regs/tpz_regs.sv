@@ -161,7 +161,7 @@ module tpz_regs
     return (old_word & ~mask) | (new_word & mask);
   endfunction
 
-  function automatic logic is_ctx_reg(logic [APB_ADDR_W-1:0] addr, int unsigned ctx,
+  function automatic logic is_ctx_reg(logic [APB_ADDR_W-1:0] addr, logic [CTX_W-1:0] ctx,
                                       logic [APB_ADDR_W-1:0] offset);
     return addr == REG_CTX_BASE + APB_ADDR_W'(ctx) * REG_CTX_STRIDE + offset;
   endfunction
@@ -201,38 +201,38 @@ module tpz_regs
                                                              req_wdata_q, wr_mask));
         default: begin
           for (int c = 0; c < NUM_CTX; c++) begin
-            if (is_ctx_reg(req_addr_q, c, CTX_TABLE_LO)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_TABLE_LO)) begin
               ctx_cfg_q[c].table_base[31:0] <= merge(ctx_cfg_q[c].table_base[31:0],
                                                      req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(req_addr_q, c, CTX_TABLE_HI)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_TABLE_HI)) begin
               ctx_cfg_q[c].table_base[ADDR_W-1:32] <=
                 (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].table_base[ADDR_W-1:32]), req_wdata_q,
                                      wr_mask));
             end
-            if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_LO)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_BITMAP_LO)) begin
               ctx_cfg_q[c].bitmap_base[31:0] <= merge(ctx_cfg_q[c].bitmap_base[31:0],
                                                       req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_HI)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_BITMAP_HI)) begin
               ctx_cfg_q[c].bitmap_base[ADDR_W-1:32] <=
                 (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].bitmap_base[ADDR_W-1:32]), req_wdata_q,
                                      wr_mask));
             end
-            if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_LO)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_LIST_LOG_LO)) begin
               ctx_cfg_q[c].list_log_base[31:0] <= merge(ctx_cfg_q[c].list_log_base[31:0],
                                                         req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_HI)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_LIST_LOG_HI)) begin
               ctx_cfg_q[c].list_log_base[ADDR_W-1:32] <=
                 (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].list_log_base[ADDR_W-1:32]), req_wdata_q,
                                      wr_mask));
             end
-            if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_LO)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_VERTEX_LOG_LO)) begin
               ctx_cfg_q[c].vertex_log_base[31:0] <= merge(ctx_cfg_q[c].vertex_log_base[31:0],
                                                           req_wdata_q, wr_mask) & ~32'h3F;
             end
-            if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_HI)) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_VERTEX_LOG_HI)) begin
               ctx_cfg_q[c].vertex_log_base[ADDR_W-1:32] <=
                 (ADDR_W - 32)'(merge(32'(ctx_cfg_q[c].vertex_log_base[ADDR_W-1:32]),
                                      req_wdata_q, wr_mask));
@@ -269,7 +269,7 @@ module tpz_regs
     epoch_wr_ctx_o  = '0;
     epoch_wr_data_o = req_wdata_q;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (wr_access && is_ctx_reg(req_addr_q, c, CTX_EPOCH) && (&req_strb_q)) begin
+      if (wr_access && is_ctx_reg(req_addr_q, CTX_W'(c), CTX_EPOCH) && (&req_strb_q)) begin
         epoch_wr_any   = 1'b1;
         epoch_wr_ctx_o = CTX_W'(c);
       end
@@ -560,6 +560,7 @@ module tpz_regs
   logic                   fence_out_valid;
   logic [31:0]            fence_out;
   logic [FENCE_CNT_W-1:0] fence_count;
+  logic                   unused_fence_room;
 
   assign fence_pop = access && !req_write_q && (req_addr_q == REG_FENCE_LOG) && fence_out_valid;
 
@@ -571,7 +572,7 @@ module tpz_regs
     .rst_ni      (rst_ni),
     .flush_i     (counters_clear),
     .in_valid_i  (perf_i.fence),
-    .in_ready_o  (),
+    .in_ready_o  (unused_fence_room),
     .in_data_i   ({perf_i.fence_pass, perf_i.fence_seq}),
     .out_valid_o (fence_out_valid),
     .out_ready_i (fence_pop),
@@ -580,6 +581,11 @@ module tpz_regs
   );
 
   // ---------------------------------------------------------------------------
+  // Inputs with no use in this block
+  logic unused_inputs;
+
+  assign unused_inputs = ^{apb_pprot_i, err_first.valid};
+
   // Read data and error, captured in the wait state of the access phase
   // ---------------------------------------------------------------------------
   function automatic logic [15:0] sat16(logic [PAGE_W:0] value);
@@ -633,43 +639,43 @@ module tpz_regs
         rd_hit = stage_hit;
         rd_word = stage_word;
         for (int c = 0; c < NUM_CTX; c++) begin
-          if (is_ctx_reg(req_addr_q, c, CTX_TABLE_LO)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_TABLE_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].table_base[31:0];
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_TABLE_HI)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_TABLE_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].table_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_LO)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_BITMAP_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].bitmap_base[31:0];
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_BITMAP_HI)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_BITMAP_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].bitmap_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_LO)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_LIST_LOG_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].list_log_base[31:0];
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_LIST_LOG_HI)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_LIST_LOG_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].list_log_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_LO)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_VERTEX_LOG_LO)) begin
             rd_hit  = 1'b1;
             rd_word = ctx_cfg_q[c].vertex_log_base[31:0];
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_VERTEX_LOG_HI)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_VERTEX_LOG_HI)) begin
             rd_hit  = 1'b1;
             rd_word = 32'(ctx_cfg_q[c].vertex_log_base[ADDR_W-1:32]);
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_EPOCH)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_EPOCH)) begin
             rd_hit  = 1'b1;
             rd_word = epoch_i[c];
           end
-          if (is_ctx_reg(req_addr_q, c, CTX_STATE)) begin
+          if (is_ctx_reg(req_addr_q, CTX_W'(c), CTX_STATE)) begin
             rd_hit  = 1'b1;
             rd_word = {15'd0, bound_q[c], ctx_pass_q[c], 4'd0, ctx_state_i[c]};
           end
@@ -688,7 +694,7 @@ module tpz_regs
         wr_hit = stage_hit;
         for (int c = 0; c < NUM_CTX; c++) begin
           for (int r = 0; r <= int'(CTX_EPOCH); r += 4) begin
-            if (is_ctx_reg(req_addr_q, c, APB_ADDR_W'(r))) begin
+            if (is_ctx_reg(req_addr_q, CTX_W'(c), APB_ADDR_W'(r))) begin
               wr_hit = 1'b1;
             end
           end

@@ -5,14 +5,12 @@ package tpz_regs_desc_pkg;
 
   import tpz_pkg::*;
 
-  // Word image of one staging register; hit is low for an unmapped offset
+  // Word image of one staging register, zero for an unmapped offset
   function automatic logic [31:0] desc_read(pass_desc_t d, logic [APB_ADDR_W-1:0] addr);
-    logic                  hit;
     logic [31:0]           word;
     logic [APB_ADDR_W-1:0] rt_offset;
     int unsigned           rt_index;
     word = '0;
-    hit  = 1'b1;
     unique case (addr)
       DESC_FRAME:              word = {1'b0, d.height, 1'b0, d.width};
       DESC_MODE:               word = {20'd0, d.scissor_en, d.front_ccw, d.cull,
@@ -38,12 +36,10 @@ package tpz_regs_desc_pkg;
       DESC_STENCIL_BACK:       word = face_ops(d.ds.back);
       DESC_STENCIL_BACK_MASK:  word = face_masks(d.ds.back);
       default: begin
-        hit = 1'b0;
         if (addr >= DESC_RT_BASE &&
             addr < DESC_RT_BASE + APB_ADDR_W'(MAX_TARGETS) * DESC_RT_STRIDE) begin
-          rt_index  = int'(APB_ADDR_W'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
+          rt_index  = int'(32'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
           rt_offset = (addr - DESC_RT_BASE) & (DESC_RT_STRIDE - 1'b1);
-          hit       = 1'b1;
           unique case (rt_offset)
             RT_BASE_LO:       word = d.rt[rt_index].base[31:0];
             RT_BASE_HI:       word = 32'(d.rt[rt_index].base[ADDR_W-1:32]);
@@ -59,7 +55,7 @@ package tpz_regs_desc_pkg;
             RT_RESOLVE_LO:    word = d.rt[rt_index].resolve_base[31:0];
             RT_RESOLVE_HI:    word = 32'(d.rt[rt_index].resolve_base[ADDR_W-1:32]);
             RT_RESOLVE_PITCH: word = 32'(d.rt[rt_index].resolve_pitch);
-            default:          hit = 1'b0;
+            default:          word = '0;
           endcase
         end
       end
@@ -147,7 +143,7 @@ package tpz_regs_desc_pkg;
       default: begin
         if (addr >= DESC_RT_BASE &&
             addr < DESC_RT_BASE + APB_ADDR_W'(MAX_TARGETS) * DESC_RT_STRIDE) begin
-          rt_index  = int'(APB_ADDR_W'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
+          rt_index  = int'(32'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
           rt_offset = (addr - DESC_RT_BASE) & (DESC_RT_STRIDE - 1'b1);
           unique case (rt_offset)
             RT_BASE_LO: n.rt[rt_index].base[31:0] = word;
@@ -214,7 +210,7 @@ package tpz_regs_desc_pkg;
     ok = (d.width != '0) && (d.width <= FRAME_W'(16384)) &&
          (d.height != '0) && (d.height <= FRAME_W'(16384)) &&
          (int'(d.num_targets) <= MAX_TARGETS) &&
-         (int'(d.samples_log2) <= MAX_SAMPLES_LOG) &&
+         (MAX_SAMPLES_LOG >= 3 || d.samples_log2 <= 2'(MAX_SAMPLES_LOG)) &&
          (d.ds.fmt <= DS_S8) &&
          (d.ds.depth_store != STORE_RESOLVE) && (d.ds.stencil_store != STORE_RESOLVE);
     if (d.scissor_en) begin

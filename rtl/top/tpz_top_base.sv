@@ -117,7 +117,10 @@ module tpz_top_base
   );
 
   // The Base fabric sends every class through the heap port.
-  assign rt_rsp = '0;
+  logic unused_rt_req;
+
+  assign rt_rsp        = '0;
+  assign unused_rt_req = ^rt_req;
 
   // m_axi
   assign m_axi_awid_o     = hp_req.aw.id;
