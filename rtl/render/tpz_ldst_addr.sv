@@ -1,0 +1,62 @@
+// =============================================================================
+// tpz_ldst_addr.sv : first-row address of a tile attachment
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_ldst_addr
+  import tpz_pkg::*;
+  import tpz_ldst_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                valid_i,
+    input  logic [  ADDR_W-1:0] base_i,
+    input  logic [        23:0] pitch_i,
+    input  logic [ FRAME_W-1:0] y_i,
+    input  logic [XBYTES_W-1:0] xbytes_i,
+    output logic                valid_o,
+    output logic [  ADDR_W-1:0] addr_o
+);
+
+  localparam int unsigned PROD_W = FRAME_W + 12;
+
+  // The 15x24 multiply is split into two 15x12 halves to keep one
+  // multiplier per stage.
+  logic [         2:0] valid_q;
+  logic [  PROD_W-1:0] prod_lo_q;
+  logic [  PROD_W-1:0] prod_hi_q;
+  logic [  ADDR_W-1:0] base_q;
+  logic [XBYTES_W-1:0] xbytes_q;
+  logic [  ADDR_W-1:0] offset_q;
+  logic [  ADDR_W-1:0] corner_q;
+  logic [  ADDR_W-1:0] addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    // Stage 1: partial products
+    prod_lo_q <= PROD_W'(y_i) * PROD_W'(pitch_i[11:0]);
+    prod_hi_q <= PROD_W'(y_i) * PROD_W'(pitch_i[23:12]);
+    base_q    <= base_i;
+    xbytes_q  <= xbytes_i;
+
+    // Stage 2: row offset and column corner
+    offset_q  <= ADDR_W'(prod_lo_q) + (ADDR_W'(prod_hi_q) << 12);
+    corner_q  <= base_q + ADDR_W'(xbytes_q);
+
+    // Stage 3: sum
+    addr_q    <= corner_q + offset_q;
+  end
+
+  assign valid_o = valid_q[2];
+  assign addr_o  = addr_q;
+
+  `TPZ_ASSERT_KNOWN(a_addr_known, addr_o, valid_o)
+
+endmodule
