@@ -49,6 +49,7 @@ module tpz_order
   localparam int unsigned RESULT_ADDR_W = $clog2(RESULT_DEPTH);
   localparam int unsigned PENDING_W = $clog2(TAGS + 1);
   localparam int unsigned ISSUE_COUNT_W = $clog2(ORD_ISSUE_DEPTH + 1);
+  localparam int unsigned LANE_COUNT_W = $clog2(QUADS_PER_CLK + 1);
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -117,6 +118,7 @@ module tpz_order
   quad_t [    ORD_LANES-1:0] in_lane_quad;
   logic  [       GROUPS-1:0] group_free;
   logic                      alloc_found;
+  logic  [       GROUPS-1:0] alloc_grant;
   logic  [      GROUP_W-1:0] alloc_group;
   logic                      issue_fire;
   logic                      issue_quads;
@@ -148,12 +150,18 @@ module tpz_order
     end
   end
 
+  // A freed group is offered one clock after its last write-back
   tpz_order_pick #(
-      .WIDTH(GROUPS)
+      .WIDTH  (GROUPS),
+      .CLASSES(1),
+      .ROTATE (1'b0)
   ) u_alloc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .request_i(group_free),
-      .start_i  ('0),
+      .take_i   (issue_quads),
       .found_o  (alloc_found),
+      .grant_o  (alloc_grant),
       .index_o  (alloc_group)
   );
 
@@ -357,11 +365,10 @@ module tpz_order
   // ---------------------------------------------------------------------------
   // Retire
   // ---------------------------------------------------------------------------
-  logic [     TAGS-1:0] ready;
-  logic                 pick;
-  logic [  GROUP_W-1:0] pick_group;
-  logic [ORD_LANES-1:0] pick_mask;
-  logic                 retire_empty;
+  logic [TAGS-1:0] ready;
+  logic            pick;
+  logic [TAGS-1:0] pick_tags;
+  logic            retire_empty;
 
   assign ready = busy_q & head_q & complete_q & ~picked_q;
 
@@ -374,8 +381,7 @@ module tpz_order
       .ready_i       (ready),
       .busy_i        (busy_q),
       .pick_o        (pick),
-      .pick_group_o  (pick_group),
-      .pick_mask_o   (pick_mask),
+      .pick_tags_o   (pick_tags),
       .rd_en_o       (store_rd_en),
       .rd_group_o    (store_rd_group),
       .rd_target_o   (store_rd_target),
@@ -400,10 +406,12 @@ module tpz_order
       beats_q      <= '0;
       tail_valid_q <= '0;
     end else begin
-      // Allocation
-      for (int l = 0; l < ORD_LANES; l++) begin
-        if (issue_quads && in_lane_valid[l]) begin
-          busy_q[tag_of(alloc_group, l)] <= 1'b1;
+      // Allocation, from the one-hot grant so no index decode is needed
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int l = 0; l < ORD_LANES; l++) begin
+          if (issue_quads && in_lane_valid[l] && alloc_grant[k]) begin
+            busy_q[k*ORD_LANES+l] <= 1'b1;
+          end
         end
       end
 
@@ -416,9 +424,9 @@ module tpz_order
       end
 
       // Retire picks
-      for (int l = 0; l < ORD_LANES; l++) begin
-        if (pick && pick_mask[l]) begin
-          picked_q[tag_of(pick_group, l)] <= 1'b1;
+      for (int t = 0; t < TAGS; t++) begin
+        if (pick && pick_tags[t]) begin
+          picked_q[t] <= 1'b1;
         end
       end
 
@@ -467,11 +475,32 @@ module tpz_order
   // ---------------------------------------------------------------------------
   // Slot drain
   // ---------------------------------------------------------------------------
-  logic [NUM_SLOTS-1:0] drain_ready;
-  logic                 drained_q;
-  logic [   SLOT_W-1:0] drained_slot_q;
-  logic                 drain_found;
-  logic [   SLOT_W-1:0] drain_slot;
+  logic [NUM_SLOTS-1:0][LANE_COUNT_W-1:0] slot_added;
+  logic [NUM_SLOTS-1:0][LANE_COUNT_W-1:0] slot_removed;
+  logic [NUM_SLOTS-1:0]                   drain_ready;
+  logic                                   drained_q;
+  logic [   SLOT_W-1:0]                   drained_slot_q;
+  logic                                   drain_found;
+  logic [   SLOT_W-1:0]                   drain_slot;
+
+  // Quads are counted in stage 1, off the input path and still ahead of
+  // their tile end
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_added[s]   = '0;
+      slot_removed[s] = '0;
+      for (int l = 0; l < ORD_LANES; l++) begin
+        if (i1_live[l] && i1_quad_q[l].slot == SLOT_W'(s)) begin
+          slot_added[s] = slot_added[s] + 1'b1;
+        end
+      end
+      for (int w = 0; w < QUADS_PER_CLK; w++) begin
+        if (wb_done_i[w] && tag_slot_q[wb_done_tag_i[w]] == SLOT_W'(s)) begin
+          slot_removed[s] = slot_removed[s] + 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -495,19 +524,7 @@ module tpz_order
       drained_slot_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        logic [PENDING_W-1:0] count;
-        count = pending_q[s];
-        for (int l = 0; l < ORD_LANES; l++) begin
-          if (issue_quads && in_lane_valid[l] && in_lane_quad[l].slot == SLOT_W'(s)) begin
-            count = count + 1'b1;
-          end
-        end
-        for (int w = 0; w < QUADS_PER_CLK; w++) begin
-          if (wb_done_i[w] && tag_slot_q[wb_done_tag_i[w]] == SLOT_W'(s)) begin
-            count = count - 1'b1;
-          end
-        end
-        pending_q[s] <= count;
+        pending_q[s] <= pending_q[s] + PENDING_W'(slot_added[s]) - PENDING_W'(slot_removed[s]);
       end
 
       if (drain_found) begin
@@ -533,8 +550,9 @@ module tpz_order
   logic [QUADS_PER_CLK-1:0] issue_lane_clash;
   logic [    ORD_LANES-1:0] res_bad;
   logic [QUADS_PER_CLK-1:0] wb_bad;
-  logic [    ORD_LANES-1:0] pick_bad;
+  logic [         TAGS-1:0] pick_bad;
   logic                     quad_after_end;
+  logic [    NUM_SLOTS-1:0] pending_short;
 
   always_comb begin
     issue_lane_clash = '0;
@@ -548,14 +566,14 @@ module tpz_order
                     !busy_q[res_q[l].tag] || complete_q[res_q[l].tag] ||
                     ORD_BEATS_W'(res_q[l].target) >= beats_per_quad_q);
     end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      pending_short[s] = 32'(pending_q[s]) + 32'(slot_added[s]) < 32'(slot_removed[s]);
+    end
     quad_after_end = 1'b0;
     for (int l = 0; l < ORD_LANES; l++) begin
       quad_after_end = quad_after_end | (in_lane_valid[l] && end_seen_q[in_lane_quad[l].slot]);
     end
-    for (int l = 0; l < ORD_LANES; l++) begin
-      pick_bad[l] = pick && pick_mask[l] &&
-          !(head_q[tag_of(pick_group, l)] && complete_q[tag_of(pick_group, l)]);
-    end
+    pick_bad = pick ? (pick_tags & ~(head_q & complete_q)) : '0;
     for (int w = 0; w < QUADS_PER_CLK; w++) begin
       wb_bad[w] = wb_done_i[w] &&
                   (int'(wb_done_tag_i[w]) >= TAGS || !picked_q[wb_done_tag_i[w]] ||
@@ -570,6 +588,7 @@ module tpz_order
   `TPZ_ASSERT(a_order_no_quad_after_end, issue_quads |-> !quad_after_end)
   `TPZ_ASSERT(a_order_result_tag, res_bad == '0)
   `TPZ_ASSERT(a_order_wb_tag, wb_bad == '0)
+  `TPZ_ASSERT(a_order_pending_count, pending_short == '0)
   `TPZ_ASSERT(a_order_targets, desc_i.num_targets <= 4'(MAX_TARGETS))
   `TPZ_ASSERT(a_order_shader_room, i1_valid_q |-> shader_in_ready)
   `TPZ_ASSERT(a_order_retire_head, pick_bad == '0)

@@ -16,10 +16,9 @@ module tpz_order_retire
     input  logic          [ ORD_BEATS_W-1:0] beats_i,
     input  logic          [        TAGS-1:0] ready_i,
     input  logic          [        TAGS-1:0] busy_i,
-    // Picked group, marked in the tag state
+    // Picked tags, marked in the tag state
     output logic                             pick_o,
-    output logic          [     GROUP_W-1:0] pick_group_o,
-    output logic          [   ORD_LANES-1:0] pick_mask_o,
+    output logic          [        TAGS-1:0] pick_tags_o,
     // Reads of the per-tag stores, data one clock later
     output logic          [   ORD_LANES-1:0] rd_en_o,
     output logic          [     GROUP_W-1:0] rd_group_o,
@@ -62,66 +61,67 @@ module tpz_order_retire
   logic                 pick_valid_q;
   logic [  GROUP_W-1:0] pick_group_q;
   logic [ORD_LANES-1:0] pick_mask_q;
-  logic [  GROUP_W-1:0] start_q;
 
-  logic                 full_found;
-  logic [  GROUP_W-1:0] full_index;
-  logic                 any_found;
-  logic [  GROUP_W-1:0] any_index;
-  logic                 pick_found;
-  logic [  GROUP_W-1:0] pick_group;
-  logic [ORD_LANES-1:0] pick_mask;
-  logic                 pick_load;
-  logic                 seq_load;
+  localparam int unsigned CLASSES = (ORD_LANES > 1) ? 2 : 1;
 
-  tpz_order_pick #(
-      .WIDTH(GROUPS)
-  ) u_pick_full (
-      .request_i(group_full),
-      .start_i  (start_q),
-      .found_o  (full_found),
-      .index_o  (full_index)
-  );
+  logic [  CLASSES-1:0][GROUPS-1:0] pick_request;
+  logic                             pick_found;
+  logic [   GROUPS-1:0]             pick_grant;
+  logic [  GROUP_W-1:0]             pick_group;
+  logic [ORD_LANES-1:0]             pick_mask;
+  logic [     TAGS-1:0]             pick_tags;
+  logic [ORD_LANES-1:0][GROUPS-1:0] lane_tags;
+  logic                             pick_load;
+  logic                             seq_load;
 
-  if (ORD_LANES > 1) begin : g_pick_any
-    tpz_order_pick #(
-        .WIDTH(GROUPS)
-    ) u_pick_any (
-        .request_i(group_any),
-        .start_i  (start_q),
-        .found_o  (any_found),
-        .index_o  (any_index)
-    );
-  end else begin : g_pick_single
-    assign any_found = full_found;
-    assign any_index = full_index;
+  if (ORD_LANES > 1) begin : g_classes
+    assign pick_request = {group_any, group_full};
+  end else begin : g_single_class
+    assign pick_request = group_full;
   end
 
+  tpz_order_pick #(
+      .WIDTH  (GROUPS),
+      .CLASSES(CLASSES),
+      .ROTATE (1'b1)
+  ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(pick_request),
+      .take_i   (pick_load),
+      .found_o  (pick_found),
+      .grant_o  (pick_grant),
+      .index_o  (pick_group)
+  );
+
+  // The picked tags come from the one-hot grant, so no index decode sits on
+  // the loop through picked_q
   always_comb begin
-    pick_found = full_found || any_found;
-    pick_group = full_found ? full_index : any_index;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int l = 0; l < ORD_LANES; l++) begin
+        pick_tags[k*ORD_LANES+l] = pick_grant[k] && ready_i[k*ORD_LANES+l];
+        lane_tags[l][k]          = pick_tags[k*ORD_LANES+l];
+      end
+    end
     for (int l = 0; l < ORD_LANES; l++) begin
-      pick_mask[l] = ready_i[int'(pick_group)*ORD_LANES+l];
+      pick_mask[l] = |lane_tags[l];
     end
   end
 
-  assign pick_load    = pick_found && (!pick_valid_q || seq_load);
-  assign pick_o       = pick_load;
-  assign pick_group_o = pick_group;
-  assign pick_mask_o  = pick_mask;
+  assign pick_load   = pick_found && (!pick_valid_q || seq_load);
+  assign pick_o      = pick_load;
+  assign pick_tags_o = pick_tags;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_group_q <= '0;
       pick_mask_q  <= '0;
-      start_q      <= '0;
     end else begin
       if (pick_load) begin
         pick_valid_q <= 1'b1;
         pick_group_q <= pick_group;
         pick_mask_q  <= pick_mask;
-        start_q      <= GROUP_W'(pick_group + 1'b1);
       end else if (seq_load) begin
         pick_valid_q <= 1'b0;
       end
