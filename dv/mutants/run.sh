@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run the test that must catch it
+# =============================================================================
+# usage: dv/mutants/run.sh [TABLE]
+# These are deliberate test bugs, applied to copies of the RTL only.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=${1:-$root/dv/mutants/table.tsv}
+work=$root/build/mutants
+killed=0
+survived=0
+broken=0
+
+while IFS=$'\t' read -r id file line old new kind test; do
+  [[ $id == id || $id == \#* ]] && continue
+  copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/tools" "$copy/"
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [[ "$current" != "$old" ]]; then
+    echo "GONE $id $file:$line"
+    broken=$((broken + 1))
+    continue
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+text = open(path).read().splitlines(True)
+text[line - 1] = text[line - 1].replace(old, new, 1)
+open(path, "w").writelines(text)
+PY
+  set -- $test
+  if (cd "$copy" && bash dv/run_tests.sh <(echo "$test")) > "$copy/run.log" 2>&1; then
+    echo "SURVIVED $id $file:$line ($test)"
+    survived=$((survived + 1))
+  elif grep -q -E "Error|error:" "$copy/build/unit"/*/*/*/build.log 2>/dev/null &&
+       ! grep -q "passed" "$copy/run.log"; then
+    echo "NO-BUILD $id $file:$line"
+    broken=$((broken + 1))
+  else
+    echo "KILLED $id $file:$line ($test)"
+    killed=$((killed + 1))
+  fi
+done < "$table"
+
+echo "mutants: $killed killed, $survived survived, $broken did not build or line gone"
+[[ $survived -eq 0 ]]
