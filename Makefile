@@ -9,9 +9,9 @@ BUILD    := $(TPZ_ROOT)/build
 
 include $(TPZ_ROOT)/tools/tools.mk
 
-.PHONY: ci lint lint-verilator lint-slang test test-verilator test-long test-known elab model clean
+.PHONY: mutants ci lint lint-verilator lint-slang test test-verilator test-long test-known elab model clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -51,6 +51,12 @@ test-known:
 # -----------------------------------------------------------------------------
 rates:
 	@bash $(TPZ_ROOT)/dv/rates/run.sh
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults applied to copies of the RTL
+# -----------------------------------------------------------------------------
+mutants:
+	@bash $(TPZ_ROOT)/dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -7,12 +7,14 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${1:-$root/dv/mutants/table.tsv}
+accepted=$root/dv/mutants/accepted.tsv
 work=$root/build/mutants
 killed=0
 survived=0
+listed=0
 broken=0
 
-while IFS=$'\t' read -r id file line old new kind test; do
+while IFS=$'\t' read -r id file line old new kind test <&3; do
   [[ $id == id || $id == \#* ]] && continue
   copy=$work/$id
   rm -rf "$copy"
@@ -31,19 +33,24 @@ text = open(path).read().splitlines(True)
 text[line - 1] = text[line - 1].replace(old, new, 1)
 open(path, "w").writelines(text)
 PY
-  set -- $test
   if (cd "$copy" && bash dv/run_tests.sh <(echo "$test")) > "$copy/run.log" 2>&1; then
-    echo "SURVIVED $id $file:$line ($test)"
-    survived=$((survived + 1))
-  elif grep -q -E "Error|error:" "$copy/build/unit"/*/*/*/build.log 2>/dev/null &&
-       ! grep -q "passed" "$copy/run.log"; then
+    note=$(awk -F'\t' -v id="$id" '$1 == id { print $2 ": " $3 }' "$accepted")
+    if [[ -n $note ]]; then
+      echo "SURVIVED $id $file:$line ($test), accepted as $note"
+      listed=$((listed + 1))
+    else
+      echo "SURVIVED $id $file:$line ($test)"
+      survived=$((survived + 1))
+    fi
+  elif ! grep -q -E "Time:| passed, [0-9]+ failed" "$copy"/build/tests/*.log &&
+       grep -q -E ": error:|%Error" "$copy"/build/tests/*.log; then
     echo "NO-BUILD $id $file:$line"
     broken=$((broken + 1))
   else
     echo "KILLED $id $file:$line ($test)"
     killed=$((killed + 1))
   fi
-done < "$table"
+done 3< "$table"
 
-echo "mutants: $killed killed, $survived survived, $broken did not build or line gone"
+echo "mutants: $killed killed, $survived survived, $listed survived and listed, $broken did not build or line gone"
 [[ $survived -eq 0 ]]

@@ -12,7 +12,7 @@ module tb_pass_seq;
   localparam longint unsigned TABLE_STEP = 40'h00_0100_0000;
   localparam longint unsigned BITMAP_A = 40'h20_0000_0FC0;
   localparam longint unsigned BITMAP_STEP = 40'h00_0100_0000;
-  localparam longint unsigned HEAP_A = 40'h30_0000_0000;
+  localparam longint unsigned HEAP_A = 40'h30_0123_4000;
   localparam int WATCHDOG = 2000000;
   localparam int REPLAY_MAX = 24;
   localparam int PAGES_PER_PASS = 256;
