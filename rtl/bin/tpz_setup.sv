@@ -66,10 +66,11 @@ module tpz_setup
   // After a marker no beat is taken until bin_enable has been low, and none
   // while the marker is still uncommitted, so the next pass never joins it.
   // During an abort the beats of the pass are taken and dropped up to and
-  // including its marker.
+  // including its marker. When the abort follows a fence, dropping waits one
+  // clock for fenced_q to clear.
   assign ready_run   = live_q && !fenced_q && !fence_i && !replay_busy && bin_enable_i
                        && !marker_seen_q && !marker_held && !full && geom_en;
-  assign ready_drop = live_q && bin_enable_i && !marker_seen_q;
+  assign ready_drop = live_q && !fenced_q && bin_enable_i && !marker_seen_q;
   assign tri_ready_o = bin_drop_i ? ready_drop : ready_run;
   assign accept = tri_valid_i && tri_ready_o;
   assign take_input = accept && !bin_drop_i;
