@@ -1026,6 +1026,32 @@ module tb_ldst;
     check(rate >= 1.0, "load at one beat per clock with 200 clocks of latency");
     finish_scenario("load rate");
 
+    // Resolve of one 32x16 RGBA8 4x tile, figure only
+    rate_desc(LOAD_DONTCARE);
+    desc.samples_log2 = 2'd2;
+    desc.rt[0].store = STORE_RESOLVE;
+    desc.rt[0].resolve_base = ADDR_W'(RT_REGION * 2);
+    desc.rt[0].resolve_pitch = 24'(cfg_w * 4);
+    void'(make_partition());
+    start_scenario();
+    j = '0;
+    begin
+      longint start;
+      ref_store(j);
+      st_active  = 1'b1;
+      st_slot_lo = 0;
+      st_slot_hi = NUM_SLICES;
+      @(negedge clk);
+      start = cycle;
+      send_store(j);
+      wait_idle();
+      st_active = 1'b0;
+      $display(
+          "RATE resolve one %0dx%0d RGBA8 4x tile: %0d clocks from job to idle, %0.2f clocks per pixel",
+          tile_w, tile_h, cycle - start, real'(cycle - start) / real'(tile_w * tile_h));
+    end
+    finish_scenario("resolve rate");
+
     lat = saved_lat;
     ready_pct = saved_ready;
     rvalid_pct = saved_rvalid;
