@@ -373,6 +373,16 @@ module tpz_heap
   assign pop_fire   = lp_grant || pp_grant;
   assign push_ready = stack_can_push || pop_fire;
   assign push_fire  = push_valid && push_ready;
+
+  // A pop and a push in one clock hand the freed page straight to the
+  // requester. A vertex grant always pushes when push_valid is high, so the
+  // response page is chosen by push_valid, which settles before the grant.
+  logic [PAGE_W-1:0] stack_top_page;
+  logic [PAGE_W-1:0] rsp_page;
+
+  assign stack_pop_page = (pop_fire && push_fire) ? push_page : stack_top_page;
+  assign rsp_page       = push_valid ? push_page : stack_top_page;
+
   assign append     = pop_fire;
   assign append_log = lp_grant ? {lpage_ctx_i, 1'b0} : {req_ctx, 1'b1};
 
@@ -401,7 +411,7 @@ module tpz_heap
         page_rsp_valid_o <= 1'b1;
         page_rsp_o.status <= pp_abort ? PAGE_ABORTED : PAGE_OK;
         page_rsp_o.addr   <= pp_abort ? '0 :
-            {heap_cfg_i.heap_base[ADDR_W-1:PAGE_SHIFT] + (ADDR_W - PAGE_SHIFT)'(stack_pop_page),
+            {heap_cfg_i.heap_base[ADDR_W-1:PAGE_SHIFT] + (ADDR_W - PAGE_SHIFT)'(rsp_page),
              PAGE_SHIFT'(0)};
       end else if (page_rsp_ready_i) begin
         page_rsp_valid_o <= 1'b0;
@@ -465,7 +475,7 @@ module tpz_heap
       .init_busy_o    (stack_init_busy),
       .pop_i          (pop_fire),
       .can_pop_o      (stack_can_pop),
-      .pop_page_o     (stack_pop_page),
+      .top_page_o     (stack_top_page),
       .push_i         (push_fire),
       .can_push_o     (stack_can_push),
       .push_page_i    (push_page),
@@ -562,6 +572,7 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_pop_avail, pop_fire |-> pop_avail)
   `TPZ_ASSERT(a_heap_page_range, pop_fire |-> (PAGE_W + 1)'(stack_pop_page) < heap_cfg_i.heap_pages)
   `TPZ_ASSERT(a_heap_no_grant_held, pp_grant |-> !ctx_hold_i[req_ctx])
+  `TPZ_ASSERT(a_heap_rsp_page, pp_grant |-> rsp_page == stack_pop_page)
   `TPZ_ASSERT(a_heap_lpage_answer, lpage_gnt_o |-> !lpage_fail_o)
   `TPZ_ASSERT(
       a_heap_count_total,

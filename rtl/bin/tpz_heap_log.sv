@@ -207,10 +207,14 @@ module tpz_heap_log
                           && ((cons_off_q[BEAT_LOG-1:0] == BEAT_LOG'(BEAT_PAGES - 1))
                               || (cons_off_q == LINE_LOG'(LINE_PAGES - 1))));
 
+  // The read address is kept in a register beside its line, so that no
+  // adder follows the read arbitration
+  logic [ADDR_W-1:0] rd_addr_d, rd_addr_q;
+
   assign rd_issue   = (fs_q == FS_RUN) && !halt_i && (issued_q != mem_total_q)
                    && (32'(fifo_count) + (32'(inflight_q) + 1) * BEATS <= FIFO_DEPTH);
   assign rd_valid_o = rd_issue;
-  assign rd_addr_o = log_base(ctx_cfg_i, flog) + (ADDR_W'(rd_line_q) << (LINE_LOG + 2));
+  assign rd_addr_o = rd_addr_q;
 
   assign finish_log = ((fs_q == FS_RUN) && !halt_i && log_finished)
                    || ((fs_q == FS_DRAIN) && (inflight_q == '0) && !fifo_out_valid);
@@ -255,6 +259,7 @@ module tpz_heap_log
     stop_line_d       = stop_line_q;
     stop_off_d        = stop_off_q;
     inflight_d        = inflight_q;
+    rd_addr_d         = rd_addr_q;
     free_done_o       = 1'b0;
     free_vertex_all_o = 1'b0;
     span              = '0;
@@ -284,6 +289,8 @@ module tpz_heap_log
       issued_d   = issued_q + 1'b1;
       rd_line_d  = next_line(rd_line_q, log_lines);
       inflight_d = inflight_d + 1'b1;
+      rd_addr_d  = (rd_line_q + 1'b1 == log_lines) ? log_base(ctx_cfg_i, flog)
+                                                    : rd_addr_q + ADDR_W'(LINE_PAGES * 4);
     end
     if (rd_beat_valid_i && rd_beat_last_i) begin
       inflight_d = inflight_d - 1'b1;
@@ -318,6 +325,8 @@ module tpz_heap_log
           mem_total_d = span;
           issued_d    = '0;
           rd_line_d   = base_line_q[flog];
+          rd_addr_d   = log_base(ctx_cfg_i, flog)
+                      + (ADDR_W'(base_line_q[flog]) << (LINE_LOG + 2));
           cons_cnt_d  = '0;
           cons_line_d = base_line_q[flog];
           cons_off_d  = '0;
@@ -379,6 +388,7 @@ module tpz_heap_log
       mem_total_q <= '0;
       issued_q    <= '0;
       rd_line_q   <= '0;
+      rd_addr_q   <= '0;
       cons_cnt_q  <= '0;
       cons_line_q <= '0;
       cons_off_q  <= '0;
@@ -398,6 +408,7 @@ module tpz_heap_log
       mem_total_q <= mem_total_d;
       issued_q    <= issued_d;
       rd_line_q   <= rd_line_d;
+      rd_addr_q   <= rd_addr_d;
       cons_cnt_q  <= cons_cnt_d;
       cons_line_q <= cons_line_d;
       cons_off_q  <= cons_off_d;
@@ -430,6 +441,8 @@ module tpz_heap_log
   `TPZ_ASSERT(a_log_append_room, append_i |-> can_append_o[append_log_i])
   `TPZ_ASSERT(a_log_beat_room, rd_beat_valid_i |-> fifo_in_ready)
   `TPZ_ASSERT(a_log_start_idle, free_start_i |-> fs_q == FS_IDLE)
+  `TPZ_ASSERT(a_log_rd_addr, rd_valid_o |-> rd_addr_q == log_base(ctx_cfg_i, flog)
+                                            + (ADDR_W'(rd_line_q) << (LINE_LOG + 2)))
   `TPZ_ASSERT(a_log_no_append_while_freed,
               append_i && (fs_q != FS_IDLE) |-> append_log_i[LOG_W-1:1] != req_q.ctx)
 

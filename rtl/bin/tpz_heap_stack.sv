@@ -22,7 +22,7 @@ module tpz_heap_stack
     // Allocation and freeing
     input  logic                 pop_i,
     output logic                 can_pop_o,
-    output logic [   PAGE_W-1:0] pop_page_o,
+    output logic [   PAGE_W-1:0] top_page_o,
     input  logic                 push_i,
     output logic                 can_push_o,
     input  logic [   PAGE_W-1:0] push_page_i,
@@ -111,14 +111,14 @@ module tpz_heap_stack
   // ---------------------------------------------------------------------------
   // Pop and push
   // ---------------------------------------------------------------------------
-  // A pop and a push in one clock hand the freed page straight to the
-  // requester and leave the stack unchanged.
+  // A pop and a push in one clock leave the stack unchanged, and the heap
+  // hands the freed page straight to the requester.
   assign bypass = pop_i && push_i;
-  assign can_pop_o = (state_q == ST_IDLE) && (occupancy != '0);
+  assign can_pop_o = (state_q == ST_IDLE) && (free_count_q != mem_pos);
   assign can_push_o = (state_q == ST_IDLE) && ((free_count_q - low_pos) < POS_W'(CACHE));
-  assign pop_page_o = bypass ? push_page_i : cache_q[CACHE_LOG'(free_count_q-1'b1)];
-  assign do_pop = pop_i && !push_i;
-  assign do_push = push_i && !pop_i;
+  assign top_page_o = cache_q[CACHE_LOG'(free_count_q-1'b1)];
+  assign do_pop = pop_i && !bypass;
+  assign do_push = push_i && !bypass;
   assign free_count_o = free_count_q;
   assign init_busy_o = (state_q != ST_IDLE);
 
