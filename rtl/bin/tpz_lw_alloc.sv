@@ -286,6 +286,15 @@ module tpz_lw_alloc
   // ---------------------------------------------------------------------------
   // Updates
   // ---------------------------------------------------------------------------
+  logic [LW_LINES-1:0] written_now;
+
+  always_comb begin
+    written_now = '0;
+    if (done_valid_i) begin
+      written_now[done_line_i] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q        <= '0;
@@ -407,12 +416,14 @@ module tpz_lw_alloc
       refills_q <= refills_q + REFILL_W'(take_miss && need_read) - REFILL_W'(refill_pop_i);
 
       // A discarded pipeline leaves no pending entry or pin, and a line whose
-      // first entry was discarded holds no state
+      // first entry was discarded holds no state. The append loop still writes
+      // back in the clock of the flush, and that entry may commit the last
+      // triangle below the fence, so its line is kept.
       if (pipe_flush_i) begin
         pending_q <= '0;
         vs_pins_q <= '0;
         refills_q <= '0;
-        valid_q   <= valid_q & filled_q;
+        valid_q   <= valid_q & (filled_q | written_now);
       end
       if (epoch_change_i) begin
         valid_q  <= '0;
@@ -437,6 +448,8 @@ module tpz_lw_alloc
               take_miss && evict && old_slot_hit |-> !(new_slot_hit && new_slot == old_slot))
   `TPZ_ASSERT(a_alloc_done_pending, done_valid_i |-> pending_q[done_line_i] != '0)
   `TPZ_ASSERT(a_alloc_epoch_idle, epoch_change_i |-> pending_q == '0)
+  `TPZ_ASSERT(a_alloc_flush_keeps_written,
+              pipe_flush_i && done_valid_i && !epoch_change_i |=> valid_q[$past(done_line_i)])
 
 `ifndef SYNTHESIS
   // Look-ahead against a search of the current tags and slots
