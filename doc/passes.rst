@@ -539,8 +539,3 @@ below.
 - The partial render does not start a tile ahead of the scan (section 5.5).
   It starts with the scan after ``tail_flush_done``, so the flush-start
   requirement is not met with a full tail cache.
-- The stored bitmap is neither read nor written, so no tile is reloaded after
-  a flush (section 6.10).
-- The release of a pass at the end of its final render does not wait for the
-  write responses of the last stores, so ``DONE_PASS`` can report the pass
-  before its last render-target write is acknowledged.
