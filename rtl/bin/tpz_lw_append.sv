@@ -399,6 +399,10 @@ module tpz_lw_append
       s4_valid_q      <= s3_valid_q && !s3_item_q.no_tile;
       s4_line_q       <= s3_item_q.line;
       s4_state_q      <= s3_state_q;
+    end else if (beat_valid_o && beat_ready_i) begin
+      // The beat leaves while the loop waits on a page or a refill, so it is
+      // marked sent and not written again
+      s3_beat_valid_q <= 1'b0;
     end
   end
 
@@ -426,6 +430,7 @@ module tpz_lw_append
       a_append_offset,
       s3_valid_q && !s3_item_q.no_tile |-> s3_state_q.list.offset <= LW_OFFSET_W'(LW_PAYLOAD))
   `TPZ_ASSERT(a_append_first_long, s2_valid_q && !s2_item_q.no_tile && st.list.empty |-> s2_long_q)
+  `TPZ_ASSERT(a_append_beat_once, beat_valid_o && beat_ready_i && !advance |=> !beat_valid_o)
   `TPZ_ASSERT_HANDSHAKE(a_append_lpage_hold, lpage_req_o, lpage_gnt_i || lpage_fail_i, lpage_ctx_o)
   `TPZ_ASSERT_KNOWN(a_append_beat_known, beat_o, beat_valid_o)
 
