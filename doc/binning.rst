@@ -134,6 +134,12 @@ the clock before (S4), and the last sequence number and record from S2. S2
 takes the full state from S3 again. An entry of any tile, including the
 patterns A B A B and A B C A B C, is appended in one clock.
 
+A fence flush discards the entries in the queue and in the loop. An entry
+that leaves S3 in the clock of the flush is still written back and may
+commit its triangle, so its line stays in the tail cache and is written by
+the tail flush. A line whose entries were all discarded holds no state and
+is dropped.
+
 A line holds the list state (head and tail chunk, tail offset, first and last
 sequence number and last record) and the bytes of the current 16-byte beat of
 the tail chunk that are not yet written, with their byte mask. When an entry
