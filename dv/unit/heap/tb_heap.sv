@@ -341,6 +341,27 @@ module tb_heap;
     end
   end
 
+  // Stack pops and pushes that land in a line whose spill has no response yet.
+  // A spill burst covers 16 slots, and the stack top is slot free_count - 1.
+  bit          spill_watch;
+  int unsigned pops_in_flight;
+  int unsigned pushes_in_flight;
+  int unsigned spills_held;
+  always @(posedge clk) begin
+    if (rst_n && spill_watch) begin
+      longint      top_addr;
+      int unsigned held;
+      longint      line_end;
+      held = u_mem.pending_writes(STACK_BASE, STACK_BASE + 40'h10_0000, top_addr);
+      if (held != 0) begin
+        line_end = (top_addr - STACK_BASE) / 4 + 16;
+        if (u_dut.pop_fire && !u_dut.push_fire && longint'(free_count) <= line_end) pops_in_flight++;
+        if (u_dut.push_fire && !u_dut.pop_fire && longint'(free_count) < line_end) pushes_in_flight++;
+      end
+      if (u_mem.hold_wr && held > spills_held) spills_held = held;
+    end
+  end
+
   // Traffic classes seen on the port
   int unsigned stack_writes, stack_reads, log_writes, log_reads;
   always @(posedge clk) begin
@@ -454,6 +475,29 @@ module tb_heap;
     if (heap_error) return;
     do @(negedge clk); while (!free_done && !heap_error);
     @(posedge clk);
+  endtask
+
+  // List pages for ctx until n are granted or the heap is empty; returns the grants
+  task automatic take_list(int ctx, int unsigned n, output int unsigned got);
+    got = 0;
+    while (got < n) begin
+      lpage_req <= 1'b1;
+      lpage_ctx <= CTX_W'(ctx);
+      do @(negedge clk); while (!lpage_gnt && !lpage_fail);
+      @(posedge clk);
+      lpage_req <= 1'b0;
+      if (!lpage_gnt) break;
+      got++;
+    end
+  endtask
+
+  // Wait until a stack write is held and the stack top lies in or below its line
+  task automatic wait_held_spill(int unsigned limit);
+    longint top_addr;
+    for (int unsigned t = 0; t < limit; t++) begin
+      if (u_mem.pending_writes(STACK_BASE, STACK_BASE + 40'h10_0000, top_addr) != 0) return;
+      @(posedge clk);
+    end
   endtask
 
   task automatic wait_ready();
@@ -580,6 +624,7 @@ module tb_heap;
     page_req       = '0;
     lpage_req      = 1'b0;
     lpage_ctx      = '0;
+    spill_watch    = 1'b0;
     model_reset();
 
     // Reset
@@ -678,6 +723,53 @@ module tb_heap;
     ctx_abort   = '0;
     ctx_pass[1] = 8'd21;
     do_free(1, FREE_CONTEXT, 0);
+
+    // Stack lines popped and pushed again while their spill is held. The
+    // spills' write responses are withheld, so memory still has the old
+    // contents of those lines, and the cache must keep them. Every page is
+    // then drained from the stack and must come out exactly once.
+    phase = "Stack lines touched while their spill is in flight";
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    u_mem.hold_wr_lo = STACK_BASE;
+    u_mem.hold_wr_hi = STACK_BASE + 40'h10_0000;
+    spill_watch      = 1'b1;
+    for (int round = 0; round < 24; round++) begin
+      int unsigned got;
+      int unsigned back;
+      take_list(0, rand_range(20, pages / 2), got);
+      take_list(1, rand_range(20, pages / 3), got);
+      wait_cycles(300);
+      u_mem.hold_wr = 1'b1;
+      fork
+        do_free(1, FREE_LIST_ALL, 0);
+        begin
+          wait_held_spill(4000);
+          wait_cycles(rand_range(0, 40));
+          take_list(0, rand_range(10, 120), back);
+          do_free(0, FREE_LIST_ALL, 0);
+        end
+        begin
+          wait_held_spill(4000);
+          wait_cycles(rand_range(0, 600));
+          u_mem.hold_wr = 1'b0;
+        end
+      join
+      u_mem.hold_wr = 1'b0;
+    end
+    spill_watch = 1'b0;
+    $display("tb_heap: %0d pops and %0d pushes in lines with a held spill, up to %0d held",
+             pops_in_flight, pushes_in_flight, spills_held);
+    check(spills_held != 0 && pops_in_flight != 0 && pushes_in_flight != 0,
+          "stack lines popped and pushed while their spill was held");
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    begin
+      int unsigned got;
+      take_list(0, pages + 1, got);
+      check(got == pages, $sformatf("every page drawn once after held spills (%0d of %0d)", got,
+                                    pages));
+      do_free(0, FREE_LIST_ALL, 0);
+      check(free_count == pages, "every page back after held spills");
+    end
 
     // Errors on a stack spill, a stack fill, a log write and a log read
     phase = "Errors on a stack spill, a stack fill, a log write and a log read";

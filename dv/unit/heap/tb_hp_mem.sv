@@ -37,6 +37,10 @@ module tb_hp_mem
   longint err_rd_lo, err_rd_hi;
   int unsigned  err_rd_count;
   axi_resp_e    err_resp = RESP_SLVERR;
+  // Write bursts whose address lies in [hold_wr_lo, hold_wr_hi) get no
+  // response while hold_wr is set
+  longint       hold_wr_lo, hold_wr_hi;
+  bit           hold_wr;
 
   // Statistics
   int unsigned  writes;
@@ -84,8 +88,21 @@ module tb_hp_mem
     return (addr >= lo) && (addr < hi);
   endfunction
 
+  // Accepted write bursts in [lo, hi) without a response, and the highest address among them
+  function automatic int unsigned pending_writes(longint lo, longint hi, output longint top);
+    int unsigned count = 0;
+    top = -1;
+    foreach (b_pend[i]) begin
+      if (hit(b_pend[i].ax.addr, lo, hi)) begin
+        count++;
+        if (b_pend[i].ax.addr > top) top = b_pend[i].ax.addr;
+      end
+    end
+    return count;
+  endfunction
+
   // Pick a due burst that is the oldest of its ID
-  function automatic int pick(ref burst_t pend[$]);
+  function automatic int pick(ref burst_t pend[$], input bit writes);
     int choice = -1;
     int count = 0;
     for (int i = 0; i < pend.size(); i++) begin
@@ -93,7 +110,8 @@ module tb_hp_mem
       for (int j = 0; j < i; j++) begin
         if (pend[j].ax.id == pend[i].ax.id) older_same_id = 1'b1;
       end
-      if (!older_same_id && pend[i].due <= now) begin
+      if (!older_same_id && pend[i].due <= now && !(writes && hold_wr &&
+          hit(pend[i].ax.addr, hold_wr_lo, hold_wr_hi))) begin
         count++;
         if (choice < 0 || (reorder && rnd(count) == 0)) choice = i;
         if (!reorder) break;
@@ -110,6 +128,9 @@ module tb_hp_mem
     err_wr_hi    = 0;
     err_rd_lo    = 0;
     err_rd_hi    = 0;
+    hold_wr      = 1'b0;
+    hold_wr_lo   = 0;
+    hold_wr_hi   = 0;
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -172,7 +193,7 @@ module tb_hp_mem
       if (rsp_o.b_valid && req_i.b_ready) rsp_o.b_valid <= 1'b0;
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
         int i;
-        i = pick(b_pend);
+        i = pick(b_pend, 1'b1);
         if (i >= 0 && rnd(100) < resp_pct) begin
           // Data lands when the response is given, so a read that overtakes
           // an unacknowledged write sees the old contents
@@ -198,7 +219,7 @@ module tb_hp_mem
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
         if (!r_active) begin
           int i;
-          i = pick(r_pend);
+          i = pick(r_pend, 1'b0);
           if (i >= 0) begin
             r_cur    = r_pend[i];
             r_active = 1'b1;
