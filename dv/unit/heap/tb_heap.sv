@@ -479,14 +479,17 @@ module tb_heap;
 
   // List pages for ctx until n are granted or the heap is empty; returns the grants
   task automatic take_list(int ctx, int unsigned n, output int unsigned got);
+    bit granted;
     got = 0;
     while (got < n) begin
       lpage_req <= 1'b1;
       lpage_ctx <= CTX_W'(ctx);
       do @(negedge clk); while (!lpage_gnt && !lpage_fail);
+      granted = lpage_gnt;
       @(posedge clk);
       lpage_req <= 1'b0;
-      if (!lpage_gnt) break;
+      @(posedge clk);
+      if (!granted) break;
       got++;
     end
   endtask
