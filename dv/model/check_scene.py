@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tpz_model import program, scene as scene_mod  # noqa: E402
 from tpz_model.regs import (REG_FENCE_COUNT, REG_FENCE_LOG, REG_FLUSHES, REG_RT_RD_HI,  # noqa: E402
-                            REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO)
+                            REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO, REG_TILES)
 
 MAX_REPORTED = 8
 
@@ -133,6 +133,31 @@ def check_fence_cover(report, scene, fences):
         report.check(hits[name], "fence cover %s" % name, "not reached" if not hits[name] else "")
 
 
+def stores_something(p):
+    if any(t.store in (scene_mod.STORE_STORE, scene_mod.STORE_RESOLVE) for t in p.targets):
+        return True
+    ds = p.ds
+    return bool(ds) and (ds.has_depth and ds.depth_store == scene_mod.STORE_STORE
+                         or ds.has_stencil and ds.stencil_store == scene_mod.STORE_STORE)
+
+
+def check_tiles(report, scene, fences, last):
+    """Tiles stored, which shows the tile shape of each pass.
+
+    A final render stores every tile of the frame. The count is compared only
+    when no pass fenced, none was aborted or reset, and every pass stores an
+    attachment, as the counter's rule for a pass that stores nothing is open.
+    """
+    if REG_TILES not in last or fences or scene.error or scene.reset:
+        return
+    if not all(stores_something(p) for p in scene.passes):
+        return
+    expected = sum(p.tiles_x * p.tiles_y for p in scene.passes)
+    shapes = ", ".join("%dx%d" % (p.tile_w, p.tile_h) for p in scene.passes)
+    report.check(last[REG_TILES] == expected, "tiles stored",
+                 "design %d, model %d (tiles %s)" % (last[REG_TILES], expected, shapes))
+
+
 def check_traffic(report, directory, scene, expected):
     try:
         last, fences = parse_log(directory)
@@ -162,6 +187,7 @@ def check_traffic(report, directory, scene, expected):
                  "design %d, model %d" % (read_bytes, counters.read_bytes))
     report.check(write_bytes == counters.write_bytes, "render-target bytes written",
                  "design %d, model %d" % (write_bytes, counters.write_bytes))
+    check_tiles(report, scene, fences, last)
     if fences:
         # The expected image was made without fences, so the two must agree
         differ = []

@@ -273,7 +273,7 @@ def apb_program(scene, cfg):
     program.read(REG_DONE_PASS, (count << 16) | ((count - 1) & 0xFF), 0xFFFF01FF)
     program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
     for addr in (REG_ERR_INFO, REG_RT_RD_LO, REG_RT_RD_HI, REG_RT_WR_LO, REG_RT_WR_HI,
-                 REG_FLUSHES, REG_FENCE_COUNT):
+                 REG_FLUSHES, REG_TILES, REG_FENCE_COUNT):
         program.read(addr)
     for _ in range(scene.fence_log_reads):
         program.read(REG_FENCE_LOG)
