@@ -9,7 +9,7 @@ BUILD    := $(TPZ_ROOT)/build
 
 include $(TPZ_ROOT)/tools/tools.mk
 
-.PHONY: mutants ci lint lint-verilator lint-slang test test-verilator test-long test-known elab model clean
+.PHONY: mutants ci lint lint-verilator lint-slang test test-verilator test-long test-known test-range elab model clean
 
 ci: lint test elab mutants
 
@@ -45,6 +45,9 @@ test-long:
 
 test-known:
 	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/known.list
+
+test-range:
+	@bash $(TPZ_ROOT)/dv/run_tests.sh $(TPZ_ROOT)/dv/tests/range.list
 
 # -----------------------------------------------------------------------------
 # Binning and back-end rates, outside CI
