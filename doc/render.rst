@@ -91,8 +91,19 @@ one aligned 4x2 block per clock in the Wide build, and evaluates every sample
 of the block at the pass's sample positions with the top-left rule. A quad
 leaves only when one of its samples is covered. A tile therefore costs the
 sum of its primitives' box areas, counted in quads (Base) or 4x2 blocks
-(Wide), and at least one clock per primitive. Up to 52 primitives can sit
-between the setup input and the plane output.
+(Wide), and at least one clock per primitive.
+
+The depth plane depends on the three vertices alone, and the plane pipeline
+is about 50 clocks long. A cache of four planes, keyed by all three vertices,
+therefore serves a primitive that was set up for an earlier tile, and only a
+miss enters the plane pipeline. A miss takes the next entry in turn and fills
+it when the primitive leaves setup, unless a later miss has taken the entry
+in the meantime. Tile ends need no plane. Each primitive then waits in a
+56-entry queue until its plane is known, and primitives leave in input
+order. The edge and box stages stall only when this queue is full, so the
+primitives of the next tile are set up while the walk is still busy with the
+current tile, and a cache hit passes setup without waiting for the plane
+pipeline.
 
 6.4 Depth and Stencil
 =====================

@@ -25,29 +25,139 @@ module tpz_raster_setup
     output rast_record_t             rec_o
 );
 
-  // At most 52 primitives sit between the queue input and the plane output
   localparam int unsigned FIFO_DEPTH = 56;
   localparam int unsigned BOX_W = COORD_W - 8 + 1;
+  localparam int unsigned PLANE_ENTRIES = 4;
+  localparam int unsigned ENTRY_W = $clog2(PLANE_ENTRIES);
+  // Misses in flight are bounded by the queue and the stages ahead of it
+  localparam int unsigned TICKET_W = 7;
+  localparam int unsigned MISS_CNT_W = TICKET_W + 1;
+
+  // Depth plane of a record: carried from the cache, or owed by the plane
+  // pipeline and then written into cache entry `entry` if `ticket` still owns it
+  typedef struct packed {
+    logic                known;
+    logic [ENTRY_W-1:0]  entry;
+    logic [TICKET_W-1:0] ticket;
+    logic [31:0]         dzdx;
+    logic [31:0]         dzdy;
+  } plane_ref_t;
 
   typedef struct packed {
     raster_prim_t       prim;
     logic [FRAME_W-1:0] tile_px_x;
     logic [FRAME_W-1:0] tile_px_y;
+    plane_ref_t         plane;
   } setup_user_t;
 
-  logic en;
+  typedef struct packed {
+    rast_prim_t prim;
+    plane_ref_t plane;
+  } queue_entry_t;
+
+  logic front_en;
+  logic plane_en;
+  logic plane_take;
   logic active_q;
   logic plane_valid;
+  logic [31:0] dzdx;
+  logic [31:0] dzdy;
+  logic s10_valid_q;
+  logic queue_ready;
+  logic queue_valid;
+  queue_entry_t queue_out;
 
-  // The whole setup pipeline stalls together when the walker is full
-  assign en           = !plane_valid || rec_ready_i;
-  assign prim_ready_o = active_q && en;
+  // The edge and box stages stall only on a full queue, or on a miss that
+  // cannot enter the plane pipeline. The plane pipeline stalls only while its
+  // result waits behind older records at the queue head.
+  logic edge_valid;
+  setup_user_t edge_user;
+  logic edge_needs_plane;
+
+  assign edge_needs_plane = edge_valid && !edge_user.plane.known;
+  assign plane_take       = plane_valid && queue_valid && !queue_out.plane.known && rec_ready_i;
+  assign plane_en         = !plane_valid || plane_take;
+  assign front_en         = (!s10_valid_q || queue_ready) && (!edge_needs_plane || plane_en);
+  assign prim_ready_o     = active_q && front_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Depth-plane cache
+  // ---------------------------------------------------------------------------
+  // The gradients depend on the three vertices alone, so a primitive seen in
+  // a recent tile reuses them and skips the long plane pipeline. Entries are
+  // allocated in turn on a miss and filled when the miss leaves the queue.
+  logic       [PLANE_ENTRIES-1:0]               cache_full_q;
+  vertex_t    [PLANE_ENTRIES-1:0][         2:0] cache_key_q;
+  logic       [PLANE_ENTRIES-1:0][TICKET_W-1:0] cache_ticket_q;
+  logic       [PLANE_ENTRIES-1:0][        31:0] cache_dzdx_q;
+  logic       [PLANE_ENTRIES-1:0][        31:0] cache_dzdy_q;
+  logic       [      ENTRY_W-1:0]               alloc_q;
+  logic       [     TICKET_W-1:0]               ticket_q;
+  logic       [   MISS_CNT_W-1:0]               misses_q;
+
+  logic       [PLANE_ENTRIES-1:0]               cache_match;
+  plane_ref_t                                   lookup;
+  logic                                         accept;
+  logic                                         allocate;
+  logic                                         fill;
+
+  always_comb begin
+    for (int e = 0; e < PLANE_ENTRIES; e++) begin
+      cache_match[e] = cache_full_q[e] && (cache_key_q[e] == prim_i.v);
+    end
+    lookup        = '0;
+    lookup.known  = prim_i.tile_end || (cache_match != '0);
+    lookup.entry  = alloc_q;
+    lookup.ticket = ticket_q;
+    for (int e = PLANE_ENTRIES - 1; e >= 0; e--) begin
+      if (cache_match[e]) begin
+        lookup.dzdx = cache_dzdx_q[e];
+        lookup.dzdy = cache_dzdy_q[e];
+      end
+    end
+  end
+
+  assign accept   = prim_valid_i && prim_ready_o;
+  assign allocate = accept && !lookup.known;
+  assign fill     = plane_take && (cache_ticket_q[queue_out.plane.entry] == queue_out.plane.ticket);
+
+  // A fill and an allocation of one entry in the same clock leave it empty
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_full_q   <= '0;
+      cache_ticket_q <= '0;
+      alloc_q        <= '0;
+      ticket_q       <= '0;
+      misses_q       <= '0;
+    end else begin
+      if (fill) begin
+        cache_full_q[queue_out.plane.entry] <= 1'b1;
+      end
+      if (allocate) begin
+        cache_full_q[alloc_q]   <= 1'b0;
+        cache_ticket_q[alloc_q] <= ticket_q;
+        alloc_q                 <= alloc_q + 1'b1;
+        ticket_q                <= ticket_q + 1'b1;
+      end
+      misses_q <= misses_q + MISS_CNT_W'(allocate) - MISS_CNT_W'(plane_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill) begin
+      cache_dzdx_q[queue_out.plane.entry] <= dzdx;
+      cache_dzdy_q[queue_out.plane.entry] <= dzdy;
+    end
+    if (allocate) begin
+      cache_key_q[alloc_q] <= prim_i.v;
     end
   end
 
@@ -62,6 +172,7 @@ module tpz_raster_setup
     in_user.prim      = prim_i;
     in_user.tile_px_x = FRAME_W'(prim_i.tile_x * tile_w_i);
     in_user.tile_px_y = FRAME_W'(prim_i.tile_y * tile_h_i);
+    in_user.plane     = lookup;
     origin_x          = COORD_W'({in_user.tile_px_x, 8'h00});
     origin_y          = COORD_W'({in_user.tile_px_y, 8'h00});
     for (int i = 0; i < 3; i++) begin
@@ -70,18 +181,16 @@ module tpz_raster_setup
     end
   end
 
-  logic                       edge_valid;
   edge_eq_t    [         2:0] edges;
   logic signed [EDGE_C_W-1:0] area;
-  setup_user_t                edge_user;
 
   tpz_edge #(
       .USER_W($bits(setup_user_t))
   ) u_edge (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .en_i      (en),
-      .valid_i   (prim_valid_i && prim_ready_o),
+      .en_i      (front_en),
+      .valid_i   (accept),
       .x_i       (in_x),
       .y_i       (in_y),
       .origin_x_i(origin_x),
@@ -98,7 +207,6 @@ module tpz_raster_setup
   // ---------------------------------------------------------------------------
   logic signed [2:0][COORD_W-1:0] edge_x, edge_y;
   logic [2:0][31:0] edge_z;
-  logic [31:0] dzdx, dzdy;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -111,8 +219,8 @@ module tpz_raster_setup
   tpz_raster_plane u_plane (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (en),
-      .valid_i(edge_valid),
+      .en_i   (plane_en),
+      .valid_i(edge_needs_plane && front_en),
       .area_i (area),
       .x_i    (edge_x),
       .y_i    (edge_y),
@@ -127,6 +235,7 @@ module tpz_raster_setup
   // ---------------------------------------------------------------------------
   logic       s9_valid_q;
   rast_prim_t s9_rec_q;
+  plane_ref_t s9_plane_q;
   logic signed [COORD_W-1:0] s9_min_x_q, s9_max_x_q, s9_min_y_q, s9_max_y_q;
   logic s9_zero_area_q;
 
@@ -185,14 +294,15 @@ module tpz_raster_setup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s9_valid_q <= 1'b0;
-    end else if (en) begin
+    end else if (front_en) begin
       s9_valid_q <= edge_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (en) begin
+    if (front_en) begin
       s9_rec_q       <= s9_rec_d;
+      s9_plane_q     <= edge_user.plane;
       s9_min_x_q     <= min3(edge_x[0], edge_x[1], edge_x[2]);
       s9_max_x_q     <= max3(edge_x[0], edge_x[1], edge_x[2]);
       s9_min_y_q     <= min3(edge_y[0], edge_y[1], edge_y[2]);
@@ -204,8 +314,8 @@ module tpz_raster_setup
   // ---------------------------------------------------------------------------
   // Stage 10: pixel box clipped to the frame and scissor
   // ---------------------------------------------------------------------------
-  logic       s10_valid_q;
   rast_prim_t s10_rec_q;
+  plane_ref_t s10_plane_q;
   logic       s10_zero_area_q;
   logic signed [BOX_W-1:0] s10_px0_q, s10_px1_q, s10_py0_q, s10_py1_q;
 
@@ -226,14 +336,15 @@ module tpz_raster_setup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s10_valid_q <= 1'b0;
-    end else if (en) begin
+    end else if (front_en) begin
       s10_valid_q <= s9_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (en) begin
+    if (front_en) begin
       s10_rec_q       <= s9_rec_q;
+      s10_plane_q     <= s9_plane_q;
       s10_zero_area_q <= s9_zero_area_q;
       s10_px0_q       <= (box_x0 > clip_x0) ? box_x0 : clip_x0;
       s10_px1_q       <= (box_x1 < clip_x1) ? box_x1 : clip_x1;
@@ -247,54 +358,66 @@ module tpz_raster_setup
   // ---------------------------------------------------------------------------
   logic signed [BOX_W-1:0] tile_x0, tile_x1, tile_y0, tile_y1;
   logic signed [BOX_W-1:0] in_x0, in_x1, in_y0, in_y1;
-  rast_prim_t queue_in;
-  logic       queue_ready;
-  logic       queue_valid;
-  rast_prim_t queue_out;
+  queue_entry_t queue_in;
 
   always_comb begin
-    tile_x0        = BOX_W'(s10_rec_q.tile_px_x);
-    tile_y0        = BOX_W'(s10_rec_q.tile_px_y);
-    tile_x1        = tile_x0 + BOX_W'(tile_w_i) - BOX_W'(1);
-    tile_y1        = tile_y0 + BOX_W'(tile_h_i) - BOX_W'(1);
-    in_x0          = (s10_px0_q > tile_x0) ? s10_px0_q : tile_x0;
-    in_x1          = (s10_px1_q < tile_x1) ? s10_px1_q : tile_x1;
-    in_y0          = (s10_py0_q > tile_y0) ? s10_py0_q : tile_y0;
-    in_y1          = (s10_py1_q < tile_y1) ? s10_py1_q : tile_y1;
+    tile_x0             = BOX_W'(s10_rec_q.tile_px_x);
+    tile_y0             = BOX_W'(s10_rec_q.tile_px_y);
+    tile_x1             = tile_x0 + BOX_W'(tile_w_i) - BOX_W'(1);
+    tile_y1             = tile_y0 + BOX_W'(tile_h_i) - BOX_W'(1);
+    in_x0               = (s10_px0_q > tile_x0) ? s10_px0_q : tile_x0;
+    in_x1               = (s10_px1_q < tile_x1) ? s10_px1_q : tile_x1;
+    in_y0               = (s10_py0_q > tile_y0) ? s10_py0_q : tile_y0;
+    in_y1               = (s10_py1_q < tile_y1) ? s10_py1_q : tile_y1;
 
-    queue_in       = s10_rec_q;
-    queue_in.px0   = RAST_PIX_W'(in_x0 - tile_x0);
-    queue_in.px1   = RAST_PIX_W'(in_x1 - tile_x0);
-    queue_in.py0   = RAST_PIX_W'(in_y0 - tile_y0);
-    queue_in.py1   = RAST_PIX_W'(in_y1 - tile_y0);
-    queue_in.empty = s10_zero_area_q || (in_x0 > in_x1) || (in_y0 > in_y1);
+    queue_in.prim       = s10_rec_q;
+    queue_in.prim.px0   = RAST_PIX_W'(in_x0 - tile_x0);
+    queue_in.prim.px1   = RAST_PIX_W'(in_x1 - tile_x0);
+    queue_in.prim.py0   = RAST_PIX_W'(in_y0 - tile_y0);
+    queue_in.prim.py1   = RAST_PIX_W'(in_y1 - tile_y0);
+    queue_in.prim.empty = s10_zero_area_q || (in_x0 > in_x1) || (in_y0 > in_y1);
+    queue_in.plane      = s10_plane_q;
   end
 
   // Holds each primitive while its depth plane is computed
   tpz_raster_fifo #(
-      .WIDTH($bits(rast_prim_t)),
+      .WIDTH($bits(queue_entry_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (en && s10_valid_q),
+      .in_valid_i (front_en && s10_valid_q),
       .in_ready_o (queue_ready),
       .in_data_i  (queue_in),
       .out_valid_o(queue_valid),
-      .out_ready_i(plane_valid && rec_ready_i),
+      .out_ready_i(rec_valid_o && rec_ready_i),
       .out_data_o (queue_out)
   );
 
-  assign rec_valid_o = plane_valid;
-  assign rec_o.prim  = queue_out;
-  assign rec_o.dzdx  = dzdx;
-  assign rec_o.dzdy  = dzdy;
+  assign rec_valid_o = queue_valid && (queue_out.plane.known || plane_valid);
+  assign rec_o.prim  = queue_out.prim;
+  assign rec_o.dzdx  = queue_out.plane.known ? queue_out.plane.dzdx : dzdx;
+  assign rec_o.dzdy  = queue_out.plane.known ? queue_out.plane.dzdy : dzdy;
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `TPZ_ASSERT(a_setup_queue_room, en && s10_valid_q |-> queue_ready)
-  `TPZ_ASSERT(a_setup_queue_ready, plane_valid |-> queue_valid)
+  logic [PLANE_ENTRIES-1:0] cache_clash;
+
+  always_comb begin
+    for (int e = 0; e < PLANE_ENTRIES; e++) begin
+      cache_clash[e] = fill && cache_full_q[e] && (cache_key_q[e] == cache_key_q[queue_out.plane.entry])
+                    && ({cache_dzdx_q[e], cache_dzdy_q[e]} != {dzdx, dzdy});
+    end
+  end
+
+  `TPZ_ASSERT(a_setup_plane_owed, plane_valid |-> queue_valid && misses_q != '0)
+  `TPZ_ASSERT(a_setup_plane_order, queue_valid && !queue_out.plane.known |-> misses_q != '0)
+  `TPZ_ASSERT(a_setup_ticket_room, misses_q < MISS_CNT_W'(1 << TICKET_W))
+  `TPZ_ASSERT(a_setup_tile_end_known,
+              edge_valid && edge_user.prim.tile_end |-> edge_user.plane.known)
+  `TPZ_ASSERT(a_setup_cache_agrees, cache_clash == '0)
+  `TPZ_ASSERT_KNOWN(a_setup_lookup_known, lookup.known, prim_valid_i)
   `TPZ_ASSERT_HANDSHAKE(a_setup_rec_hold, rec_valid_o, rec_ready_i, rec_o)
   `TPZ_ASSERT_KNOWN(a_setup_prim_known, prim_i, prim_valid_i)
   `TPZ_ASSERT(a_setup_ready_in_reset, !active_q |-> !prim_ready_o)
