@@ -89,9 +89,17 @@ table (``tpz_recip_table``) and applies two Newton-Raphson steps. The walk
 then visits the box in raster order, one quad per clock in the Base build and
 one aligned 4x2 block per clock in the Wide build, and evaluates every sample
 of the block at the pass's sample positions with the top-left rule. A quad
-leaves only when one of its samples is covered. A tile therefore costs the
-sum of its primitives' box areas, counted in quads (Base) or 4x2 blocks
-(Wide), and at least one clock per primitive.
+leaves only when one of its samples is covered.
+
+Before a row of the box is walked, each edge is evaluated, for every block
+in the row, at the block corner where that edge is largest. A block whose
+value is negative on any edge holds no covered sample and is skipped, so
+only the remaining blocks of the row take a clock, and a row with none takes
+one clock. The test drops the low eight bits of the edge value at the tile
+origin, which cannot change the sign of a corner value, so it never skips a
+covered sample. A tile therefore costs, per primitive, the blocks of its box
+that the edges do not exclude plus one clock for each row without any, and
+at least one clock.
 
 The depth plane depends on the three vertices alone, and the plane pipeline
 is about 50 clocks long. A cache of four planes, keyed by all three vertices,

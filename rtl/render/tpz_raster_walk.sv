@@ -26,10 +26,17 @@ module tpz_raster_walk
   localparam int unsigned STEP_W = RAST_AB_W + 6;
   localparam int unsigned PIX_W = RAST_QUAD_W - 8;
   localparam int unsigned UPPER_W = RAST_QUAD_W - 4;
+  localparam int unsigned COLS = 16 / HALVES;
+  localparam int unsigned COL_W = $clog2(COLS);
+  localparam int unsigned BLOCK_W_LOG2 = QUAD_SHIFT;
+  localparam int unsigned ROW_W = RAST_TILE_W - 6;
 
   typedef logic signed [RAST_AB_W-1:0] coef_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [RAST_K_W-1:0] offset_t;
+  // Edge bound of a block, in units of 256 (one pixel step is A or B)
+  typedef logic signed [ROW_W-1:0] bound_t;
+  typedef bound_t [2:0][COLS-1:0] col_bounds_t;
 
   // Fields that ride with every block to the output
   typedef struct packed {
@@ -66,7 +73,18 @@ module tpz_raster_walk
   rast_record_t r1_rec_q, r2_rec_q, cur_rec_q;
   prod_t [2:0][SAMPLES-1:0] r1_a_part_q, r1_b_part_q;
   sample_offsets_t r2_offsets_q, cur_offsets_q;
-  logic [RAST_BLK_W-1:0] bx_q, by_q;
+  logic [RAST_BLK_W-1:0] by_q;
+
+  // Block bounds: the edge at the block corner that maximizes it, so a block
+  // whose bound is negative on any edge holds no covered sample
+  bound_t [2:0] r1_base_q, r1_first_q, r1_second_q;
+  bound_t [2:0] r1_a_corner_q;
+  col_bounds_t r1_col_q;
+  bound_t [2:0] r2_row_q, r2_next_q;
+  col_bounds_t r2_col_q;
+  bound_t [2:0] cur_next_q;
+  col_bounds_t cur_col_q;
+  logic [COLS-1:0] mask_q;
 
   logic cur_last;
   logic cur_take;
@@ -77,6 +95,39 @@ module tpz_raster_walk
   assign r2_take     = !r2_valid_q || cur_take;
   assign r1_take     = !r1_valid_q || r2_take;
   assign rec_ready_o = active_q && r1_take;
+
+  // Steps of the bound per block row (2 pixels) and per block column
+  function automatic bound_t row_step(logic signed [RAST_AB_W-1:0] b);
+    return bound_t'(b) <<< 1;
+  endfunction
+
+  function automatic bound_t col_step(logic signed [RAST_AB_W-1:0] a);
+    return bound_t'(a) <<< BLOCK_W_LOG2;
+  endfunction
+
+  // Dropping the low 8 bits keeps the sign of the origin value plus any
+  // whole multiple of 256
+  function automatic bound_t origin_bound(logic signed [RAST_TILE_W-1:0] c);
+    return bound_t'(c >>> 8);
+  endfunction
+
+  function automatic bound_t positive(bound_t value);
+    return (value > 0) ? value : '0;
+  endfunction
+
+  logic   [RAST_BLK_W-1:0] rec_first_row;
+  bound_t [           2:0] rec_origin;
+  bound_t [           2:0] rec_row_step;
+  bound_t [           2:0] rec_col_step;
+
+  always_comb begin
+    rec_first_row = RAST_BLK_W'(rec_i.prim.py0 >> 1);
+    for (int k = 0; k < 3; k++) begin
+      rec_origin[k]   = origin_bound(rec_i.prim.edges[k].c);
+      rec_row_step[k] = row_step(rec_i.prim.edges[k].b);
+      rec_col_step[k] = col_step(rec_i.prim.edges[k].a);
+    end
+  end
 
   // Stage R1: sample offset products
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,6 +152,13 @@ module tpz_raster_walk
           r1_a_part_q[k][s] <= $signed(rec_i.prim.edges[k].a) * $signed({1'b0, sample_pos_i[s].x});
           r1_b_part_q[k][s] <= $signed(rec_i.prim.edges[k].b) * $signed({1'b0, sample_pos_i[s].y});
         end
+        r1_base_q[k] <= rec_origin[k] + positive(rec_row_step[k]);
+        r1_first_q[k] <= rec_row_step[k] * $signed({1'b0, rec_first_row});
+        r1_second_q[k] <= rec_row_step[k] * $signed({1'b0, rec_first_row} + 6'd1);
+        r1_a_corner_q[k] <= positive(rec_col_step[k]);
+        for (int j = 0; j < COLS; j++) begin
+          r1_col_q[k][j] <= rec_col_step[k] * $signed(7'(j));
+        end
       end
     end
     // Stage R2: offset sums
@@ -111,6 +169,11 @@ module tpz_raster_walk
           r2_offsets_q[k][s] <= RAST_K_W'($signed(r1_a_part_q[k][s])) +
               RAST_K_W'($signed(r1_b_part_q[k][s]));
         end
+        r2_row_q[k]  <= r1_base_q[k] + r1_first_q[k];
+        r2_next_q[k] <= r1_base_q[k] + r1_second_q[k];
+        for (int j = 0; j < COLS; j++) begin
+          r2_col_q[k][j] <= r1_col_q[k][j] + r1_a_corner_q[k];
+        end
       end
     end
   end
@@ -118,18 +181,67 @@ module tpz_raster_walk
   // ===========================================================================
   // Block walk in raster order over the box
   // ===========================================================================
-  logic [RAST_BLK_W-1:0] cur_bx0, cur_bx1, cur_by1;
-  logic [RAST_BLK_W-1:0] next_bx0, next_by0;
+  // Each row keeps a mask of the blocks inside the box whose bounds are not
+  // negative, and the walk issues them lowest first. A row without any costs
+  // one clock, so a primitive never takes longer than its box.
+  logic [RAST_BLK_W-1:0] cur_by1;
+  logic [RAST_BLK_W-1:0] next_by0;
+  logic [RAST_BLK_W-1:0] bx_cur;
+  logic [COLS-1:0] mask_low, mask_rest;
+  logic [COLS-1:0] cur_cols, next_cols;
+  logic [COLS-1:0] row_candidates;
+  bound_t [2:0] bound_row;
+  col_bounds_t bound_col;
+  logic row_done;
   logic cur_issue;
 
-  assign cur_bx0 = RAST_BLK_W'(cur_rec_q.prim.px0 >> QUAD_SHIFT);
-  assign cur_bx1 = RAST_BLK_W'(cur_rec_q.prim.px1 >> QUAD_SHIFT);
-  assign cur_by1 = RAST_BLK_W'(cur_rec_q.prim.py1 >> 1);
-  assign next_bx0 = RAST_BLK_W'(r2_rec_q.prim.px0 >> QUAD_SHIFT);
-  assign next_by0 = RAST_BLK_W'(r2_rec_q.prim.py0 >> 1);
-  assign cur_issue = cur_valid_q && (cur_rec_q.prim.tile_end || !cur_rec_q.prim.empty);
-  assign cur_last  = cur_rec_q.prim.tile_end || cur_rec_q.prim.empty
-                  || (bx_q == cur_bx1 && by_q == cur_by1);
+  function automatic logic [COLS-1:0] box_columns(logic [RAST_PIX_W-1:0] px0,
+                                                  logic [RAST_PIX_W-1:0] px1);
+    logic [COLS-1:0] columns;
+    for (int j = 0; j < COLS; j++) begin
+      columns[j] = (j >= int'(px0) >> QUAD_SHIFT) && (j <= int'(px1) >> QUAD_SHIFT);
+    end
+    return columns;
+  endfunction
+
+  always_comb begin
+    cur_by1   = RAST_BLK_W'(cur_rec_q.prim.py1 >> 1);
+    next_by0  = RAST_BLK_W'(r2_rec_q.prim.py0 >> 1);
+    cur_cols  = box_columns(cur_rec_q.prim.px0, cur_rec_q.prim.px1);
+    next_cols = box_columns(r2_rec_q.prim.px0, r2_rec_q.prim.px1);
+    mask_low  = mask_q & (~mask_q + 1'b1);
+    mask_rest = mask_q & ~mask_low;
+    row_done  = (mask_rest == '0);
+    bx_cur    = '0;
+    for (int j = COLS - 1; j >= 0; j--) begin
+      if (mask_q[j]) begin
+        bx_cur = RAST_BLK_W'(j);
+      end
+    end
+  end
+
+  // One bound unit serves the first row of the next primitive and each later
+  // row. It selects on the last block rather than on the take, to keep the
+  // downstream ready out of the adders.
+  logic bound_next_prim;
+
+  assign bound_next_prim = !cur_valid_q || cur_last;
+
+  always_comb begin
+    bound_row      = bound_next_prim ? r2_row_q : cur_next_q;
+    bound_col      = bound_next_prim ? r2_col_q : cur_col_q;
+    row_candidates = bound_next_prim ? next_cols : cur_cols;
+    for (int j = 0; j < COLS; j++) begin
+      for (int k = 0; k < 3; k++) begin
+        if (bound_row[k] + bound_col[k][j] < 0) begin
+          row_candidates[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cur_issue = cur_valid_q && (cur_rec_q.prim.tile_end || (!cur_rec_q.prim.empty && mask_q != '0));
+  assign cur_last  = cur_rec_q.prim.tile_end || cur_rec_q.prim.empty || (row_done && by_q == cur_by1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,14 +255,19 @@ module tpz_raster_walk
     if (cur_take) begin
       cur_rec_q     <= r2_rec_q;
       cur_offsets_q <= r2_offsets_q;
-      bx_q          <= next_bx0;
+      cur_col_q     <= r2_col_q;
+      cur_next_q    <= r2_next_q;
       by_q          <= next_by0;
+      mask_q        <= row_candidates;
     end else if (en && cur_valid_q) begin
-      if (bx_q == cur_bx1) begin
-        bx_q <= cur_bx0;
-        by_q <= by_q + 1'b1;
+      if (row_done) begin
+        by_q   <= by_q + 1'b1;
+        mask_q <= row_candidates;
+        for (int k = 0; k < 3; k++) begin
+          cur_next_q[k] <= cur_next_q[k] + row_step(cur_rec_q.prim.edges[k].b);
+        end
       end else begin
-        bx_q <= bx_q + 1'b1;
+        mask_q <= mask_rest;
       end
     end
   end
@@ -183,7 +300,7 @@ module tpz_raster_walk
     issue_info.plane.y0   = cur_rec_q.prim.y0;
     issue_info.y          = cur_rec_q.prim.tile_px_y + FRAME_W'({by_q, 1'b0});
     for (int h = 0; h < HALVES; h++) begin
-      quad_x[h] = (HALVES == 2) ? RAST_BLK_W'({bx_q, 1'b0} | h) : bx_q;
+      quad_x[h] = (HALVES == 2) ? RAST_BLK_W'({bx_cur, 1'b0} | h) : bx_cur;
       issue_info.x[h] = cur_rec_q.prim.tile_px_x + FRAME_W'({quad_x[h], 1'b0});
       // Quads per tile row is a power of two, so the index is a concatenation
       unique case (pos_shift)
@@ -441,6 +558,11 @@ module tpz_raster_walk
   `TPZ_ASSERT_HANDSHAKE(a_walk_quad_hold, quad_valid_o, quad_ready_i, quad_o)
   `TPZ_ASSERT_KNOWN(a_walk_quad_known, quad_o, quad_valid_o)
   `TPZ_ASSERT(a_walk_ready_in_reset, !active_q |-> !rec_ready_o)
+  `TPZ_ASSERT(a_walk_block_in_box,
+              cur_issue && !cur_rec_q.prim.tile_end |-> cur_cols[COL_W'(bx_cur)])
+  `TPZ_ASSERT(
+      a_walk_mask_in_box,
+      cur_valid_q && !cur_rec_q.prim.tile_end && !cur_rec_q.prim.empty |-> (mask_q & ~cur_cols) == '0)
   `TPZ_ASSERT(a_walk_tile_shape, cur_valid_q |-> tile_w_i inside {6'd8, 6'd16, 6'd32})
   `TPZ_ASSERT(
       a_walk_box_in_tile,
