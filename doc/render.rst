@@ -260,8 +260,22 @@ target:
   short entries per 200 cycles, so a tile with many small primitives is
   bounded by the list reader.
 
-The figures of this section are design figures. No back-end rate test has run
-yet, and none of them has been measured.
+The figures above are design figures. The rates that ``make rates`` measured
+on this pass are listed in the table below, in percent of peak pixels per
+clock.
+
+==========================  ============  ============
+Shader latency              Base          Wide
+==========================  ============  ============
+50 clocks (target 90%)      95.6          92.0
+100 clocks (recorded only)  95.6          88.8
+==========================  ============  ============
+
+In the Wide build the store of a tile takes longer than its render, because
+the store engine spends a few clocks setting up each job besides its 128 row
+reads, so at a 50-clock shader latency the store bounds the rate. At a
+100-clock latency the slot round trip of clear, render, drain and store is
+longer than four render times, so the walk waits for a loaded slot.
 
 6.10 Limits of This Release
 ===========================
