@@ -358,26 +358,29 @@ module tpz_raster_setup
   // ---------------------------------------------------------------------------
   logic signed [BOX_W-1:0] tile_x0, tile_x1, tile_y0, tile_y1;
   logic signed [BOX_W-1:0] in_x0, in_x1, in_y0, in_y1;
+  rast_prim_t   entry_in;
   queue_entry_t queue_in;
 
   always_comb begin
-    tile_x0             = BOX_W'(s10_rec_q.tile_px_x);
-    tile_y0             = BOX_W'(s10_rec_q.tile_px_y);
-    tile_x1             = tile_x0 + BOX_W'(tile_w_i) - BOX_W'(1);
-    tile_y1             = tile_y0 + BOX_W'(tile_h_i) - BOX_W'(1);
-    in_x0               = (s10_px0_q > tile_x0) ? s10_px0_q : tile_x0;
-    in_x1               = (s10_px1_q < tile_x1) ? s10_px1_q : tile_x1;
-    in_y0               = (s10_py0_q > tile_y0) ? s10_py0_q : tile_y0;
-    in_y1               = (s10_py1_q < tile_y1) ? s10_py1_q : tile_y1;
+    tile_x0        = BOX_W'(s10_rec_q.tile_px_x);
+    tile_y0        = BOX_W'(s10_rec_q.tile_px_y);
+    tile_x1        = tile_x0 + BOX_W'(tile_w_i) - BOX_W'(1);
+    tile_y1        = tile_y0 + BOX_W'(tile_h_i) - BOX_W'(1);
+    in_x0          = (s10_px0_q > tile_x0) ? s10_px0_q : tile_x0;
+    in_x1          = (s10_px1_q < tile_x1) ? s10_px1_q : tile_x1;
+    in_y0          = (s10_py0_q > tile_y0) ? s10_py0_q : tile_y0;
+    in_y1          = (s10_py1_q < tile_y1) ? s10_py1_q : tile_y1;
 
-    queue_in.prim       = s10_rec_q;
-    queue_in.prim.px0   = RAST_PIX_W'(in_x0 - tile_x0);
-    queue_in.prim.px1   = RAST_PIX_W'(in_x1 - tile_x0);
-    queue_in.prim.py0   = RAST_PIX_W'(in_y0 - tile_y0);
-    queue_in.prim.py1   = RAST_PIX_W'(in_y1 - tile_y0);
-    queue_in.prim.empty = s10_zero_area_q || (in_x0 > in_x1) || (in_y0 > in_y1);
-    queue_in.plane      = s10_plane_q;
+    entry_in       = s10_rec_q;
+    entry_in.px0   = RAST_PIX_W'(in_x0 - tile_x0);
+    entry_in.px1   = RAST_PIX_W'(in_x1 - tile_x0);
+    entry_in.py0   = RAST_PIX_W'(in_y0 - tile_y0);
+    entry_in.py1   = RAST_PIX_W'(in_y1 - tile_y0);
+    entry_in.empty = s10_zero_area_q || (in_x0 > in_x1) || (in_y0 > in_y1);
   end
+
+  assign queue_in.prim  = entry_in;
+  assign queue_in.plane = s10_plane_q;
 
   // Holds each primitive while its depth plane is computed
   tpz_raster_fifo #(
