@@ -89,10 +89,29 @@ table (``tpz_recip_table``) and applies two Newton-Raphson steps. The walk
 then visits the box in raster order, one quad per clock in the Base build and
 one aligned 4x2 block per clock in the Wide build, and evaluates every sample
 of the block at the pass's sample positions with the top-left rule. A quad
-leaves only when one of its samples is covered. A tile therefore costs the
-sum of its primitives' box areas, counted in quads (Base) or 4x2 blocks
-(Wide), and at least one clock per primitive. Up to 52 primitives can sit
-between the setup input and the plane output.
+leaves only when one of its samples is covered.
+
+Before a row of the box is walked, each edge is evaluated, for every block
+in the row, at the block corner where that edge is largest. A block whose
+value is negative on any edge holds no covered sample and is skipped, so
+only the remaining blocks of the row take a clock, and a row with none takes
+one clock. The test drops the low eight bits of the edge value at the tile
+origin, which cannot change the sign of a corner value, so it never skips a
+covered sample. A tile therefore costs, per primitive, the blocks of its box
+that the edges do not exclude plus one clock for each row without any, and
+at least one clock.
+
+The depth plane depends on the three vertices alone, and the plane pipeline
+is about 50 clocks long. A cache of four planes, keyed by all three vertices,
+therefore serves a primitive that was set up for an earlier tile, and only a
+miss enters the plane pipeline. A miss takes the next entry in turn and fills
+it when the primitive leaves setup, unless a later miss has taken the entry
+in the meantime. Tile ends need no plane. Each primitive then waits in a
+56-entry queue until its plane is known, and primitives leave in input
+order. The edge and box stages stall only when this queue is full, so the
+primitives of the next tile are set up while the walk is still busy with the
+current tile, and a cache hit passes setup without waiting for the plane
+pipeline.
 
 6.4 Depth and Stencil
 =====================
@@ -241,8 +260,22 @@ target:
   short entries per 200 cycles, so a tile with many small primitives is
   bounded by the list reader.
 
-The figures of this section are design figures. No back-end rate test has run
-yet, and none of them has been measured.
+The figures above are design figures. The rates that ``make rates`` measured
+on this pass are listed in the table below, in percent of peak pixels per
+clock.
+
+==========================  ============  ============
+Shader latency              Base          Wide
+==========================  ============  ============
+50 clocks (target 90%)      95.6          92.0
+100 clocks (recorded only)  95.6          88.8
+==========================  ============  ============
+
+In the Wide build the store of a tile takes longer than its render, because
+the store engine spends a few clocks setting up each job besides its 128 row
+reads, so at a 50-clock shader latency the store bounds the rate. At a
+100-clock latency the slot round trip of clear, render, drain and store is
+longer than four render times, so the walk waits for a loaded slot.
 
 6.10 Limits of This Release
 ===========================
