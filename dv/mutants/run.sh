@@ -21,6 +21,16 @@ while IFS=$'\t' read -r id file line old new kind test <&3; do
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/tools" "$copy/"
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+
+  # A line moved by later edits is found again by its text, if that is unique
+  if [[ "$current" != "$old" ]]; then
+    matches=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -n -x -F -- "$old" | cut -d: -f1)
+    if [[ $(wc -w <<< "$matches") -eq 1 ]]; then
+      echo "MOVED $id $file:$line to line $matches"
+      line=$matches
+      current=$old
+    fi
+  fi
   if [[ "$current" != "$old" ]]; then
     echo "GONE $id $file:$line"
     broken=$((broken + 1))
