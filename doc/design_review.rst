@@ -11,7 +11,7 @@ part in it. They worked concrete cases through it and recomputed its
 budgets, and reported only faults they could show with a failing case. A
 second review of the revised plan followed. Each finding is listed below with
 its failing case, severity, fix and the test or run that covers it. A
-coverage entry reads "not yet run" until that test exists and passes.
+coverage entry reads "not yet run" until that test exists and has run.
 
 1 First review
 ==============
@@ -38,7 +38,10 @@ The findings of the first review are listed in the table below.
        and completed its depth and blend writes. Early depth applies the
        rule inside its own pipeline. A slot is drained only when no write of
        it is pending.
-     - not yet run
+     - order_translucent_newest_first, order_translucent_back_to_back,
+       order_early_depth_back_to_back and order_store_after_last_retire pass
+       (``make test``). The retire-order proof is listed under ``make
+       formal``.
    * - DR-2
      - A tile is evicted, re-touched, refilled from the victim entry and
        evicted again before the first write is acknowledged. A third touch
@@ -47,7 +50,9 @@ The findings of the first review are listed in the table below.
      - high
      - At most one victim entry per tile, and every tile-table write on one
        AXI ID.
-     - not yet run
+     - The list-writer unit test repeats a double eviction of one tile within
+       a 250 to 450 cycle latency, with responses reordered across IDs, and
+       decodes every list against its model (``make test``).
    * - DR-3
      - With two banks a tile's shader drain sits between its render and its
        store, and at a 100-cycle shader latency the back end reaches 81%
@@ -55,7 +60,8 @@ The findings of the first review are listed in the table below.
      - high
      - Slots of whole slices, up to four tiles in flight, lists and records
        fetched a tile ahead of the slot grant.
-     - not yet run
+     - rate_backend_lat100 (``make rates``) measures Base and Wide at a
+       100-cycle shader latency. The figures are in the README.
    * - DR-4
      - A second mesh over the first re-touches evicted tiles, and each
        re-touch waits a memory round trip for its table entry, which drops
@@ -63,34 +69,36 @@ The findings of the first review are listed in the table below.
      - high
      - A look-ahead queue at least one memory latency deep, where the line is
        allocated and the table read issued on entry.
-     - not yet run
+     - rate_bin_overdraw (``make rates``) bins a second mesh over the first.
+       The figure is in the README.
    * - DR-5
      - With a short epoch field an untouched tile matches again after the
        counter wraps, and the final render follows freed chunks.
      - high
      - 32-byte entries with a 32-bit epoch, the table cleared before the
        counter wraps, and a writable epoch register.
-     - not yet run
+     - epoch_wrap passes (``make test-long``).
    * - DR-6
      - A pass flushes and stores tile 7, and a later pass in the same context
        with a clear load finds bit 7 still set and reloads.
      - high
      - A pass that has not flushed reads no bitmap, and its first flush
        writes every bitmap word.
-     - not yet run
+     - bitmap_stale_clear passes (``make test-long``).
    * - DR-7
      - The fence falls on the last triangle after the end-of-pass marker was
        accepted, the flush drops the marker, and the pass never finishes.
      - high
      - Markers enter the replay buffer and are replayed.
-     - not yet run
+     - fence_last_marker passes (``make test``).
    * - DR-8
      - Geometry shades pass k+1 while pass k bins, its page is logged as pass
        k's, freed at pass k's end and reused while pass k+1 reads it.
      - high
      - Page requests carry the pass identity, grants are logged in that
        pass's context, and a request for an unbound pass waits.
-     - not yet run
+     - overlap_16_passes and heap_error_geometry_ahead pass (``make test-
+       long``), with the geometry source running ahead into the next pass.
    * - DR-9
      - A DECERR on a free-stack spill repeats on every retry and belongs to no
        pass, and an error on a page-log read during an abort leaks pages.
@@ -98,7 +106,8 @@ The findings of the first review are listed in the table below.
      - A HEAP-class error is fatal to the heap. Both contexts abort and the
        stack is rebuilt from the configured page count once both have
        drained.
-     - not yet run
+     - error_heap and the heap error scenes pass (``make test-long``). The
+       heap ownership proof includes the abort (``make formal``).
    * - DR-10
      - Near the minimum heap, vertex pages beyond N hold the free count under
        the resume watermark with nothing left to free, or the replayed N
@@ -107,7 +116,9 @@ The findings of the first review are listed in the table below.
      - Input resumes when the frees complete, vertex pages ahead are capped,
        the low watermark is off for the first triangle after a flush, and an
        empty stack there aborts the pass.
-     - not yet run
+     - overflow_heap_min and overflow_first_after_flush pass (``make test-
+       long``). heap_min_geometry_ahead fails and is on the known-issues
+       list.
    * - DR-11
      - Every triangle below N lies in the bottom tile row of a 1080p frame,
        and a scan from tile 0 finds the first eligible tile after about 2,180
@@ -115,13 +126,16 @@ The findings of the first review are listed in the table below.
      - high
      - The partial render starts with tiles resident in the tail cache or
        victim buffer, then scans the table for the rest.
-     - not yet run
+     - flush_start_bottom_row passes its image checks (``make test-long``).
+       The flush-start figure is given in the README under ``make rates``.
    * - DR-12
      - On Wide, 32 reads outstanding cover 20.5 bytes per clock at a
        200-cycle latency against 32 needed.
      - medium
      - Wide keeps 64 render-target reads outstanding.
-     - not yet run
+     - The load/store unit test runs its load at one beat per clock with 200
+       cycles of latency (``make test``), and rate_backend covers Wide
+       (``make rates``).
    * - DR-13
      - On Base's single port the store alone fills the write channel, and
        binning the next pass leaves the render at 75% of peak.
@@ -129,14 +143,16 @@ The findings of the first review are listed in the table below.
      - Render-target priority with a guaranteed heap share. The target is
        measured with no concurrent binning, and the overlapped rates are
        listed as limits.
-     - not yet run
+     - The fabric unit test checks the heap share under saturation on Base
+       (``make test``).
    * - DR-14
      - The append loop forwards only back to back, so alternating tiles
        A B A B bin at 0.5 triangles per clock.
      - medium
      - The append loop forwards from every stage between its state read and
        write, and the specification states the loop depth.
-     - not yet run
+     - rate_bin_abab and rate_bin_abcabc (``make rates``). The figures are in
+       the README.
 
 2 Second review
 ===============
@@ -167,7 +183,8 @@ in the table below.
        plus one, and the vertex pages from the last committed triangle's page
        onward are kept (all of them if none has committed). A marker as the
        oldest entry is handled as in section 5.
-     - not yet run
+     - fence_empty_replay passes (``make test``) and
+       fence_empty_replay_shared_page passes (``make test-long``).
    * - SR-2
      - A pass is aborted while geometry still has triangles to send. Geometry
        must write a record before presenting a triangle and waits at the page
@@ -177,7 +194,8 @@ in the table below.
      - The page port answers an aborted pass with ``PAGE_ABORTED``. Geometry
        then stops writing records for the pass and presents its marker, and
        the pass's pages are returned only after the marker.
-     - not yet run
+     - abort_page_wait passes (``make test``) and abort_page_wait_list_write
+       passes (``make test-long``).
    * - SR-3
      - The block is reset while memory keeps its contents. The epoch counter
        restarts, an old tile-table entry matches the restarted epoch, and the
@@ -187,7 +205,7 @@ in the table below.
        reset or after a change of table base, and epoch zero is never used.
        Section 5.8 keeps a clean count per context, so a later pass with more
        tiles also clears the rest of the table (CR-9).
-     - not yet run
+     - reset_stale_table passes (``make test-long``).
    * - SR-4
      - At a fence with a full tail cache the flush needs about 600 write beats
        and the list reads wait for its acknowledgement, so the first partial
@@ -197,7 +215,8 @@ in the table below.
        one, is given a slot and its load action starts at once. Its line is
        flushed first, its list is read after its own write responses, and the
        rest of the tail drains behind it (section 5.5).
-     - not yet run
+     - flush_first_tile passes its image checks (``make test-long``). The
+       flush-start figure is given in the README under ``make rates``.
    * - SR-5
      - Single-tile triangles that visit more tiles than the tail cache holds
        evict a line each. An eviction writes the 32-byte table entry and a
@@ -207,7 +226,8 @@ in the table below.
      - Section 3.6 counts the eviction and refill beats, and states the 0.25 to
        0.33 triangles per clock of scattered single-tile triangles as a limit
        of the design.
-     - not yet run
+     - rate_bin_scattered (``make rates``). The figure is in the README and
+       on the known-issues list.
 
 3 Review of the changes
 =======================
@@ -242,7 +262,8 @@ that failed are listed in the table below.
        the replay buffer held one, or when the context leaves BIN (section
        5.3). Section 5.9 then holds as written. The clear at the exit from BIN
        was added so that the flag never reaches the next pass.
-     - not yet run
+     - overflow_first_after_flush and overflow_heap_min pass (``make test-
+       long``).
    * - CR-2
      - VERTEX_CAP 0. Every record in page P has been presented and
        committed, so the replay buffer is empty, and the geometry stage asks
@@ -255,7 +276,9 @@ that failed are listed in the table below.
      - With the replay buffer empty the cap is counted from the last committed
        triangle's page and allows VERTEX_CAP + 1 pages, one of them for N
        (section 5.2). This is the count that section 5.9 already uses.
-     - not yet run
+     - heap_min_geometry_ahead fails and is on the known-issues list. The
+       heap applies VERTEX_CAP without the extra page for an empty replay
+       buffer.
    * - CR-3
      - Step 5 of section 5.4 frees the list pages and the vertex pages below
        N once every list write is acknowledged, about 800 cycles after a
@@ -269,7 +292,9 @@ that failed are listed in the table below.
      - The frees start when the list reader has read the last chunk and vertex
        record of the partial render, and PARTIAL ends there (section 5.4). The
        order is also listed in section 6.8.
-     - not yet run
+     - overflow_heap_eighth and overflow_heap_half pass (``make test-long``).
+       No test forces the grant of a just-freed list page while partial-
+       render reads are outstanding.
    * - CR-4
      - 1080p in 32x32 tiles (2,040 tiles) with a tail cache of about 100
        lines, as the 600-beat flush of section 5.5 implies. Triangles 0 to 99
@@ -342,7 +367,8 @@ that failed are listed in the table below.
        BIN and after the frees of every flush (section 5.8). An advance at
        binding would clear the eviction filter while the other context still
        bins.
-     - not yet run
+     - overlap_16_passes passes (``make test-long``), with each context
+       running several passes.
    * - CR-9
      - Before a reset, context 0 ran 1080p passes in 32x32 tiles up to epoch
        57, and memory is kept. The first pass after the reset is 64x64, so
@@ -354,7 +380,8 @@ that failed are listed in the table below.
      - The sequencer keeps per context the number of entries cleared since the
        reset or the last base change, and clears the entries beyond it before a
        pass with more tiles enters BIN (section 5.8).
-     - not yet run
+     - reset_stale_table passes (``make test-long``). No test runs a smaller
+       pass first after the reset and a larger one later.
    * - CR-10
      - The clear writes are of the BITMAP class and the list writer's table
        writes of the LIST_WRITE class, so the one-ID rule of section 2.6
@@ -368,7 +395,9 @@ that failed are listed in the table below.
        response. A clear error aborts the pass and sets the clean count to
        zero, so the whole table is cleared before the next pass of the context
        (section 5.8).
-     - not yet run
+     - reset_stale_table passes (``make test-long``) and error_bitmap passes
+       (``make test``). Whether the injected error falls on a clear write is
+       not checked.
    * - CR-11
      - Software writes EPOCH with 0xFFFFFFFE while the context is unbound,
        and a pass flushes twice. Section 5.8 forbids epoch zero but gives no
@@ -381,7 +410,8 @@ that failed are listed in the table below.
        the next pass (section 5.8). A larger written value needs no clear, and
        a written zero is never used because the epoch advances when the pass
        enters BIN, so storing zero as one is not needed.
-     - not yet run
+     - epoch_wrap passes (``make test-long``). No test writes EPOCH at or
+       below the current epoch.
    * - CR-12
      - A HEAP error aborts pass k, which is binning in context 0, and the
        bound pass k+1 in context 1. The geometry stage has already asked for
@@ -394,7 +424,9 @@ that failed are listed in the table below.
        whose records are written, markers included, while a page request is
        held. The testbench's geometry model must hold a request while it
        presents.
-     - not yet run
+     - abort_page_wait passes (``make test``) and heap_error_geometry_ahead
+       passes (``make test-long``). The geometry model presents written beats
+       while its page request is held.
    * - CR-13
      - A DECERR on a HEAP-class write of the free-stack rebuild. Section 5.7
        gives no outcome. A retry repeats the error and binding waits for the
@@ -408,7 +440,7 @@ that failed are listed in the table below.
        hold, and the aborted passes then finish (section 5.7). The passes stay
        bound rather than being released, so that each is still reported done
        and aborted.
-     - not yet run
+     - No test yet fails a write of the free-stack rebuild.
    * - CR-14
      - The fix of SR-5 refers to a binning budget with eviction and refill
        beats and to a known issue, and neither is in the specification. On
@@ -425,7 +457,8 @@ that failed are listed in the table below.
        and states the scattered rate of 0.25 to 0.33 triangles per clock and
        the pass gap as limits of the design. No binning-rate test exists yet,
        so no measured figure is given.
-     - not yet run
+     - rate_bin_scattered and rate_bin_mesh (``make rates``). The figures are
+       in the README.
 
 Twenty-eight cases were worked through the changed chapters, and the
 thirteen that are not listed above held.
