@@ -283,10 +283,6 @@ longer than four render times, so the walk waits for a loaded slot.
 The RTL of this release differs from this chapter in the points listed
 below.
 
-- The stored bitmap is neither read nor written, and every load takes the
-  pass's own load action. A tile stored by a partial render is not reloaded
-  by a later render, so a pass that flushes does not yet give the image of
-  an unlimited heap.
 - The per-tile minimum and maximum depth is not kept, so no quad is rejected
   by it.
 - ``scan_cmd_t`` has no first-tile or skip fields (section 5.5).
