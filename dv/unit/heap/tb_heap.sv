@@ -128,6 +128,7 @@ module tb_heap;
   int unsigned grants;
   int unsigned frees_done;
   int unsigned cap_checks;
+  bit cap_progress;
   bit freeing;
   int free_log[2];
   int unsigned stall_cycles[NUM_CTX];
@@ -177,6 +178,13 @@ module tb_heap;
     return plog[ctx*2+1].size() - pos - 1;
   endfunction
 
+  // Vertex pages allowed beyond the anchor, one more while the replay buffer
+  // holds no triangle because the next triangle's page is among them
+  function automatic int cap_limit(int ctx);
+    bit triangle = ctx == bin_ctx && oldest_valid && !oldest_eop;
+    return int'(heap_cfg.vertex_cap) + (triangle ? 0 : 1);
+  endfunction
+
   function automatic void model_reset();
     owner = new[pages];
     foreach (owner[p]) owner[p] = FREE;
@@ -196,8 +204,8 @@ module tb_heap;
       owner[page] = log;
     end
     if (log[0] == 1'b1) begin
-      check(model_ahead(log / 2) < int'(heap_cfg.vertex_cap), $sformatf(
-            "vertex cap exceeded in ctx %0d", log / 2));
+      check(model_ahead(log / 2) < cap_limit(log / 2), $sformatf(
+            "vertex cap exceeded in ctx %0d (limit %0d beyond the anchor)", log / 2, cap_limit(log / 2)));
       cap_checks++;
     end
     plog[log].push_back(page);
@@ -354,17 +362,20 @@ module tb_heap;
     end
   end
 
-  // Progress: the oldest open request is answered when the rules allow it
+  // Progress: the oldest open request is answered when the rules allow it.
+  // By default only a request two pages under VERTEX_CAP must be answered,
+  // and with +cap_progress every request within the cap limit.
   always @(posedge clk) begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       if (rst_n && ready && run_traffic && open_pass.size() != 0 && !page_rsp_valid
           && ctx_bound[ctx] && ctx_pass[ctx] == open_pass[0] && !ctx_hold[ctx] && !ctx_abort[ctx]
-          && !freeing && model_ahead(
-              ctx
-          ) + 2 < int'(heap_cfg.vertex_cap) && pages - held_count() > 2) begin
+          && !freeing && (cap_progress ? model_ahead(ctx) < cap_limit(ctx)
+                                       : model_ahead(ctx) + 2 < int'(heap_cfg.vertex_cap))
+          && pages - held_count() > 2) begin
         stall_cycles[ctx]++;
         if (stall_cycles[ctx] == 400)
-          check(1'b0, $sformatf("vertex request for ctx %0d stalls", ctx));
+          check(1'b0, $sformatf("vertex request for ctx %0d stalls (%0d pages counted, limit %0d)",
+                                ctx, model_ahead(ctx), cap_limit(ctx)));
       end else stall_cycles[ctx] = 0;
     end
   end
@@ -546,6 +557,7 @@ module tb_heap;
   // ---------------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    cap_progress = $test$plusargs("cap_progress");
     void'($urandom(seed));
     pages                = rand_range(180, 420);
 
