@@ -10,7 +10,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tpz_model import program, scene as scene_mod  # noqa: E402
-from tpz_model.regs import (REG_FENCE_COUNT, REG_FENCE_LOG, REG_FLUSHES, REG_RT_RD_HI,  # noqa: E402
+from tpz_model.regs import (ERR_BUS, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO, REG_ERR_INFO,  # noqa: E402
+                            REG_FENCE_COUNT, REG_FENCE_LOG, REG_FLUSHES, REG_RT_RD_HI,
                             REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO)
 
 MAX_REPORTED = 8
@@ -179,6 +180,164 @@ def check_traffic(report, directory, scene, expected):
         report.check(not differ, "model image independent of fences", ", ".join(differ))
 
 
+# -----------------------------------------------------------------------------
+# Error capture and rebuild
+# -----------------------------------------------------------------------------
+TRAFFIC_HEAP = scene_mod.TRAFFIC_CLASSES["heap"]
+
+
+def read_records(path):
+    """Lines of a testbench log as lists of words, or None when the file is missing."""
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        return [line.split() for line in handle if line.split()]
+
+
+def read_injection(report, directory):
+    """The burst that the memory model failed, its response cycle and later heap writes."""
+    records = read_records(os.path.join(directory, "axi_error.txt"))
+    if records is None:
+        report.check(False, "error injection", "axi_error.txt missing, no burst got the error")
+        return None
+    injection = {"response": None, "writes": []}
+    try:
+        for words in records:
+            if words[0] == "INJECT" and len(words) == 7 and "cycle" not in injection:
+                injection.update(cycle=int(words[1]), write=words[2] == "W", id=int(words[3], 16),
+                                 addr=int(words[4], 16), beats=int(words[5]), resp=int(words[6]))
+            elif words[0] == "RESPONSE" and len(words) == 2:
+                injection["response"] = int(words[1])
+            elif words[0] == "AW" and len(words) == 5:
+                injection["writes"].append((int(words[1]), int(words[3], 16), int(words[4])))
+            else:
+                raise ValueError(" ".join(words))
+    except ValueError as error:
+        report.check(False, "error injection", "axi_error.txt: cannot parse '%s'" % error)
+        return None
+    if not report.check("cycle" in injection, "error injection", "no INJECT line"):
+        return None
+    return injection
+
+
+def heap_region(meta, addr):
+    """('stack', None) or (log name, context) for an address in the heap's own regions."""
+    heap = meta["heap"]
+    if heap["stack_base"] <= addr < heap["stack_base"] + 4 * heap["pages"]:
+        return "stack", None
+    for ctx, regions in enumerate(meta["contexts"]):
+        for name in ("list_log", "vertex_log"):
+            if regions[name] <= addr < regions[name] + 4 * heap["pages"]:
+                return name, ctx
+    return None, None
+
+
+def check_error_capture(report, directory, scene, meta):
+    """ERR_INFO and ERR_ADDR against the burst that got the error response."""
+    error = scene.error
+    injection = read_injection(report, directory)
+    if injection is None:
+        return None
+    report.check(injection["id"] >> 3 == error.traffic_class and injection["resp"] == error.resp,
+                 "error injection", "class %d response %d, scene asks class %d response %d"
+                 % (injection["id"] >> 3, injection["resp"], error.traffic_class, error.resp))
+    if not report.check(injection["response"] is not None, "error response delivered",
+                        "the failed burst's response was never taken"):
+        return injection
+
+    # First report read while valid, and the address read after it
+    try:
+        pairs = read_pairs(os.path.join(directory, "apb_log.txt"))
+    except (OSError, ValueError) as error_text:
+        report.check(False, "register log", str(error_text))
+        return injection
+    first = next((i for i, (addr, data) in enumerate(pairs) if addr == REG_ERR_INFO and data & 1), None)
+    if not report.check(first is not None, "error report", "ERR_INFO never read valid"):
+        return injection
+    info = pairs[first][1]
+    after = dict(reversed(pairs[first:]))
+    if not report.check(REG_ERR_ADDR_LO in after and REG_ERR_ADDR_HI in after, "error address",
+                        "ERR_ADDR not read after ERR_INFO"):
+        return injection
+
+    # Owner of the failed transfer
+    owner_pass, owner_ctx, owner_text = error.pass_id, error.pass_id % 2, "the aborted pass"
+    if error.traffic_class == TRAFFIC_HEAP:
+        region, ctx = heap_region(meta, injection["addr"])
+        if not report.check(region is not None, "error injection",
+                            "heap burst at %010x is outside the stack and the logs" % injection["addr"]):
+            return injection
+        owners = [p for p in error.passes if p % 2 == ctx]
+        if region == "stack" or not owners:
+            # The free stack belongs to no pass, and the register map gives no owner for it
+            owner_pass = owner_ctx = None
+            print("error capture: heap burst at %010x in the free stack, pass and context not compared"
+                  % injection["addr"])
+        else:
+            owner_pass, owner_ctx = owners[0], ctx
+            owner_text = "the pass of context %d's %s" % (ctx, region.replace("_", " "))
+
+    fields = [("valid", info & 1, 1), ("code", info >> 1 & 7, ERR_BUS),
+              ("class", info >> 4 & 7, injection["id"] >> 3), ("response", info >> 7 & 3, injection["resp"])]
+    if owner_pass is not None:
+        fields += [("pass", info >> 16 & 0xFF, owner_pass & 0xFF), ("context", info >> 24 & 1, owner_ctx)]
+    for name, seen, expected in fields:
+        report.check(seen == expected, "ERR_INFO %s" % name, "read %d, expected %d" % (seen, expected))
+    if owner_pass is not None:
+        print("error capture: pass %d context %d, %s" % (owner_pass, owner_ctx, owner_text))
+    seen_addr = (after[REG_ERR_ADDR_HI] & 0xFF) << 32 | after[REG_ERR_ADDR_LO]
+    report.check(seen_addr == injection["addr"], "ERR_ADDR", "read %010x, failed %s burst at %010x"
+                 % (seen_addr, "write" if injection["write"] else "read", injection["addr"]))
+    return injection
+
+
+def check_rebuild(report, directory, scene, meta, injection):
+    """After a heap error: the rebuild waits for the markers, and no record lands in a returned page."""
+    heap = meta["heap"]
+    stack_end = heap["stack_base"] + 4 * heap["pages"]
+    rebuild = [cycle for cycle, addr, _ in injection["writes"] if heap["stack_base"] <= addr < stack_end]
+    if not report.check(bool(rebuild), "free-stack rebuild", "no free-stack write after the heap error"):
+        return
+    start = rebuild[0]
+
+    records = read_records(os.path.join(directory, "geom_pages.txt"))
+    if not report.check(records is not None, "geometry page log", "geom_pages.txt missing"):
+        return
+    markers = {}
+    granted = {}
+    late = []
+    try:
+        for words in records:
+            kind, cycle, pass_id = words[0], int(words[1]), int(words[2])
+            if kind == "G" and len(words) == 4:
+                granted[int(words[3], 16)] = cycle
+            elif kind == "W" and len(words) == 4:
+                page = int(words[3], 16) & ~0xFFF
+                grant = granted.get(page)
+                if grant is None:
+                    raise ValueError(" ".join(words))
+                if grant < start < cycle:
+                    late.append((cycle, pass_id, int(words[3], 16)))
+            elif kind == "E" and len(words) == 3:
+                markers.setdefault(pass_id, cycle)
+            elif kind != "A" or len(words) != 3:
+                raise ValueError(" ".join(words))
+    except ValueError as error_text:
+        report.check(False, "geometry page log", "cannot parse '%s'" % error_text)
+        return
+    print("rebuild: error response at %d, first free-stack write at %d, markers %s"
+          % (injection["response"], start, ", ".join("pass %d at %s" % (p, markers.get(p))
+                                                     for p in scene.error.passes)))
+    for pass_id in scene.error.passes:
+        taken = markers.get(pass_id)
+        report.check(taken is not None and taken < start, "rebuild after the marker of pass %d" % pass_id,
+                     "marker %s, rebuild from %d" % ("never taken" if taken is None else "at %d" % taken, start))
+    for cycle, pass_id, addr in late[:MAX_REPORTED]:
+        print("  record of pass %d at %010x written at %d" % (pass_id, addr, cycle))
+    report.check(not late, "no record in a returned page",
+                 "%d records written after the rebuild began at %d" % (len(late), start) if late else "")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check a testbench run of a scene against the model.")
     parser.add_argument("directory")
@@ -200,6 +359,10 @@ def main():
     check_status(report, directory)
     check_memory(report, directory, meta, expected)
     check_traffic(report, directory, scene, expected)
+    if scene.error:
+        injection = check_error_capture(report, directory, scene, meta)
+        if injection is not None and scene.error.traffic_class == TRAFFIC_HEAP:
+            check_rebuild(report, directory, scene, meta, injection)
     print("%s: %d passed, %d failed" % (report.name, report.passed, report.failed))
     return 1 if report.failed else 0
 

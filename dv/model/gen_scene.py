@@ -19,6 +19,8 @@ HEAP_REGION = 0x10_0000_0000
 TRAFFIC_HEAP = scene_mod.TRAFFIC_CLASSES["heap"]
 SURFACE_REGION = 0x20_0000_0000
 PAGE = 4096
+REG_IRQ_ENABLE = 0x014
+STATUS_HEAP_FAULTED = 1 << 4
 
 
 def align(value, step=PAGE):
@@ -234,13 +236,23 @@ def aborted_report(program, scene, cfg):
     program.read(REG_DONE_PASS, done << 16 | 1 << 8 | error.last, 0xFFFF01FF)
     info = (1 | ERR_BUS << 1 | error.traffic_class << 4 | error.resp << 7
             | error.pass_id << 16 | (error.pass_id % 2) << 24)
-    # A heap transfer can belong to no pass, so its pass and context fields are not checked
+    # The owner of a heap transfer and the failed address are known only after the run, so
+    # check_scene.py compares them with the burst that the memory model failed
     mask = 0x000001FF if error.traffic_class == TRAFFIC_HEAP else 0x01FF01FF
     program.read(REG_ERR_INFO, info, mask)
     program.read(REG_ERR_ADDR_LO)
     program.read(REG_ERR_ADDR_HI)
     program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
+    program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY | STATUS_HEAP_FAULTED)
+
+    # Error interrupt, then the report is released
+    program.read(REG_IRQ_STATUS, IRQ_ERROR, IRQ_ERROR)
+    program.write(REG_IRQ_ENABLE, IRQ_ERROR)
+    program.lines.append("WAIT_IRQ")
     program.write(REG_IRQ_STATUS, IRQ_ERROR)
+    program.write(REG_IRQ_ENABLE, 0)
+    program.read(REG_IRQ_STATUS, 0, IRQ_ERROR)
+    program.read(REG_ERR_INFO, 0, 1)
     program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
 
 

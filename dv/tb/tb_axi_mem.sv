@@ -43,6 +43,11 @@ module tb_axi_mem
   longint      last_b_order = 0;
   longint      last_r_order = 0;
 
+  // Injected error, logged for the scene checker
+  int          error_fd = 0;
+  tb_axi_burst error_burst;
+  bit          error_answered = 1'b0;
+
   initial begin
     tb_config::load();
     rng = new(tb_config::seed, SALT);
@@ -57,17 +62,41 @@ module tb_axi_mem
     return cycles;
   endfunction
 
+  // axi_error.txt: INJECT cycle W|R id addr beats resp for the failed burst,
+  // RESPONSE cycle when the design takes its error, and after a heap error
+  // AW cycle id addr beats for each later heap write
+  function automatic void log_error(string line);
+    if (error_fd == 0) begin
+      error_fd = $fopen(join_path(tb_config::scene_dir, "axi_error.txt"), "w");
+      if (error_fd == 0) begin
+        tb_error($sformatf("%s: cannot write axi_error.txt", NAME));
+        return;
+      end
+    end
+    $fdisplay(error_fd, "%s", line);
+    $fflush(error_fd);
+  endfunction
+
   // The k-th burst of the selected class gets the error response
-  function automatic bit [1:0] response_for(bit [5:0] id);
-    int unsigned cls = id[5:3];
+  function automatic bit [1:0] response_for(tb_axi_burst burst, bit write);
+    int unsigned cls = burst.id[5:3];
     memory.class_bursts[cls]++;
     if (tb_config::err_class == int'(cls) && memory.class_bursts[cls] == tb_config::err_nth) begin
-      $display("[%0d] %s: burst %0d of class %0d gets response %0d", cycle, NAME,
-               tb_config::err_nth, cls, tb_config::err_resp);
+      $display("[%0d] %s: burst %0d of class %0d at %010h gets response %0d", cycle, NAME,
+               tb_config::err_nth, cls, burst.addr, tb_config::err_resp);
       stat_errors++;
+      error_burst = burst;
+      log_error($sformatf("INJECT %0d %s %02h %010h %0d %0d", cycle, write ? "W" : "R", burst.id,
+                          burst.addr, burst.beats, tb_config::err_resp));
       return 2'(tb_config::err_resp);
     end
     return RESP_OKAY;
+  endfunction
+
+  function automatic void note_answer(tb_axi_burst burst);
+    if (error_burst == null || burst != error_burst || error_answered) return;
+    error_answered = 1'b1;
+    log_error($sformatf("RESPONSE %0d", cycle));
   endfunction
 
   // A candidate is the oldest burst of its ID whose latency has elapsed.
@@ -140,10 +169,12 @@ module tb_axi_mem
         burst.id    = bus.awid;
         burst.addr  = bus.awaddr;
         burst.beats = int'(bus.awlen) + 1;
-        burst.resp  = response_for(bus.awid);
+        burst.resp  = response_for(burst, 1'b1);
         burst.order = order_count++;
         aw_queue.push_back(burst);
         stat_writes++;
+        if (error_answered && tb_config::err_class == int'(CLS_HEAP) && burst.id[5:3] == CLS_HEAP)
+          log_error($sformatf("AW %0d %02h %010h %0d", cycle, burst.id, burst.addr, burst.beats));
       end
 
       // Write data
@@ -187,7 +218,7 @@ module tb_axi_mem
         burst.id          = bus.arid;
         burst.addr        = bus.araddr;
         burst.beats       = int'(bus.arlen) + 1;
-        burst.resp        = response_for(bus.arid);
+        burst.resp        = response_for(burst, 1'b0);
         burst.order       = order_count++;
         burst.ready_cycle = cycle + longint'(latency());
         r_queue.push_back(burst);
@@ -197,6 +228,7 @@ module tb_axi_mem
       // Write response. The write lands in memory when its response is
       // taken, so a read that does not wait for it may see the old data.
       if (bus.bvalid && bus.bready) begin
+        note_answer(b_current);
         if (b_current.resp == RESP_OKAY) apply_write(b_current);
         b_current = null;
       end
@@ -217,6 +249,7 @@ module tb_axi_mem
 
       // Read data, sampled from memory as each beat is sent
       if (bus.rvalid && bus.rready) begin
+        note_answer(r_current);
         r_current.done_beats++;
         if (r_current.done_beats == r_current.beats) begin
           foreach (r_queue[i])

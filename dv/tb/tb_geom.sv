@@ -40,8 +40,9 @@ module tb_geom
   } command_t;
 
   typedef struct {
-    tri_beat_t beat;
-    longint    page;
+    tri_beat_t            beat;
+    longint               page;
+    logic [PASS_ID_W-1:0] pass;
   } queued_t;
 
   tb_random                    rng;
@@ -58,6 +59,9 @@ module tb_geom
   bit                          request_open;
   longint                      pages_obtained;
   queued_t                     queue              [$];
+
+  logic        [PASS_ID_W-1:0] presented_pass;
+  int                          page_fd = 0;
 
   longint                      stat_triangles = 0;
   longint                      stat_pages = 0;
@@ -155,7 +159,26 @@ module tb_geom
     entry.beat     = '0;
     entry.beat.eop = 1'b1;
     entry.page     = pages_obtained;
+    entry.pass     = pass;
     queue.push_back(entry);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Page log
+  // ---------------------------------------------------------------------------
+  // geom_pages.txt, kept in scenes with a heap error for the rebuild check:
+  // G cycle pass page (grant), A cycle pass (ABORTED), W cycle pass addr
+  // (record written), E cycle pass (marker taken)
+  function automatic void log_page(string line);
+    if (tb_config::err_class != int'(CLS_HEAP)) return;
+    if (page_fd == 0) begin
+      page_fd = $fopen(join_path(tb_config::scene_dir, "geom_pages.txt"), "w");
+      if (page_fd == 0) begin
+        tb_error("geometry: cannot write geom_pages.txt");
+        return;
+      end
+    end
+    $fdisplay(page_fd, "%s", line);
   endfunction
 
   // A new page may be at most GEOM_AHEAD pages beyond the page of the oldest
@@ -194,6 +217,7 @@ module tb_geom
           tb_error("geometry: page response without a request");
         end else if (page_rsp_i.status == PAGE_ABORTED) begin
           $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
+          log_page($sformatf("A %0d %0d", cycle, pass));
           stat_aborted++;
           push_eop();
           pass_open = 1'b0;
@@ -205,6 +229,7 @@ module tb_geom
           have_page = 1'b1;
           page_addr = page_rsp_i.addr;
           page_used = 0;
+          log_page($sformatf("G %0d %0d %010h", cycle, pass, page_rsp_i.addr));
           pages_obtained++;
           stat_pages++;
         end
@@ -233,7 +258,9 @@ module tb_geom
           entry.beat.attr = page_addr + ADDR_W'(32 * page_used);
           entry.beat.v    = command.v;
           entry.page      = pages_obtained - 1;
+          entry.pass      = pass;
           write_record(entry.beat.attr, command.v);
+          log_page($sformatf("W %0d %0d %010h", cycle, pass, entry.beat.attr));
           queue.push_back(entry);
           page_used++;
           stat_triangles++;
@@ -249,9 +276,12 @@ module tb_geom
       end
 
       // Triangle input with random gaps
+      if (tri_valid_o && tri_ready_i && tri_o.eop)
+        log_page($sformatf("E %0d %0d", cycle, presented_pass));
       if (!tri_valid_o || tri_ready_i) begin
         if (queue.size() > 0 && !rng.chance(tb_config::geom_gap)) begin
           entry = queue.pop_front();
+          presented_pass = entry.pass;
           tri_valid_o <= 1'b1;
           tri_o       <= entry.beat;
         end else begin
@@ -266,6 +296,7 @@ module tb_geom
   assign program_done_o = program_ok && pc >= commands.size() && queue.size() == 0 && !tri_valid_o;
 
   final begin
+    if (page_fd != 0) $fclose(page_fd);
     $display("geometry: %0d triangles, %0d pages, %0d passes aborted", stat_triangles, stat_pages,
              stat_aborted);
   end
