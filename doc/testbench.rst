@@ -61,6 +61,11 @@ mem_out.txt     testbench   ``addr word32`` for every word overlapping a region
 apb_log.txt     testbench   ``addr data`` for every logged read
 tb_status.txt   testbench   ``PASS`` or ``FAIL reason``, then ``cycles N``
 shade_log.txt   self-test   shader results, section 9.9
+axi_error.txt   testbench   the failed burst (direction, ID, address, beats,
+                            response), the cycle of its response and, after a
+                            HEAP-class error, every later heap write
+geom_pages.txt  testbench   heap-error scenes only: page grants, ``ABORTED``
+                            answers, record writes and accepted markers
 ==============  ==========  =====================================================
 
 9.3 Plusargs

@@ -266,6 +266,19 @@ The checks made for a scene are listed in the table below.
                                        shape, for scenes without fences,
                                        errors or resets in which every pass
                                        stores an attachment
+   error capture                       ``ERR_INFO`` code, class and response,
+                                       its pass and context where the owner
+                                       of the transfer is defined, and
+                                       ``ERR_ADDR`` equal the failed burst
+                                       of ``axi_error.txt``
+   aborted pass report                 ``STATUS`` shows the heap ready and not
+                                       faulted, the error interrupt is raised
+                                       and ``IRQ_STATUS[1]`` clears on write
+   heap rebuild                        the first free-stack write after a
+                                       HEAP-class error follows the marker of
+                                       every aborted pass, and no record is
+                                       written after it into a page granted
+                                       before it
    ==================================  ========================================
 
 The fence points are taken from the fence log, ``{pass[31:24], seq[23:0]}``
