@@ -294,12 +294,46 @@ module tb_raster;
   int unsigned valid_percent;
   int unsigned accepted;
 
+  // Primitives accepted again with the same three vertices
+  int unsigned reuse_in_row;
+  int unsigned reuse_interleaved;
+  int unsigned reuse_after_four;
+  string       recent_keys     [$];
+  int          last_tile_x;
+  int          last_tile_y;
+
+  // The recent list holds distinct vertex sets, latest first, so the index of
+  // a match is the number of other primitives seen since its last use.
+  function automatic void count_reuse(raster_prim_t p);
+    string key;
+    int    index;
+    if (p.tile_end) return;
+    key   = $sformatf("%h", p.v);
+    index = -1;
+    foreach (recent_keys[i]) begin
+      if (index < 0 && recent_keys[i] == key) index = i;
+    end
+    if (index == 0 && (int'(p.tile_x) != last_tile_x || int'(p.tile_y) != last_tile_y)) begin
+      reuse_in_row++;
+    end else if (index > 0) begin
+      reuse_interleaved++;
+      if (index >= 4) reuse_after_four++;
+    end
+    if (index >= 0) recent_keys.delete(index);
+    recent_keys.push_front(key);
+    if (recent_keys.size() > 16) void'(recent_keys.pop_back());
+    last_tile_x = int'(p.tile_x);
+    last_tile_y = int'(p.tile_y);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       prim_valid <= 1'b0;
+      recent_keys.delete();
     end else begin
       if (prim_valid && prim_ready) begin
         accepted++;
+        count_reuse(prim);
         void'(send_q.pop_front());
       end
       if ((!prim_valid || prim_ready)) begin
@@ -499,9 +533,208 @@ module tb_raster;
   endtask
 
   // ===========================================================================
+  // One primitive over several tiles
+  // ===========================================================================
+  int unsigned directed_in_row;
+  int unsigned directed_interleaved;
+  int unsigned directed_after_four;
+  int unsigned random_in_row;
+  int unsigned random_interleaved;
+  int unsigned random_after_four;
+
+  function automatic raster_prim_t region_triangle(int tile_x, int tile_y, int span_x, int span_y,
+                                                   int seq);
+    raster_prim_t p;
+    longint left, top, width, height;
+    int mode;
+    p      = '0;
+    p.seq  = SEQ_W'(seq);
+    p.attr = {$urandom(), 8'($urandom())};
+    left   = 256 * (longint'(tile_x * tile_w) - 4);
+    top    = 256 * (longint'(tile_y * tile_h) - 4);
+    width  = 256 * longint'(span_x * tile_w + 8);
+    height = 256 * longint'(span_y * tile_h + 8);
+    mode   = $urandom_range(0, 9);
+    for (int i = 0; i < 3; i++) begin
+      longint x, y;
+      x = left + longint'($urandom_range(0, 32'(width)));
+      y = top + longint'($urandom_range(0, 32'(height)));
+      case (mode)
+        6: begin
+          x = x - (x % 16);
+          y = y - (y % 16);
+        end
+        7: begin
+          x = left + longint'($urandom_range(0, 32'h0100_0000));
+          y = top + longint'($urandom_range(0, 32'h0100_0000));
+        end
+        default: ;
+      endcase
+      p.v[i].x = coord(x);
+      p.v[i].y = coord(y);
+      p.v[i].z = random_z();
+    end
+    case (mode)
+      8: p.v[2].x = p.v[0].x;
+      9: begin
+        p.v[2].x = coord(2 * longint'($signed(p.v[1].x)) - longint'($signed(p.v[0].x)));
+        p.v[2].y = coord(2 * longint'($signed(p.v[1].y)) - longint'($signed(p.v[0].y)));
+      end
+      default: ;
+    endcase
+    return p;
+  endfunction
+
+  // Same triangle with one vertex field or the vertex order changed
+  function automatic raster_prim_t near_twin(raster_prim_t p, int kind, int seq);
+    raster_prim_t twin;
+    twin      = p;
+    twin.seq  = SEQ_W'(seq);
+    twin.attr = {$urandom(), 8'($urandom())};
+    case (kind)
+      0: twin.v[0].z = p.v[0].z + 32'd1;
+      1: twin.v[0].x = coord(longint'($signed(p.v[0].x)) + 1);
+      2: twin.v[0].y = coord(longint'($signed(p.v[0].y)) + 1);
+      3: twin.v[2].z = p.v[2].z ^ 32'h0010_0000;
+      4: twin.v[1].x = coord(longint'($signed(p.v[1].x)) + 16);
+      5: twin.v = {p.v[0], p.v[2], p.v[1]};
+      6: twin.v = {p.v[1], p.v[2], p.v[0]};
+      default: ;
+    endcase
+    return twin;
+  endfunction
+
+  task automatic queue_tile(int tile_x, int tile_y, bit [1:0] slot, raster_prim_t prims[$]);
+    foreach (prims[i]) begin
+      raster_prim_t p;
+      p        = prims[i];
+      p.tile_x = TILE_COORD_W'(tile_x);
+      p.tile_y = TILE_COORD_W'(tile_y);
+      p.slot   = slot;
+      queue_prim(p);
+    end
+    queue_tile_end(tile_x, tile_y, slot);
+  endtask
+
+  // A large triangle A over a 2x2 tile region: A alone in every tile, A beside
+  // other primitives (A B, A C, ...), A after five others in between, and A
+  // beside near twins. A twin differs in one vertex field or in vertex order,
+  // or keeps the vertices under another sequence number.
+  task automatic reuse_directed(int tile_x, int tile_y, ref int seq);
+    raster_prim_t big, other[5], twin[8];
+    raster_prim_t list[$];
+    int tx[4], ty[4];
+    int unsigned in_row, interleaved, after_four;
+    longint left, top, right, bottom;
+    in_row      = reuse_in_row;
+    interleaved = reuse_interleaved;
+    after_four  = reuse_after_four;
+    for (int t = 0; t < 4; t++) begin
+      tx[t] = tile_x + t % 2;
+      ty[t] = tile_y + t / 2;
+    end
+    left        = 256 * longint'(tile_x * tile_w);
+    top         = 256 * longint'(tile_y * tile_h);
+    right       = left + 256 * longint'(2 * tile_w);
+    bottom      = top + 256 * longint'(2 * tile_h);
+    big         = '0;
+    big.seq     = SEQ_W'(seq++);
+    big.attr    = ADDR_W'(40'h12_3456_789a);
+    big.v[0].x  = coord(left - 256 * 2 + 37);
+    big.v[0].y  = coord(top - 256 + 5);
+    big.v[0].z  = 32'h3e80_0000;
+    big.v[1].x  = coord(right + 256 * 3 - 91);
+    big.v[1].y  = coord(top + (bottom - top) / 3 + 130);
+    big.v[1].z  = 32'h3f40_0000;
+    big.v[2].x  = coord(left + (right - left) / 3 - 7);
+    big.v[2].y  = coord(bottom + 256 * 2 + 11);
+    big.v[2].z  = 32'h3f00_1234;
+    foreach (other[i]) other[i] = region_triangle(tile_x, tile_y, 2, 2, seq++);
+    foreach (twin[i]) twin[i] = near_twin(big, i, seq++);
+
+    // Alone, tile after tile
+    foreach (tx[t]) queue_tile(tx[t], ty[t], 2'(t), '{big});
+
+    // Interleaved with one other primitive per tile
+    for (int visit = 0; visit < 8; visit++) begin
+      queue_tile(tx[visit%4], ty[visit%4], 2'(visit), '{big, other[visit%5]});
+    end
+
+    // Five other primitives between two uses
+    queue_tile(tx[0], ty[0], 2'd0, '{big});
+    queue_tile(tx[1], ty[1], 2'd1, '{other[0], other[1], other[2], other[3], other[4]});
+    queue_tile(tx[2], ty[2], 2'd2, '{big});
+
+    // Near twins, four vertex sets at a time, then all together
+    for (int t = 0; t < 2; t++) begin
+      queue_tile(tx[t], ty[t], 2'(t), '{big, twin[0], twin[1], twin[7]});
+    end
+    for (int t = 2; t < 4; t++) begin
+      queue_tile(tx[t], ty[t], 2'(t), '{twin[2], twin[3], twin[4], twin[5]});
+    end
+    list = '{big};
+    foreach (twin[i]) list.push_back(twin[i]);
+    queue_tile(tx[3], ty[3], 2'd3, list);
+    wait_drained();
+
+    directed_in_row      += reuse_in_row - in_row;
+    directed_interleaved += reuse_interleaved - interleaved;
+    directed_after_four  += reuse_after_four - after_four;
+  endtask
+
+  // A pool of primitives over two to four tiles. Each tile takes a random
+  // subset of the pool in pool order, and now and then a primitive of its own.
+  // A tile can also start with the last pool primitive of the tile before.
+  task automatic reuse_random(int tile_x, int tile_y, int span_x, int span_y, ref int seq);
+    raster_prim_t pool[$];
+    int unsigned in_row, interleaved, after_four;
+    int pool_size, keep_percent, last;
+    in_row       = reuse_in_row;
+    interleaved  = reuse_interleaved;
+    after_four   = reuse_after_four;
+    pool_size    = $urandom_range(1, 7);
+    keep_percent = $urandom_range(40, 100);
+    for (int i = 0; i < pool_size; i++) begin
+      if (i > 0 && $urandom_range(0, 3) == 0) begin
+        pool.push_back(near_twin(pool[$urandom_range(0, i - 1)], $urandom_range(0, 7), seq++));
+      end else begin
+        pool.push_back(region_triangle(tile_x, tile_y, span_x, span_y, seq++));
+      end
+    end
+    last = -1;
+    for (int ty = tile_y; ty < tile_y + span_y; ty++) begin
+      for (int tx = tile_x; tx < tile_x + span_x; tx++) begin
+        raster_prim_t list[$];
+        int first;
+        first = 0;
+        if (last >= 0 && $urandom_range(0, 2) == 0) begin
+          list.push_back(pool[last]);
+          first = last + 1;
+        end
+        for (int i = first; i < pool_size; i++) begin
+          if ($urandom_range(0, 99) < keep_percent) list.push_back(pool[i]);
+        end
+        last = -1;
+        foreach (pool[i]) begin
+          if (list.size() != 0 && list[list.size()-1].seq == pool[i].seq) last = i;
+        end
+        if ($urandom_range(0, 3) == 0) begin
+          list.push_back(region_triangle(tx, ty, 1, 1, seq++));
+        end
+        queue_tile(tx, ty, 2'($urandom()), list);
+      end
+    end
+    wait_drained();
+    random_in_row      += reuse_in_row - in_row;
+    random_interleaved += reuse_interleaved - interleaved;
+    random_after_four  += reuse_after_four - after_four;
+  endtask
+
+  // ===========================================================================
   // Configuration
   // ===========================================================================
-  task automatic configure(tile_shape_e shape, int samples_log2, int tile_x, int tile_y);
+  task automatic configure(tile_shape_e shape, int samples_log2, int tile_x, int tile_y,
+                           int span_x = 1, int span_y = 1);
     int width, height;
     case (shape)
       TILE_32X32: begin
@@ -526,12 +759,14 @@ module tb_raster;
       end
     endcase
     samples = 1 << samples_log2;
-    width   = tile_x * tile_w + $urandom_range(1, tile_w + 16);
-    height  = tile_y * tile_h + $urandom_range(1, tile_h + 16);
+    width   = (tile_x + span_x - 1) * tile_w + $urandom_range(1, tile_w + 16);
+    height  = (tile_y + span_y - 1) * tile_h + $urandom_range(1, tile_h + 16);
     if ($urandom_range(0, 2) == 0) begin
-      width  = (tile_x + 1) * tile_w;
-      height = (tile_y + 1) * tile_h;
+      width  = (tile_x + span_x) * tile_w;
+      height = (tile_y + span_y) * tile_h;
     end
+    if (width > 16384) width = 16384;
+    if (height > 16384) height = 16384;
     desc              = '0;
     desc.width        = FRAME_W'(width);
     desc.height       = FRAME_W'(height);
@@ -553,8 +788,8 @@ module tb_raster;
       desc.scissor_en = 1'b1;
       desc.scissor_x0 = FRAME_W'(tile_x * tile_w + $urandom_range(0, tile_w / 2));
       desc.scissor_y0 = FRAME_W'(tile_y * tile_h + $urandom_range(0, tile_h / 2));
-      desc.scissor_x1 = FRAME_W'(int'(desc.scissor_x0) + $urandom_range(0, tile_w + 8));
-      desc.scissor_y1 = FRAME_W'(int'(desc.scissor_y0) + $urandom_range(0, tile_h + 8));
+      desc.scissor_x1 = FRAME_W'(int'(desc.scissor_x0) + $urandom_range(0, span_x * tile_w + 8));
+      desc.scissor_y1 = FRAME_W'(int'(desc.scissor_y0) + $urandom_range(0, span_y * tile_h + 8));
       clip_x0 = int'(desc.scissor_x0);
       clip_y0 = int'(desc.scissor_y0);
       if (int'(desc.scissor_x1) < width) clip_x1 = int'(desc.scissor_x1) - 1;
@@ -572,7 +807,8 @@ module tb_raster;
   // Main sequence
   // ===========================================================================
   initial begin
-    tile_shape_e shapes[5] = '{TILE_32X32, TILE_32X16, TILE_16X16, TILE_16X8, TILE_8X8};
+    static tile_shape_e shapes[5] = '{TILE_32X32, TILE_32X16, TILE_16X16, TILE_16X8, TILE_8X8};
+    static int shape_widths[5] = '{32, 32, 16, 16, 8};
     int seq;
     int rounds;
     int unsigned start_cycle, prims;
@@ -622,6 +858,44 @@ module tb_raster;
           mesh_tile(tile_x, tile_y, 2'($urandom()), seq);
         end
       end
+    end
+
+    // Primitives over several tiles, every tile shape and sample count
+    for (int round = 0; round < rounds; round++) begin
+      foreach (shapes[i]) begin
+        for (int samples_log2 = 0; samples_log2 <= MAX_SAMPLES_LOG; samples_log2++) begin
+          int tile_x, tile_y, span_x, span_y;
+          span_x = $urandom_range(1, 3);
+          span_y = (span_x == 1) ? $urandom_range(2, 3) : (span_x == 2) ? $urandom_range(1, 2) : 1;
+          tile_x = $urandom_range(0, 5);
+          tile_y = $urandom_range(0, 5);
+          if ($urandom_range(0, 7) == 0) tile_x = 16384 / shape_widths[i] - span_x;
+          configure(shapes[i], samples_log2, tile_x, tile_y, span_x, span_y);
+          ready_percent = $urandom_range(30, 100);
+          valid_percent = $urandom_range(30, 100);
+          reuse_random(tile_x, tile_y, span_x, span_y, seq);
+          if (round == 0 && samples_log2 == i % (MAX_SAMPLES_LOG + 1)) begin
+            tile_x = $urandom_range(0, 5);
+            tile_y = $urandom_range(0, 5);
+            configure(shapes[i], samples_log2, tile_x, tile_y, 2, 2);
+            ready_percent = $urandom_range(50, 100);
+            valid_percent = 100;
+            reuse_directed(tile_x, tile_y, seq);
+          end
+        end
+      end
+    end
+    $display("tb_raster: same vertices in a row / interleaved / after four others:");
+    $display("tb_raster:   directed %0d / %0d / %0d, random %0d / %0d / %0d", directed_in_row,
+             directed_interleaved, directed_after_four, random_in_row, random_interleaved,
+             random_after_four);
+    if (directed_in_row == 0 || directed_interleaved == 0 || directed_after_four == 0) begin
+      failed++;
+      $display("FAIL directed scenario sent no primitive again over several tiles");
+    end
+    if (random_in_row == 0 || random_interleaved == 0) begin
+      failed++;
+      $display("FAIL random scenario sent no primitive again over several tiles");
     end
 
     // Reset in mid-traffic, then a clean tile right after it ends
