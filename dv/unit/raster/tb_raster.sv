@@ -675,6 +675,12 @@ module tb_raster;
     list = '{big};
     foreach (twin[i]) list.push_back(twin[i]);
     queue_tile(tx[3], ty[3], 2'd3, list);
+
+    // The last four vertex sets again, latest first. They missed within a few
+    // clocks of each other, so each took its entry while an earlier plane on
+    // the same entry could still be in flight.
+    queue_tile(tx[0], ty[0], 2'd0, '{twin[7], twin[6], twin[5], twin[4]});
+    queue_tile(tx[1], ty[1], 2'd1, '{twin[3], big});
     wait_drained();
 
     directed_in_row      += reuse_in_row - in_row;
