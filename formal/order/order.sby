@@ -21,7 +21,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I . --top tpz_order_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_fifo.sv tpz_ram_1r1w.sv tpz_order_pkg.sv tpz_order_pick.sv tpz_order_retire.sv tpz_order.sv tpz_order_formal.sv
+read_slang -DSYNTHESIS -DFORMAL -I . --top tpz_order_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_fifo.sv tpz_ram_1r1w.sv tpz_order_pkg.sv tpz_order_pick.sv tpz_order_retire.sv tpz_order.sv tpz_order_formal.sv
 prep -top tpz_order_formal
 # Bit-level cells, so colour and plane storage outside the properties is dropped
 flatten
@@ -31,13 +31,13 @@ techmap
 opt_clean -purge
 
 [files]
-../../rtl/common/tpz_assert.svh
-../../rtl/pkg/tpz_cfg_base_pkg.sv
-../../rtl/pkg/tpz_pkg.sv
-../../rtl/common/tpz_fifo.sv
-../../rtl/common/tpz_ram_1r1w.sv
-../../rtl/render/tpz_order_pkg.sv
-../../rtl/render/tpz_order_pick.sv
-../../rtl/render/tpz_order_retire.sv
-../../rtl/render/tpz_order.sv
-tpz_order_formal.sv
+$TPZ_ROOT/rtl/common/tpz_assert.svh
+$TPZ_ROOT/rtl/pkg/tpz_cfg_base_pkg.sv
+$TPZ_ROOT/rtl/pkg/tpz_pkg.sv
+$TPZ_ROOT/rtl/common/tpz_fifo.sv
+$TPZ_ROOT/rtl/common/tpz_ram_1r1w.sv
+$TPZ_ROOT/rtl/render/tpz_order_pkg.sv
+$TPZ_ROOT/rtl/render/tpz_order_pick.sv
+$TPZ_ROOT/rtl/render/tpz_order_retire.sv
+$TPZ_ROOT/rtl/render/tpz_order.sv
+$TPZ_ROOT/formal/order/tpz_order_formal.sv

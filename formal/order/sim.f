@@ -1,0 +1,1 @@
+${TPZ_ROOT}/formal/order/tpz_order_sva.sv
