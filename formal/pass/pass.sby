@@ -1,0 +1,56 @@
+# =============================================================================
+# pass.sby : pass sequencer, 4 tiles, 8 primitives, 6 pages
+# =============================================================================
+[tasks]
+once_bmc   once
+once_cover once
+wait_bmc   twin
+wait_cover twin
+# End-of-render covers, far beyond the depth of the other tasks, run by hand
+once_deep  deep
+
+[options]
+once_bmc: mode bmc
+once_bmc: depth 31
+once_cover: mode cover
+once_cover: depth 30
+wait_bmc: mode bmc
+wait_bmc: depth 28
+wait_cover: mode cover
+wait_cover: depth 28
+once_deep: mode cover
+once_deep: depth 70
+
+[engines]
+once_bmc: smtbmc yices
+wait_bmc: smtbmc yices
+once_cover: smtbmc yices
+wait_cover: smtbmc yices
+once_deep: smtbmc yices
+
+[script]
+once: read_slang -DSYNTHESIS -DFORMAL -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
+twin: read_slang -DSYNTHESIS -DFORMAL -DTPZ_TWIN -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
+deep: read_slang -DSYNTHESIS -DFORMAL -DTPZ_DEEP -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
+prep -top tpz_pass_formal
+# Bit-level cells, so stored-bitmap data outside the properties is dropped
+flatten
+memory_map
+opt -full
+techmap
+opt_clean -purge
+
+[files]
+$TPZ_ROOT/rtl/common/tpz_assert.svh
+$TPZ_ROOT/rtl/pkg/tpz_cfg_base_pkg.sv
+$TPZ_ROOT/rtl/pkg/tpz_pkg.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_pkg.sv
+$TPZ_ROOT/rtl/common/tpz_fifo.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_clear.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_slots.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_bitmap.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_render.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_free.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_ctx.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_seq.sv
+$TPZ_ROOT/formal/pass/tpz_pass_formal.sv

@@ -1,0 +1,1064 @@
+// =============================================================================
+// tpz_pass_formal.sv : pass sequencer proof harness, 4 tiles
+// =============================================================================
+module tpz_pass_formal
+  import tpz_pkg::*;
+  import tpz_pass_pkg::*;
+#(
+    parameter int unsigned TILES = 4,
+    parameter int unsigned PRIMS = 8,
+    parameter int unsigned PAGES = 6
+) (
+    input logic                                 clk,
+    // Registers and job queue
+    input logic        [   NUM_CTX-1:0]         any_bind,
+    input logic        [           3:0]         any_count,
+    input logic        [   PRIMS*TILES-1:0]     any_masks,
+    input logic        [           2:0]         any_slots,
+    // Setup, walker and list writer
+    input logic                                 any_take,
+    input logic                                 any_write,
+    input logic                                 any_commit,
+    input logic        [     TILES-1:0]         any_evict,
+    input logic                                 any_flush_done,
+    input logic                                 any_drained,
+    input logic                                 any_lw_idle,
+    // Heap
+    input logic        [   NUM_CTX-1:0]         any_overflow,
+    input logic                                 any_resume_ok,
+    input logic                                 any_free_ready,
+    input logic                                 any_free_done,
+    input logic                                 any_heap_ready,
+    input logic                                 any_heap_error,
+    // Heap inputs of the second copy
+    input logic        [   NUM_CTX-1:0]         alt_overflow,
+    input logic                                 alt_resume_ok,
+    input logic                                 alt_free_ready,
+    input logic                                 alt_free_done,
+    input logic                                 alt_heap_ready,
+    // List reader, load and store, ordering buffer
+    input logic                                 any_scan_ready,
+    input logic                                 any_found,
+    input logic                                 any_go_ready,
+    input logic                                 any_lr_idle,
+    input logic                                 any_ld_ready,
+    input logic                                 any_ld_done,
+    input logic        [    SLOT_W-1:0]         any_ld_slot,
+    input logic                                 any_st_ready,
+    input logic                                 any_st_done,
+    input logic        [    SLOT_W-1:0]         any_st_slot,
+    input logic                                 any_quads_done,
+    input logic        [    SLOT_W-1:0]         any_quads_slot,
+    input logic                                 any_ldst_idle,
+    input logic                                 any_order_idle,
+    // Memory and error reports
+    input logic                                 any_aw_ready,
+    input logic                                 any_w_ready,
+    input logic                                 any_ar_ready,
+    input logic                                 any_b_valid,
+    input logic                                 any_r_valid,
+    input logic        [ HP_DATA_W-1:0]         any_r_data,
+    input logic                                 any_bus_err,
+    input logic                                 any_err_valid,
+    input logic                                 any_err_heap,
+    input logic        [     CTX_W-1:0]         any_err_ctx
+);
+
+  localparam int unsigned REPLAY = 2;
+  localparam int unsigned RECS_PER_PAGE = 2;
+  localparam int unsigned AXQ = 4;
+  // Table entries keep the low epoch bits only. An epoch advances at most
+  // once in ten clocks, so no two live epochs alias within the proof depth.
+  localparam int unsigned EPOCH_TAG = 4;
+
+  typedef logic [PRIMS-1:0] prim_set_t;
+  typedef logic [TILES-1:0] tile_set_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  logic [1:0] cycle_q = '0;
+  logic       rst_n;
+
+  always @(posedge clk) begin
+    if (cycle_q != 2'd3) cycle_q <= cycle_q + 1'b1;
+  end
+  assign rst_n = (cycle_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  heap_cfg_t                          heap_cfg;
+  ctx_cfg_t   [NUM_CTX-1:0]           ctx_cfg;
+  partition_t [NUM_CTX-1:0]           ctx_part;
+  logic       [           2:0]        num_slots_q;
+
+  always_comb begin
+    heap_cfg            = '0;
+    heap_cfg.heap_base  = 40'h30_0000_0000;
+    heap_cfg.heap_pages = (PAGE_W + 1)'(PAGES);
+    ctx_cfg             = '0;
+    ctx_part            = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c].table_base  = 40'h10_0000_0000 + 40'(c) * 40'h100_0000;
+      ctx_cfg[c].bitmap_base = 40'h20_0000_0000 + 40'(c) * 40'h100_0000;
+      ctx_part[c].tiles_x    = (TILE_COORD_W + 1)'(2);
+      ctx_part[c].tiles_y    = (TILE_COORD_W + 1)'(2);
+      ctx_part[c].num_slots  = num_slots_q;
+    end
+  end
+
+  // Slot count fixed for the run, 1 to NUM_SLOTS
+  always @(posedge clk) begin
+    if (cycle_q == '0) num_slots_q <= any_slots;
+  end
+
+  always @(*) begin
+    if (cycle_q != '0) assume (num_slots_q != '0 && num_slots_q <= 3'(NUM_SLOTS));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  logic        [NUM_CTX-1:0]                ctx_bound_q;
+  logic        [NUM_CTX-1:0][PASS_ID_W-1:0] ctx_pass_q;
+  logic        [NUM_CTX-1:0]                ctx_release;
+  logic        [NUM_CTX-1:0][          3:0] ctx_state;
+  pass_done_t                               pass_done;
+  logic        [NUM_CTX-1:0][  EPOCH_W-1:0] epoch;
+  err_report_t [        0:0]                err_in;
+  logic        [  CTX_W-1:0]                bin_ctx;
+  logic                                     bin_enable;
+  logic                                     bin_drop;
+  logic                                     fence;
+  logic                                     replay;
+  logic                                     eop_accepted;
+  logic                                     setup_drained;
+  logic                                     oldest_valid;
+  logic                                     oldest_eop;
+  logic        [  SEQ_W-1:0]                oldest_seq;
+  logic        [ ADDR_W-1:0]                oldest_attr;
+  logic                                     last_commit_valid;
+  logic        [  SEQ_W-1:0]                last_commit_seq;
+  logic        [ ADDR_W-1:0]                last_commit_attr;
+  logic                                     pipe_flush;
+  logic                                     epoch_change;
+  logic                                     tail_flush;
+  logic                                     tail_flush_done;
+  logic                                     eop_done;
+  logic                                     lw_idle;
+  logic                                     res_start;
+  logic                                     res_ready;
+  logic        [NUM_CTX-1:0]                ctx_hold;
+  logic        [NUM_CTX-1:0]                ctx_abort;
+  logic                                     low_mark_off;
+  logic                                     free_valid;
+  free_req_t                                free_req;
+  logic                                     free_done;
+  logic                                     rebuild;
+  logic                                     heap_ready;
+  logic        [  CTX_W-1:0]                render_ctx;
+  logic        [PASS_ID_W-1:0]              render_pass;
+  logic                                     scan_valid;
+  logic                                     scan_ready;
+  scan_cmd_t                                scan;
+  logic                                     scan_done;
+  logic                                     found_valid;
+  logic                                     found_ready;
+  tile_found_t                              found;
+  logic                                     go_valid;
+  logic                                     go_ready;
+  logic        [ SLOT_W-1:0]                go_slot;
+  logic                                     lr_idle;
+  logic                                     ld_valid;
+  logic                                     ld_ready;
+  tile_job_t                                ld_job;
+  logic                                     ld_done;
+  logic                                     st_valid;
+  logic                                     st_ready;
+  tile_job_t                                st_job;
+  logic                                     st_done;
+  logic                                     quads_done;
+  logic                                     ldst_idle;
+  logic                                     order_idle;
+  axi_hp_req_t                              axi_req;
+  axi_hp_rsp_t                              axi_rsp;
+  err_report_t                              err_out;
+  logic                                     tile_done;
+  logic                                     flush_event;
+  logic                                     fence_event;
+  logic        [PASS_ID_W-1:0]              fence_pass;
+  logic        [  SEQ_W-1:0]                fence_log_seq;
+
+  tpz_pass_seq #(
+      .NUM_ERR(1)
+  ) u_seq (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .heap_cfg_i         (heap_cfg),
+      .ctx_cfg_i          (ctx_cfg),
+      .ctx_bound_i        (ctx_bound_q),
+      .ctx_pass_i         (ctx_pass_q),
+      .ctx_desc_i         ('0),
+      .ctx_part_i         (ctx_part),
+      .ctx_release_o      (ctx_release),
+      .ctx_state_o        (ctx_state),
+      .pass_done_o        (pass_done),
+      .epoch_wr_i         (1'b0),
+      .epoch_wr_ctx_i     ('0),
+      .epoch_wr_data_i    ('0),
+      .epoch_o            (epoch),
+      .err_i              (err_in),
+      .bin_ctx_o          (bin_ctx),
+      .bin_enable_o       (bin_enable),
+      .bin_drop_o         (bin_drop),
+      .fence_o            (fence),
+      .replay_o           (replay),
+      .eop_accepted_i     (eop_accepted),
+      .setup_drained_i    (setup_drained),
+      .oldest_valid_i     (oldest_valid),
+      .oldest_eop_i       (oldest_eop),
+      .oldest_seq_i       (oldest_seq),
+      .oldest_attr_i      (oldest_attr),
+      .last_commit_valid_i(last_commit_valid),
+      .last_commit_seq_i  (last_commit_seq),
+      .last_commit_attr_i (last_commit_attr),
+      .pipe_flush_o       (pipe_flush),
+      .epoch_change_o     (epoch_change),
+      .tail_flush_o       (tail_flush),
+      .tail_flush_done_i  (tail_flush_done),
+      .eop_done_i         (eop_done),
+      .lw_idle_i          (lw_idle),
+      .res_start_o        (res_start),
+      .res_valid_i        (1'b0),
+      .res_ready_o        (res_ready),
+      .res_i              ('0),
+      .res_done_i         (1'b0),
+      .heap_ready_i       (heap_ready),
+      .ctx_hold_o         (ctx_hold),
+      .ctx_abort_o        (ctx_abort),
+      .low_mark_off_o     (low_mark_off),
+      .overflow_i         (any_overflow),
+      .resume_ok_i        (any_resume_ok),
+      .free_valid_o       (free_valid),
+      .free_ready_i       (any_free_ready),
+      .free_o             (free_req),
+      .free_done_i        (free_done),
+      .rebuild_o          (rebuild),
+      .heap_error_i       (any_heap_error),
+      .render_ctx_o       (render_ctx),
+      .render_pass_o      (render_pass),
+      .scan_valid_o       (scan_valid),
+      .scan_ready_i       (scan_ready),
+      .scan_o             (scan),
+      .scan_done_i        (scan_done),
+      .found_valid_i      (found_valid),
+      .found_ready_o      (found_ready),
+      .found_i            (found),
+      .go_valid_o         (go_valid),
+      .go_ready_i         (go_ready),
+      .go_slot_o          (go_slot),
+      .lr_idle_i          (lr_idle),
+      .ld_valid_o         (ld_valid),
+      .ld_ready_i         (ld_ready),
+      .ld_job_o           (ld_job),
+      .ld_done_i          (ld_done),
+      .ld_done_slot_i     (any_ld_slot),
+      .st_valid_o         (st_valid),
+      .st_ready_i         (st_ready),
+      .st_job_o           (st_job),
+      .st_done_i          (st_done),
+      .st_done_slot_i     (any_st_slot),
+      .ldst_idle_i        (ldst_idle),
+      .drained_i          (quads_done),
+      .drained_slot_i     (any_quads_slot),
+      .order_idle_i       (order_idle),
+      .axi_req_o          (axi_req),
+      .axi_rsp_i          (axi_rsp),
+      .err_o              (err_out),
+      .tile_done_o        (tile_done),
+      .flush_o            (flush_event),
+      .fence_event_o      (fence_event),
+      .fence_pass_o       (fence_pass),
+      .fence_seq_o        (fence_log_seq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Job queue: passes bound in submission order, one per free context
+  // ---------------------------------------------------------------------------
+  logic [PASS_ID_W-1:0] next_pass_q;
+  logic [  NUM_CTX-1:0] bind_now;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bind_now[c] = !ctx_bound_q[c] && any_bind[c] && (ctx_state[c] == 4'(CS_IDLE));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_bound_q <= '0;
+      ctx_pass_q  <= '0;
+      next_pass_q <= 8'd1;
+    end else begin
+      if (bind_now[0]) begin
+        ctx_bound_q[0] <= 1'b1;
+        ctx_pass_q[0]  <= next_pass_q;
+      end
+      if (bind_now[1]) begin
+        ctx_bound_q[1] <= 1'b1;
+        ctx_pass_q[1]  <= next_pass_q + 8'(bind_now[0]);
+      end
+      next_pass_q <= next_pass_q + 8'(bind_now[0]) + 8'(bind_now[1]);
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_release[c]) ctx_bound_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Binned pairs of each bound pass
+  // ---------------------------------------------------------------------------
+  // Each pass has up to PRIMS triangles, and triangle p covers the tiles of
+  // mask_q[c][p]. A triangle with no tile is culled or off screen.
+  logic [NUM_CTX-1:0][           3:0] count_q;
+  logic [NUM_CTX-1:0][PRIMS-1:0][TILES-1:0] mask_q;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (bind_now[c]) begin
+        count_q[c] <= any_count;
+        mask_q[c]  <= any_masks;
+      end
+    end
+  end
+
+  always @(*) begin
+    assume (any_count <= 4'(PRIMS));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Setup, walker and list writer
+  // ---------------------------------------------------------------------------
+  // Per context: triangles accepted into the replay buffer (next_q), those
+  // committed (commit_q), the tiles of the oldest one already written
+  // (written_q), and the marker. The list of each tile is split into entries
+  // still in the tail cache and entries in memory, both tagged with the epoch
+  // of the table entry they belong to.
+  logic      [NUM_CTX-1:0][3:0]                    next_q;
+  logic      [NUM_CTX-1:0][3:0]                    commit_q;
+  tile_set_t [NUM_CTX-1:0]                         written_q;
+  logic      [NUM_CTX-1:0]                         marker_in_q;
+  logic      [NUM_CTX-1:0]                         marker_told_q;
+  logic      [NUM_CTX-1:0]                         marker_gone_q;
+  logic                                            eop_pulse_q;
+  logic      [NUM_CTX-1:0]                         live_q;
+  prim_set_t [NUM_CTX-1:0][TILES-1:0]              tail_q;
+  prim_set_t [NUM_CTX-1:0][TILES-1:0]              mem_q;
+  logic      [NUM_CTX-1:0][TILES-1:0][EPOCH_TAG-1:0] tepoch_q;
+  logic                                            flush_pend_q;
+
+  logic      [  CTX_W-1:0]                         bc;
+  logic      [        3:0]                         entries;
+  logic                                            room;
+  logic                                            take_prim;
+  logic                                            take_marker;
+  tile_set_t                                       remaining;
+  logic      [        1:0]                         write_tile;
+  logic                                            write_now;
+  logic                                            commit_now;
+
+  assign bc = bin_ctx;
+
+  always_comb begin
+    entries      = next_q[bc] - commit_q[bc] + 4'(marker_in_q[bc] && !marker_gone_q[bc]);
+    room         = entries < 4'(REPLAY);
+    take_prim    = bin_enable && any_take && room && ctx_bound_q[bc] && !marker_in_q[bc]
+                && (next_q[bc] < count_q[bc]);
+    take_marker  = bin_enable && any_take && room && ctx_bound_q[bc] && !marker_in_q[bc]
+                && (next_q[bc] == count_q[bc]);
+
+    oldest_valid = (commit_q[bc] != next_q[bc]) || (marker_in_q[bc] && !marker_gone_q[bc]);
+    oldest_eop   = (commit_q[bc] == next_q[bc]) && marker_in_q[bc] && !marker_gone_q[bc];
+    oldest_seq   = SEQ_W'(commit_q[bc]);
+    oldest_attr  = heap_cfg.heap_base + ADDR_W'({commit_q[bc] / 4'(RECS_PER_PAGE), 12'd0});
+    last_commit_valid = (commit_q[bc] != '0);
+    last_commit_seq   = SEQ_W'(commit_q[bc] - 1'b1);
+    last_commit_attr  = heap_cfg.heap_base
+                      + ADDR_W'({(commit_q[bc] - 1'b1) / 4'(RECS_PER_PAGE), 12'd0});
+
+    // Tile entries of the oldest triangle, lowest tile first
+    remaining  = mask_q[bc][commit_q[bc][2:0]] & ~written_q[bc];
+    write_tile = remaining[0] ? 2'd0 : remaining[1] ? 2'd1 : remaining[2] ? 2'd2 : 2'd3;
+    write_now  = live_q[bc] && !fence && !bin_drop && (commit_q[bc] != next_q[bc])
+              && (remaining != '0) && any_write;
+    commit_now = live_q[bc] && !fence && !bin_drop && (commit_q[bc] != next_q[bc])
+              && (remaining == '0) && any_commit;
+    eop_done   = live_q[bc] && !fence && !bin_drop && oldest_eop && marker_told_q[bc]
+              && any_commit && !flush_pend_q;
+    tail_flush_done = flush_pend_q && any_flush_done;
+  end
+
+  assign eop_accepted = eop_pulse_q;
+  assign lw_idle      = any_lw_idle && !flush_pend_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_q        <= '0;
+      commit_q      <= '0;
+      written_q     <= '0;
+      marker_in_q   <= '0;
+      marker_told_q <= '0;
+      marker_gone_q <= '0;
+      eop_pulse_q   <= 1'b0;
+      live_q        <= '1;
+      tail_q        <= '0;
+      mem_q         <= '0;
+      tepoch_q      <= '0;
+      flush_pend_q  <= 1'b0;
+    end else begin
+      eop_pulse_q <= take_marker;
+
+      if (take_prim) next_q[bc] <= next_q[bc] + 1'b1;
+      if (take_marker) marker_in_q[bc] <= 1'b1;
+      if (eop_pulse_q) marker_told_q[bc] <= 1'b1;
+
+      // Entry into the tail cache, starting a new list in a new epoch
+      if (write_now) begin
+        written_q[bc][write_tile] <= 1'b1;
+        if (tepoch_q[bc][write_tile] != epoch[bc][EPOCH_TAG-1:0]) begin
+          tepoch_q[bc][write_tile] <= epoch[bc][EPOCH_TAG-1:0];
+          mem_q[bc][write_tile]    <= '0;
+          tail_q[bc][write_tile]   <= prim_set_t'(1) << commit_q[bc][2:0];
+        end else begin
+          tail_q[bc][write_tile][commit_q[bc][2:0]] <= 1'b1;
+        end
+      end
+
+      if (commit_now) begin
+        commit_q[bc]  <= commit_q[bc] + 1'b1;
+        written_q[bc] <= '0;
+      end
+
+      // Evictions at any time, full write-back on a flush or the marker
+      for (int t = 0; t < TILES; t++) begin
+        if (any_evict[t] || tail_flush_done || eop_done) begin
+          if (!(write_now && write_tile == 2'(t))) begin
+            mem_q[bc][t]  <= mem_q[bc][t] | tail_q[bc][t];
+            tail_q[bc][t] <= '0;
+          end
+        end
+      end
+      if (eop_done) marker_gone_q[bc] <= 1'b1;
+      if (tail_flush) flush_pend_q <= 1'b1;
+      else if (tail_flush_done) flush_pend_q <= 1'b0;
+
+      // Fence: the pipeline is emptied without writing, and the partly
+      // written triangle is written again from its first tile after replay
+      if (fence) begin
+        live_q[bc]    <= 1'b0;
+        written_q[bc] <= '0;
+      end
+      if (replay) live_q[bc] <= 1'b1;
+
+      // Abort: the replay buffer and tail cache are dropped
+      if (bin_drop) begin
+        commit_q[bc]  <= next_q[bc] + 4'(take_prim);
+        written_q[bc] <= '0;
+        tail_q[bc]    <= '0;
+      end
+
+      // A new pass starts with empty counters
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (bind_now[c]) begin
+          next_q[c]        <= '0;
+          commit_q[c]      <= '0;
+          written_q[c]     <= '0;
+          marker_in_q[c]   <= 1'b0;
+          marker_told_q[c] <= 1'b0;
+          marker_gone_q[c] <= 1'b0;
+          live_q[c]        <= 1'b1;
+          tail_q[c]        <= '0;
+        end
+      end
+    end
+  end
+
+  assign setup_drained = any_drained;
+
+  // ---------------------------------------------------------------------------
+  // Heap manager: free handshake and rebuild
+  // ---------------------------------------------------------------------------
+  logic free_out_q;
+  logic rebuilding_q;
+
+  assign free_done  = free_out_q && any_free_done;
+  assign heap_ready = any_heap_ready || !rebuilding_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_out_q   <= 1'b0;
+      rebuilding_q <= 1'b0;
+    end else begin
+      if (free_valid && any_free_ready) free_out_q <= 1'b1;
+      else if (free_done) free_out_q <= 1'b0;
+      if (rebuild) rebuilding_q <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && free_out_q) assume (!any_free_ready);
+  end
+
+  // ---------------------------------------------------------------------------
+  // List reader
+  // ---------------------------------------------------------------------------
+  logic                 scan_act_q;
+  logic [  CTX_W-1:0]   scan_ctx_q;
+  logic                 scan_partial_q;
+  logic [  SEQ_W-1:0]   scan_fence_q;
+  logic [EPOCH_TAG-1:0] scan_epoch_q;
+  logic [        2:0]   scan_next_q;
+  logic [TILES-1:0][1:0] go_fifo_q;
+  logic [        2:0]   go_count_q;
+
+  prim_set_t [TILES-1:0] listed;
+  tile_set_t             visit;
+  logic                  found_any;
+  logic      [      1:0] found_tile;
+  logic                  later_any;
+  logic                  found_take;
+  logic                  go_take;
+
+  always_comb begin
+    for (int t = 0; t < TILES; t++) begin
+      listed[t] = '0;
+      if (tepoch_q[scan_ctx_q][t] == scan_epoch_q) begin
+        for (int p = 0; p < PRIMS; p++) begin
+          if (mem_q[scan_ctx_q][t][p] && (!scan_partial_q || SEQ_W'(p) < scan_fence_q)) begin
+            listed[t][p] = 1'b1;
+          end
+        end
+      end
+      visit[t] = (3'(t) >= scan_next_q) && (!scan_partial_q || (listed[t] != '0));
+    end
+    found_any  = visit != '0;
+    found_tile = visit[0] ? 2'd0 : visit[1] ? 2'd1 : visit[2] ? 2'd2 : 2'd3;
+    later_any  = (visit & ~(tile_set_t'(1) << found_tile)) != '0;
+
+    scan_ready           = !scan_act_q && any_scan_ready;
+    found_valid          = scan_act_q && found_any && any_found;
+    found                = '0;
+    found.tile           = TILE_IDX_W'(found_tile);
+    found.tile_x         = TILE_COORD_W'(found_tile[0]);
+    found.tile_y         = TILE_COORD_W'(found_tile[1]);
+    found.has_list       = listed[found_tile] != '0;
+    found.last           = !later_any;
+    found_take           = found_valid && found_ready;
+    scan_done            = scan_act_q && !found_any;
+    go_ready             = (go_count_q != '0) && any_go_ready;
+    go_take              = go_valid && go_ready;
+    lr_idle              = any_lr_idle && !scan_act_q && !scan_valid && (go_count_q == '0);
+  end
+
+  // A found tile is held until taken
+  logic       found_held_q;
+  logic [1:0] found_held_tile_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      found_held_q <= 1'b0;
+    end else begin
+      found_held_q      <= found_valid && !found_ready;
+      found_held_tile_q <= found_tile;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && found_held_q) assume (any_found);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_act_q <= 1'b0;
+      go_count_q <= '0;
+    end else begin
+      if (scan_valid && scan_ready) begin
+        scan_act_q     <= 1'b1;
+        scan_ctx_q     <= scan.ctx;
+        scan_partial_q <= scan.partial;
+        scan_fence_q   <= scan.fence_seq;
+        scan_epoch_q   <= scan.epoch[EPOCH_TAG-1:0];
+        scan_next_q    <= '0;
+      end else if (scan_done) begin
+        scan_act_q <= 1'b0;
+      end
+      if (found_take) begin
+        scan_next_q <= 3'(found_tile) + 1'b1;
+      end
+      if (go_take) begin
+        for (int k = 0; k < TILES - 1; k++) go_fifo_q[k] <= go_fifo_q[k+1];
+      end
+      if (found_take) begin
+        go_fifo_q[go_count_q-3'(go_take)] <= found_tile;
+      end
+      go_count_q <= go_count_q + 3'(found_take) - 3'(go_take);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Load, store and the ordering buffer
+  // ---------------------------------------------------------------------------
+  logic [NUM_SLOTS-1:0] loading_q;
+  logic [NUM_SLOTS-1:0] shading_q;
+  logic [NUM_SLOTS-1:0] storing_q;
+
+  assign ld_ready   = any_ld_ready;
+  assign st_ready   = any_st_ready;
+  assign ld_done    = any_ld_done && loading_q[any_ld_slot];
+  assign st_done    = any_st_done && storing_q[any_st_slot];
+  assign quads_done = any_quads_done && shading_q[any_quads_slot];
+  assign ldst_idle  = any_ldst_idle && (loading_q == '0) && (storing_q == '0) && !ld_valid
+                   && !st_valid;
+  assign order_idle = any_order_idle && (shading_q == '0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loading_q <= '0;
+      shading_q <= '0;
+      storing_q <= '0;
+    end else begin
+      if (ld_valid && ld_ready) loading_q[ld_job.slot] <= 1'b1;
+      if (ld_done) loading_q[any_ld_slot] <= 1'b0;
+      if (go_take) shading_q[go_slot] <= 1'b1;
+      if (quads_done) shading_q[any_quads_slot] <= 1'b0;
+      if (st_valid && st_ready) storing_q[st_job.slot] <= 1'b1;
+      if (st_done) storing_q[any_st_slot] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory: in-order write and read responses, at most one error per run
+  // ---------------------------------------------------------------------------
+  logic [AXQ-1:0][AXI_ID_W-1:0] wq_id_q;
+  logic [    2:0]               wq_count_q;
+  logic [    2:0]               wq_data_q;
+  logic [AXQ-1:0][AXI_ID_W-1:0] rq_id_q;
+  logic [AXQ-1:0][       7:0]   rq_len_q;
+  logic [    2:0]               rq_count_q;
+  logic [    7:0]               rq_beat_q;
+  logic                         error_used_q;
+  logic                         aw_take;
+  logic                         w_last_take;
+  logic                         b_take;
+  logic                         ar_take;
+  logic                         r_take;
+  logic                         bus_err;
+
+  assign bus_err = any_bus_err && !error_used_q;
+
+  always_comb begin
+    axi_rsp          = '0;
+    axi_rsp.aw_ready = any_aw_ready && (wq_count_q != 3'(AXQ));
+    axi_rsp.w_ready  = any_w_ready;
+    axi_rsp.ar_ready = any_ar_ready && (rq_count_q != 3'(AXQ));
+    axi_rsp.b_valid  = (wq_data_q != '0) && any_b_valid;
+    axi_rsp.b.id     = wq_id_q[0];
+    axi_rsp.b.resp   = bus_err ? RESP_SLVERR : RESP_OKAY;
+    axi_rsp.r_valid  = (rq_count_q != '0) && any_r_valid;
+    axi_rsp.r.id     = rq_id_q[0];
+    axi_rsp.r.data   = any_r_data;
+    axi_rsp.r.resp   = bus_err ? RESP_SLVERR : RESP_OKAY;
+    axi_rsp.r.last   = (rq_beat_q == rq_len_q[0]);
+
+    aw_take     = axi_req.aw_valid && axi_rsp.aw_ready;
+    w_last_take = axi_req.w_valid && axi_rsp.w_ready && axi_req.w.last;
+    b_take      = axi_rsp.b_valid && axi_req.b_ready;
+    ar_take     = axi_req.ar_valid && axi_rsp.ar_ready;
+    r_take      = axi_rsp.r_valid && axi_req.r_ready;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq_count_q   <= '0;
+      wq_data_q    <= '0;
+      rq_count_q   <= '0;
+      rq_beat_q    <= '0;
+      error_used_q <= 1'b0;
+    end else begin
+      if (b_take) begin
+        for (int k = 0; k < AXQ - 1; k++) wq_id_q[k] <= wq_id_q[k+1];
+      end
+      if (aw_take) wq_id_q[wq_count_q-3'(b_take)] <= axi_req.aw.id;
+      wq_count_q <= wq_count_q + 3'(aw_take) - 3'(b_take);
+      wq_data_q  <= wq_data_q + 3'(w_last_take) - 3'(b_take);
+
+      if (r_take && axi_rsp.r.last) begin
+        for (int k = 0; k < AXQ - 1; k++) begin
+          rq_id_q[k]  <= rq_id_q[k+1];
+          rq_len_q[k] <= rq_len_q[k+1];
+        end
+      end
+      if (ar_take) begin
+        rq_id_q[rq_count_q-3'(r_take && axi_rsp.r.last)]  <= axi_req.ar.id;
+        rq_len_q[rq_count_q-3'(r_take && axi_rsp.r.last)] <= axi_req.ar.len;
+      end
+      rq_count_q <= rq_count_q + 3'(ar_take) - 3'(r_take && axi_rsp.r.last);
+      if (r_take) rq_beat_q <= axi_rsp.r.last ? '0 : rq_beat_q + 1'b1;
+
+      if ((b_take || r_take) && bus_err) error_used_q <= 1'b1;
+      if (err_in[0].valid || any_heap_error) error_used_q <= 1'b1;
+    end
+  end
+
+  // Write data follows its address, so the data count never passes it
+  always @(*) begin
+    if (rst_n) assume (!(w_last_take && (wq_data_q == wq_count_q) && !aw_take));
+  end
+
+  // Error reports of other units and heap bookkeeping errors share the budget
+  always_comb begin
+    err_in          = '0;
+    err_in[0].valid = any_err_valid && !error_used_q;
+    err_in[0].code  = ERR_BUS;
+    err_in[0].cls   = any_err_heap ? CLS_HEAP : CLS_LIST_WRITE;
+    err_in[0].resp  = RESP_SLVERR;
+    err_in[0].ctx   = any_err_ctx;
+  end
+
+  always @(*) begin
+    if (rst_n && error_used_q) assume (!any_heap_error);
+    if (rst_n && !ctx_bound_q[any_err_ctx]) assume (!any_err_valid);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard: each primitive-tile pair rendered exactly once
+  // ---------------------------------------------------------------------------
+  // A go hands the list reader one tile, and the list reader then renders the
+  // triangles of that tile's list that pass the scan's fence filter.
+  tile_set_t [NUM_CTX-1:0][PRIMS-1:0] rendered_q;
+  logic      [  SEQ_W-1:0]            partial_fence_q;
+  logic      [        1:0]            go_tile;
+  logic      [NUM_CTX-1:0]            partial_q;
+  logic      [NUM_CTX-1:0]            final_q;
+
+  assign go_tile = go_fifo_q[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rendered_q <= '0;
+      partial_q  <= '0;
+      final_q    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (bind_now[c]) rendered_q[c] <= '0;
+        partial_q[c] <= ctx_state[c] == 4'(CS_PARTIAL);
+        final_q[c]   <= ctx_state[c] == 4'(CS_FINAL);
+      end
+      if (go_take) begin
+        for (int p = 0; p < PRIMS; p++) begin
+          if (listed[go_tile][p]) rendered_q[scan_ctx_q][p][go_tile] <= 1'b1;
+        end
+      end
+      if (scan_valid && scan_ready && scan.partial) partial_fence_q <= scan.fence_seq;
+    end
+  end
+
+  // Pairs the tile handed over by a go must render: below N for a partial
+  // render, and every pair not rendered yet for the final render
+  prim_set_t due;
+
+  always_comb begin
+    due = '0;
+    for (int p = 0; p < PRIMS; p++) begin
+      if (4'(p) < count_q[scan_ctx_q] && mask_q[scan_ctx_q][p][go_tile]
+          && !rendered_q[scan_ctx_q][p][go_tile]
+          && (!scan_partial_q || SEQ_W'(p) < scan_fence_q)) begin
+        due[p] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Never twice, and nothing due left out of the tile
+      if (go_take) begin
+        for (int p = 0; p < PRIMS; p++) begin
+          assert (!(listed[go_tile][p] && rendered_q[scan_ctx_q][p][go_tile]));
+        end
+        if (!ctx_abort[scan_ctx_q]) begin
+          assert (listed[go_tile] == due);
+        end
+      end
+
+      for (int c = 0; c < NUM_CTX; c++) begin
+        // A partial render covers every binned pair below its fence
+        if (partial_q[c] && ctx_state[c] == 4'(CS_FREEING)) begin
+          for (int p = 0; p < PRIMS; p++) begin
+            if (SEQ_W'(p) < partial_fence_q && 4'(p) < count_q[c]) begin
+              assert (rendered_q[c][p] == mask_q[c][p]);
+            end
+          end
+        end
+        // The final render leaves no binned pair unrendered
+        if (final_q[c] && ctx_state[c] == 4'(CS_RELEASE)) begin
+          for (int p = 0; p < PRIMS; p++) begin
+            if (4'(p) < count_q[c]) begin
+              assert (rendered_q[c][p] == mask_q[c][p]);
+            end
+          end
+        end
+      end
+
+      // Harness queue limits
+      assert (!(aw_take && wq_count_q == 3'(AXQ)));
+      assert (!(ar_take && rq_count_q == 3'(AXQ)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] flushed_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (bind_now[c]) flushed_q[c] <= 1'b0;
+        if (partial_q[c] && ctx_state[c] == 4'(CS_FREEING)) flushed_q[c] <= 1'b1;
+      end
+    end
+  end
+
+`ifndef TPZ_TWIN
+  // A tile of a partial render and of a final render handed over, within
+  // the bounded depth
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (go_take && scan_partial_q && listed[go_tile] != '0);
+      cover (go_take && !scan_partial_q && listed[go_tile] != '0);
+    end
+  end
+`endif
+
+`ifdef TPZ_DEEP
+  // End of a partial render and of a final render, beyond the bounded depth
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (partial_q[0] && ctx_state[0] == 4'(CS_FREEING) && partial_fence_q != '0);
+      cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && count_q[0] != '0
+             && mask_q[0][0] != '0);
+      cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && flushed_q[0]);
+    end
+  end
+`endif
+
+`ifdef TPZ_TWIN
+  // ---------------------------------------------------------------------------
+  // Second copy: a partial render never waits on the heap
+  // ---------------------------------------------------------------------------
+  // Both copies see the same inputs until a context of the first enters
+  // PARTIAL. From then on the second copy gets heap inputs of its own, and
+  // the context and every render output must stay equal in both copies up to
+  // and including the clock in which PARTIAL is left. Heap errors stay shared
+  // because they abort the pass, which is no wait.
+  logic                          window_q;
+  logic                          window_done_q;
+  logic        [  CTX_W-1:0]     window_ctx_q;
+  logic        [NUM_CTX-1:0]     partial_now;
+  logic                          open_now;
+  logic                          alt_free_out_q;
+  logic                          alt_rebuilding_q;
+  logic        [NUM_CTX-1:0]     alt_overflow_in;
+  logic                          alt_resume_in;
+  logic                          alt_free_ready_in;
+  logic                          alt_free_done_in;
+  logic                          alt_heap_ready_in;
+  logic        [NUM_CTX-1:0][3:0] alt_state;
+  logic                          alt_scan_valid;
+  scan_cmd_t                     alt_scan;
+  logic                          alt_found_ready;
+  logic                          alt_go_valid;
+  logic        [ SLOT_W-1:0]     alt_go_slot;
+  logic                          alt_ld_valid;
+  tile_job_t                     alt_ld_job;
+  logic                          alt_st_valid;
+  tile_job_t                     alt_st_job;
+  logic        [  CTX_W-1:0]     alt_render_ctx;
+  axi_hp_req_t                   alt_axi_req;
+  logic                          alt_free_valid;
+  logic                          alt_rebuild;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) partial_now[c] = ctx_state[c] == 4'(CS_PARTIAL);
+    open_now = !window_done_q && (window_q || (partial_now != '0));
+    alt_overflow_in   = open_now ? alt_overflow : any_overflow;
+    alt_resume_in     = open_now ? alt_resume_ok : any_resume_ok;
+    alt_free_ready_in = open_now ? alt_free_ready : any_free_ready;
+    alt_free_done_in  = (open_now ? alt_free_done : any_free_done) && alt_free_out_q;
+    alt_heap_ready_in = (open_now ? alt_heap_ready : any_heap_ready) || !alt_rebuilding_q;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_q         <= 1'b0;
+      window_done_q    <= 1'b0;
+      window_ctx_q     <= '0;
+      alt_free_out_q   <= 1'b0;
+      alt_rebuilding_q <= 1'b0;
+    end else begin
+      if (!window_q && !window_done_q && partial_now != '0) begin
+        window_q     <= 1'b1;
+        window_ctx_q <= partial_now[1] ? CTX_W'(1) : CTX_W'(0);
+      end
+      if (window_q && !partial_now[window_ctx_q]) begin
+        window_q      <= 1'b0;
+        window_done_q <= 1'b1;
+      end
+      if (alt_free_valid && alt_free_ready_in) alt_free_out_q <= 1'b1;
+      else if (alt_free_done_in) alt_free_out_q <= 1'b0;
+      if (alt_rebuild) alt_rebuilding_q <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && alt_free_out_q) assume (!alt_free_ready_in);
+  end
+
+  tpz_pass_seq #(
+      .NUM_ERR(1)
+  ) u_alt (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .heap_cfg_i         (heap_cfg),
+      .ctx_cfg_i          (ctx_cfg),
+      .ctx_bound_i        (ctx_bound_q),
+      .ctx_pass_i         (ctx_pass_q),
+      .ctx_desc_i         ('0),
+      .ctx_part_i         (ctx_part),
+      .ctx_release_o      (),
+      .ctx_state_o        (alt_state),
+      .pass_done_o        (),
+      .epoch_wr_i         (1'b0),
+      .epoch_wr_ctx_i     ('0),
+      .epoch_wr_data_i    ('0),
+      .epoch_o            (),
+      .err_i              (err_in),
+      .bin_ctx_o          (),
+      .bin_enable_o       (),
+      .bin_drop_o         (),
+      .fence_o            (),
+      .replay_o           (),
+      .eop_accepted_i     (eop_accepted),
+      .setup_drained_i    (setup_drained),
+      .oldest_valid_i     (oldest_valid),
+      .oldest_eop_i       (oldest_eop),
+      .oldest_seq_i       (oldest_seq),
+      .oldest_attr_i      (oldest_attr),
+      .last_commit_valid_i(last_commit_valid),
+      .last_commit_seq_i  (last_commit_seq),
+      .last_commit_attr_i (last_commit_attr),
+      .pipe_flush_o       (),
+      .epoch_change_o     (),
+      .tail_flush_o       (),
+      .tail_flush_done_i  (tail_flush_done),
+      .eop_done_i         (eop_done),
+      .lw_idle_i          (lw_idle),
+      .res_start_o        (),
+      .res_valid_i        (1'b0),
+      .res_ready_o        (),
+      .res_i              ('0),
+      .res_done_i         (1'b0),
+      .heap_ready_i       (alt_heap_ready_in),
+      .ctx_hold_o         (),
+      .ctx_abort_o        (),
+      .low_mark_off_o     (),
+      .overflow_i         (alt_overflow_in),
+      .resume_ok_i        (alt_resume_in),
+      .free_valid_o       (alt_free_valid),
+      .free_ready_i       (alt_free_ready_in),
+      .free_o             (),
+      .free_done_i        (alt_free_done_in),
+      .rebuild_o          (alt_rebuild),
+      .heap_error_i       (any_heap_error),
+      .render_ctx_o       (alt_render_ctx),
+      .render_pass_o      (),
+      .scan_valid_o       (alt_scan_valid),
+      .scan_ready_i       (scan_ready),
+      .scan_o             (alt_scan),
+      .scan_done_i        (scan_done),
+      .found_valid_i      (found_valid),
+      .found_ready_o      (alt_found_ready),
+      .found_i            (found),
+      .go_valid_o         (alt_go_valid),
+      .go_ready_i         (go_ready),
+      .go_slot_o          (alt_go_slot),
+      .lr_idle_i          (lr_idle),
+      .ld_valid_o         (alt_ld_valid),
+      .ld_ready_i         (ld_ready),
+      .ld_job_o           (alt_ld_job),
+      .ld_done_i          (ld_done),
+      .ld_done_slot_i     (any_ld_slot),
+      .st_valid_o         (alt_st_valid),
+      .st_ready_i         (st_ready),
+      .st_job_o           (alt_st_job),
+      .st_done_i          (st_done),
+      .st_done_slot_i     (any_st_slot),
+      .ldst_idle_i        (ldst_idle),
+      .drained_i          (quads_done),
+      .drained_slot_i     (any_quads_slot),
+      .order_idle_i       (order_idle),
+      .axi_req_o          (alt_axi_req),
+      .axi_rsp_i          (axi_rsp),
+      .err_o              (),
+      .tile_done_o        (),
+      .flush_o            (),
+      .fence_event_o      (),
+      .fence_pass_o       (),
+      .fence_seq_o        ()
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && window_q) begin
+      assert (alt_state[window_ctx_q] == ctx_state[window_ctx_q]);
+      assert (alt_render_ctx == render_ctx);
+      assert (alt_scan_valid == scan_valid);
+      assert (!scan_valid || alt_scan == scan);
+      assert (alt_found_ready == found_ready);
+      assert (alt_go_valid == go_valid);
+      assert (!go_valid || alt_go_slot == go_slot);
+      assert (alt_ld_valid == ld_valid);
+      assert (!ld_valid || alt_ld_job == ld_job);
+      assert (alt_st_valid == st_valid);
+      assert (!st_valid || alt_st_job == st_job);
+      assert (alt_axi_req.ar_valid == axi_req.ar_valid);
+      assert (alt_axi_req.aw_valid == axi_req.aw_valid);
+      assert (alt_axi_req.w_valid == axi_req.w_valid);
+    end
+  end
+
+  // The partial render issues its scan after the heap inputs of the two
+  // copies have differed
+  logic heap_split_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      heap_split_q <= 1'b0;
+    end else if (open_now && (alt_overflow != any_overflow || alt_resume_ok != any_resume_ok
+                              || alt_free_ready != any_free_ready
+                              || alt_free_done != any_free_done
+                              || alt_heap_ready != any_heap_ready)) begin
+      heap_split_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (window_q && heap_split_q && scan_valid && scan_ready);
+    end
+  end
+`endif
+
+endmodule
