@@ -17,7 +17,7 @@ cover: depth 24
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
