@@ -86,6 +86,10 @@ synth:
 model:
 	@bash $(TPZ_ROOT)/dv/protocol/run_models.sh
 
+# -----------------------------------------------------------------------------
+# Proofs, and the same properties in the unit testbenches
+# -----------------------------------------------------------------------------
+.PHONY: formal
 formal:
 	@bash $(TPZ_ROOT)/formal/run.sh
 
