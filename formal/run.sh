@@ -83,8 +83,7 @@ for entry in "${tasks[@]}"; do
       detail="bounded, $depth steps"
       ;;
     cover)
-      reached=$(grep -i -o -E 'reached cover statement .* at [^ ]+' "$log" \
-        | sed 's/.* at //' | sort -u | wc -l)
+      reached=$(grep -c -E 'summary: +reached cover statement' "$log")
       detail="$reached covers by $depth"
       ;;
     prove)
