@@ -330,3 +330,179 @@ The limitations of the model and the flow are listed in the table below.
                                               an unlimited heap must be given as
                                               counts
    =========================================  ====================================
+
+8.9 Formal Proofs
+=================
+
+The properties that simulation finds hardest to break are proved with
+SymbiYosys on the units that hold them, at 4 tiles, 8 primitives and 6
+pages. Each unit is wrapped in a harness (``formal/*/tpz_*_formal.sv``)
+that drives its inputs freely within the rules of its interfaces and keeps
+the shadow state that the properties need. ``make formal`` runs every proof
+task in parallel, each under a wall-clock limit of 450 s, and then runs the
+same properties in simulation (section 8.9.3). A failed, timed-out or
+undecided task fails the target, and so does a failed simulation run.
+
+The whole run must finish within about 8 minutes on 8 cores. The figures in
+this section come from one run of ``make formal`` on a machine shared with
+other jobs, with the task limit raised to 3000 s (``LIMIT=3000``). That run
+took about 19 minutes of wall time, and its longest task took 361 s of
+processor time. On 8 free cores the run is therefore expected to take about
+7 minutes, but this has not been measured. Under the default limit of
+450 s, six of the eight tasks would have timed out on the shared machine.
+
+8.9.1 Properties
+----------------
+
+The requirement names four properties, proved at the depths below:
+
+- no page is ever held twice or lost, including after an abort (page
+  ownership);
+- each primitive-tile pair is rasterized exactly once across any number of
+  flushes (exactly once);
+- retire order at each sample follows sequence (retire order);
+- a partial render never waits on the heap (no heap wait).
+
+The proofs are listed in the table below. Every proof is bounded. It holds
+for every input sequence up to the stated depth in clock steps, counted from
+the first step of reset, and says nothing past it. The processor time is
+that of one task in ``make formal``.
+
+.. table:: Proofs
+
+   ==============  =====  ======  =====  ============================================
+   Property        Depth  Result  CPU s  Unit and size
+   ==============  =====  ======  =====  ============================================
+   page ownership  20     PASS    180    heap manager, 6 pages, two contexts, a
+                                         64-word memory with one bus error
+   exactly once    31     PASS    361    pass sequencer, 2x2 tiles, up to 8
+                                         primitives a pass, 6 pages, one bus error
+   retire order    20     PASS    300    ordering buffer, 4 tags, 2 positions, one
+                                         quad a clock
+   no heap wait    28     PASS    301    two pass sequencers, as above
+   ==============  =====  ======  =====  ============================================
+
+Page ownership is checked against a shadow owner for every page, set by a
+grant and cleared by a return. A grant must take a page in range that no log
+holds, and a return must give back a page held by the log that returns it.
+While the heap runs, the free count plus the pages held must equal the page
+count. When a free of a whole list log, vertex log or context completes, no
+page of the named logs may still be held. This includes a context that was
+aborted when its free was accepted. A rebuild clears the shadow.
+
+Exactly-once rendering is checked against a scoreboard of the pairs handed
+to the list reader. The harness models the replay buffer (two entries), the
+tail cache with evictions at any time, the epochs of the table entries and a
+list reader that applies the fence filter. Every tile handed over must list
+exactly the pairs still due, below N in a partial render and all the rest in
+the final render, and no pair twice. At the end of a partial render every
+pair below N must have been rendered, and at the end of the final render
+every binned pair.
+
+Retire order is checked per quad position, which holds every sample of the
+quad. A quad must retire only after its own result, at its own position, and
+only when every older quad at that position has written back.
+
+The partial render is shown not to wait on the heap by running two copies of
+the sequencer on the same inputs. From the clock in which a context enters
+PARTIAL, the second copy gets heap inputs of its own (overflow, resume, free
+handshake and heap ready). Its context state, render commands, list-reader,
+load and store commands and memory requests must equal those of the first
+copy up to the clock in which PARTIAL is left. Heap errors stay shared,
+because they abort the pass.
+
+8.9.2 Reachability
+------------------
+
+Each proof has cover statements that show the interesting states are
+reachable. They are listed in the table below, with the step in which the
+cover task of ``make formal`` reached each one.
+
+.. table:: Cover statements
+
+   =====  ====  ==========================================================
+   Unit   Step  Cover
+   =====  ====  ==========================================================
+   heap   16    heap ready with no free page (overflow)
+   heap   10    a free completes
+   heap   14    an aborted context holding pages is freed
+   heap   16    an aborted context is freed, then the heap cleared
+   heap   18    heap ready again after a bookkeeping error
+   order  18    a quad retires whose result returned before the older quad
+                at its position wrote back (out-of-order return)
+   pass   25    a final-render tile handed over
+   pass   28    a partial-render tile below the fence handed over
+   pass   25    a partial render issues its scan after the heap inputs of
+                the two copies have differed
+   =====  ====  ==========================================================
+
+8.9.3 Properties in Simulation
+------------------------------
+
+Each property is also written as concurrent assertions and bound into the
+unit testbenches of the heap manager, the ordering buffer and the pass
+sequencer. ``formal/sim.sh`` adds the files of ``formal/*/sim.f`` to each
+testbench's own file list and runs it in both builds with seed 1. The heap
+and ordering checks keep the proof's shadow state at full size. The
+sequencer check states the same two properties at the sequencer's ports: the
+fence lies above every committed triangle and at the oldest uncommitted one,
+the partial scan filters at the fence, the replay follows the epoch advance,
+and every found tile is rendered and stored. A partial render must make no
+free request, keep the page port closed, and start and end within five
+clocks once the back end is idle, whatever the heap does. A run passes when
+the simulator reports no error and every checker has seen at least one event
+of each kind it counts.
+
+The runs are listed in the table below, as measured by ``make formal``.
+
+.. table:: Simulation runs
+
+   ===========  =====  ===================================================  ======
+   Testbench    Build  Checked                                              Result
+   ===========  =====  ===================================================  ======
+   tb_heap      base   1027 grants, 832 returns, 28 free requests           PASS
+   tb_heap      wide   1027 grants, 832 returns, 28 free requests           PASS
+   tb_order     base   16225 retire beats                                   PASS
+   tb_order     wide   22626 retire beats                                   PASS
+   tb_pass_seq  base   28 fences, 28 partial scans, 28 partial-render ends  PASS
+   tb_pass_seq  wide   28 fences, 28 partial scans, 28 partial-render ends  PASS
+   ===========  =====  ===================================================  ======
+
+Each checker was run once against a copy of the RTL with a deliberate test
+bug, and failed the run. The bugs are listed in the table below.
+
+.. table:: Deliberate test bugs
+
+   ======================  =======================================  =========================
+   Copy of                 Bug                                      Failing assertion
+   ======================  =======================================  =========================
+   ``tpz_order.sv``        retire ignores the head of its position  ``a_retire_order``
+   ``tpz_heap_log.sv``     a context free ends after the list log   ``a_free_complete``
+   ``tpz_pass_render.sv``  partial scan filters at N + 1            ``a_once_partial_filter``
+   ``tpz_pass_ctx.sv``     partial render starts only on resume     ``a_nowait_start``
+   ======================  =======================================  =========================
+
+8.9.4 Limits
+------------
+
+The proofs leave the following out:
+
+- The end-of-render checks of exactly-once rendering are not reached within
+  the depth of 31, so they hold vacuously, and only the per-tile check is
+  proved. A cover task for the end of each render (``once_deep``) is kept
+  out of ``make formal``, and it has not been run to completion.
+- The first partial-render tile is handed over at step 28, so within the
+  depth a pass reaches its first flush at most. More flushes of one pass
+  are exercised in simulation only.
+- The twin proof covers the first clocks of the first partial render of a
+  run, up to its scan. A tile handed over inside the window needs more than
+  28 steps.
+- A free of the vertex pages below a kept page is checked by the page count
+  alone, not against the pages it should return.
+- The heap proof runs the free-stack cache at a reduced size (two lines of
+  four pages instead of eight of sixteen, and a spill limit of two instead
+  of four) and allows one bus error in a run.
+- The ordering proof has one colour target, so one beat a quad, and the
+  Base build's one quad a clock.
+- The heap testbench never frees an aborted context that holds pages, so the
+  abort case of page ownership is proved but not exercised in simulation.
