@@ -70,9 +70,12 @@ for entry in "${tasks[@]}"; do
   cpu=$(awk -v u="${user:-0}" -v s="${system:-0}" 'BEGIN { printf "%d", u + s }')
   wall=${wall%.*}
 
+  # The solvers of a killed task are not counted, so its processor time is
+  # not known
   result=UNKNOWN
   if [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
     result=TIMEOUT
+    cpu=-
   elif [ -f "$dir/status" ]; then
     result=$(awk '{print $1; exit}' "$dir/status")
   fi
