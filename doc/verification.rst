@@ -348,8 +348,9 @@ this section come from one run of ``make formal`` on a machine shared with
 other jobs, with the task limit raised to 3000 s (``LIMIT=3000``). That run
 took about 19 minutes of wall time, and its longest task took 361 s of
 processor time. On 8 free cores the run is therefore expected to take about
-7 minutes, but this has not been measured. Under the default limit of
-450 s, six of the eight tasks would have timed out on the shared machine.
+7 minutes, but this has not been measured. A run under the default limit
+on the same shared machine took 457 s and failed, because five of the eight
+tasks timed out.
 
 8.9.1 Properties
 ----------------
