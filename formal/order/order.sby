@@ -17,7 +17,7 @@ cover: depth 24
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

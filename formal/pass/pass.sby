@@ -22,8 +22,8 @@ once_deep: mode cover
 once_deep: depth 70
 
 [engines]
-once_bmc: smtbmc yices
-wait_bmc: smtbmc yices
+once_bmc: smtbmc bitwuzla
+wait_bmc: smtbmc bitwuzla
 once_cover: smtbmc yices
 wait_cover: smtbmc yices
 once_deep: smtbmc yices
