@@ -345,12 +345,12 @@ undecided task fails the target, and so does a failed simulation run.
 
 The whole run must finish within about 8 minutes on 8 cores. The figures in
 this section come from one run of ``make formal`` on a machine shared with
-other jobs, with the task limit raised to 3000 s (``LIMIT=3000``). That run
-took about 19 minutes of wall time, and its longest task took 361 s of
-processor time. On 8 free cores the run is therefore expected to take about
-7 minutes, but this has not been measured. A run under the default limit
-on the same shared machine took 457 s and failed, because five of the eight
-tasks timed out.
+other jobs, with the task limit raised to 3000 s (``LIMIT=3000``). Every
+task passed, the run took 397 s of wall time, and its longest task took
+389 s of wall time and 316 s of processor time. The next run, with the
+default limit on the same machine under a heavier load, failed because the
+two bounded sequencer tasks reached the limit. The time on 8 free cores has
+not been measured.
 
 8.9.1 Properties
 ----------------
@@ -367,20 +367,20 @@ The requirement names four properties, proved at the depths below:
 The proofs are listed in the table below. Every proof is bounded. It holds
 for every input sequence up to the stated depth in clock steps, counted from
 the first step of reset, and says nothing past it. The processor time is
-that of one task in ``make formal``.
+that of each task in that run.
 
 .. table:: Proofs
 
    ==============  =====  ======  =====  ============================================
    Property        Depth  Result  CPU s  Unit and size
    ==============  =====  ======  =====  ============================================
-   page ownership  20     PASS    180    heap manager, 6 pages, two contexts, a
+   page ownership  20     PASS    111    heap manager, 6 pages, two contexts, a
                                          64-word memory with one bus error
-   exactly once    31     PASS    361    pass sequencer, 2x2 tiles, up to 8
+   exactly once    31     PASS    250    pass sequencer, 2x2 tiles, up to 8
                                          primitives a pass, 6 pages, one bus error
-   retire order    20     PASS    300    ordering buffer, 4 tags, 2 positions, one
+   retire order    20     PASS    31     ordering buffer, 4 tags, 2 positions, one
                                          quad a clock
-   no heap wait    28     PASS    301    two pass sequencers, as above
+   no heap wait    28     PASS    316    two pass sequencers, as above
    ==============  =====  ======  =====  ============================================
 
 Page ownership is checked against a shadow owner for every page, set by a
