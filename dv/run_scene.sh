@@ -213,6 +213,11 @@ fi
 [ "$status" = PASS ] || fail "$status"
 [ $code -eq 0 ] || fail "simulator exit $code"
 
+# An assertion that fires fails the scene, whatever the testbench reported
+if grep -q -E "^(ERROR|%Error)" "$out/sim.log"; then
+  fail "error messages in ${out#$root/}/sim.log"
+fi
+
 if [ -f "$out/expect.txt" ]; then
   python3 "$root/dv/model/check_scene.py" "$out" || fail "memory image"
 elif [ -d "$source_path" ]; then

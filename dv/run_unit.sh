@@ -21,19 +21,29 @@ mkdir -p "$out"
   sed "s|\${TPZ_ROOT}|$root|g" "$list"
 } > "$out/files.f"
 cd "$out"
+set +e
 case $sim in
   event)
-    "$root/tools/sim.sh" "$out/files.f" "tb_$unit" "$seed" "$@"
+    "$root/tools/sim.sh" "$out/files.f" "tb_$unit" "$seed" "$@" 2>&1 | tee sim.log
+    code=${PIPESTATUS[0]}
     ;;
   verilator)
     verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique \
       -f "$out/files.f" --top-module "tb_$unit" -Mdir obj >build.log 2>&1 \
       || { tail -30 build.log; exit 1; }
-    "./obj/Vtb_$unit" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@"
+    "./obj/Vtb_$unit" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" 2>&1 | tee sim.log
+    code=${PIPESTATUS[0]}
     ;;
   *)
     echo "unknown simulator $sim" >&2
     exit 2
     ;;
 esac
+
+# An assertion that fires fails the test, whatever the testbench reported
+if [ "$code" -eq 0 ] && grep -q -E "^(ERROR|%Error)" sim.log; then
+  echo "run_unit: error messages in the log"
+  code=1
+fi
+exit "$code"
