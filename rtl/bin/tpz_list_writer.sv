@@ -37,6 +37,7 @@ module tpz_list_writer
     input  logic                                      lpage_gnt_i,
     input  logic                                      lpage_fail_i,
     input  logic           [ PAGE_W-1:0]              lpage_i,
+    input  logic                                      pages_freed_i,
     // Memory
     output axi_hp_req_t                               axi_req_o,
     input  axi_hp_rsp_t                               axi_rsp_i,
@@ -225,6 +226,7 @@ module tpz_list_writer
       .lpage_gnt_i  (lpage_gnt_i),
       .lpage_fail_i (lpage_fail_i),
       .lpage_i      (lpage_i),
+      .pages_freed_i(pages_freed_i),
       .busy_o       (append_busy)
   );
 
@@ -370,11 +372,12 @@ module tpz_list_writer
       case (walk_q)
         WK_IDLE: begin
           walk_line_q <= '0;
-          if (eop_at_head && pipe_empty && !eop_done_o) begin
+          // A fence keeps the marker in the replay buffer, so its flush
+          // never starts in the clock of a fence
+          if (eop_at_head && pipe_empty && !eop_done_o && !flush_i) begin
             flush_eop_q <= 1'b1;
             walk_q      <= WK_FLUSH_READ;
           end else if (flush_req_q && pipe_empty && !q_out_valid) begin
-            flush_req_q <= 1'b0;
             flush_eop_q <= 1'b0;
             walk_q      <= WK_FLUSH_READ;
           end else if (res_req_q && pipe_empty) begin
@@ -395,9 +398,10 @@ module tpz_list_writer
           // Every write of the flush, and every earlier eviction, is acknowledged
           if (writes_idle && !walk_push) begin
             walk_q <= WK_IDLE;
-            if (flush_eop_q) begin
+            if (flush_eop_q && !flush_i) begin
               eop_done_o <= 1'b1;
-            end else begin
+            end else if (!flush_eop_q && flush_req_q) begin
+              flush_req_q       <= 1'b0;
               tail_flush_done_o <= 1'b1;
             end
           end
@@ -426,6 +430,11 @@ module tpz_list_writer
         default: walk_q <= WK_IDLE;
       endcase
 
+      // A marker flush cut by a fence ends with no pulse, and the tail flush
+      // that the fence asks for walks every line again
+      if (flush_i) begin
+        flush_eop_q <= 1'b0;
+      end
     end
   end
 

@@ -38,6 +38,7 @@ module tpz_lw_append
     output logic     [      CTX_W-1:0]              lpage_ctx_o,
     input  logic                                    lpage_gnt_i,
     input  logic                                    lpage_fail_i,
+    input  logic                                    pages_freed_i,
     input  logic     [     PAGE_W-1:0]              lpage_i,
     output logic                                    busy_o
 );
@@ -340,7 +341,9 @@ module tpz_lw_append
           spare_valid = 1'b0;
           failed_q[index] <= 1'b0;
         end
-        if (flush_i) begin
+        // Freed pages end the wait, as for the heap's own empty flag,
+        // because a context may resume after an older pass with no fence
+        if (flush_i || pages_freed_i) begin
           failed_q[index] <= 1'b0;
         end
         cur_valid_q[index]   <= cur_valid;

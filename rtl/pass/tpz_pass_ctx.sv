@@ -427,42 +427,52 @@ module tpz_pass_ctx
         // commit, because an entry committed after N was read would be neither
         // rendered nor replayed.
         CS_FENCE: begin
-          case (step_q[c])
-            3'd0: begin
-              fence_now[c] = 1'b1;
-              step_d[c]    = 3'd1;
-            end
-            3'd1: begin
-              step_d[c] = 3'd2;
-            end
-            3'd2: begin
-              if (setup_drained_i) begin
-                // With no triangle in the replay buffer, N follows the last
-                // committed triangle, whose page is kept because the next
-                // record may be written there
-                fence_log_now[c]  = 1'b1;
-                tail_flush_now[c] = 1'b1;
-                keep_all_d[c]     = 1'b0;
-                if (oldest_valid_i && !oldest_eop_i) begin
-                  fence_seq_d[c] = oldest_seq_i;
-                  keep_page_d[c] = PAGE_W'((oldest_attr_i - heap_cfg_i.heap_base) >> 12);
-                end else if (last_commit_valid_i) begin
-                  fence_seq_d[c] = last_commit_seq_i + 1'b1;
-                  keep_page_d[c] = PAGE_W'((last_commit_attr_i - heap_cfg_i.heap_base) >> 12);
-                end else begin
-                  fence_seq_d[c] = '0;
-                  keep_all_d[c]  = 1'b1;
+          // The marker's flush can end in the two clocks before the list
+          // writer sees the fence. The marker then has committed and the pass
+          // is queued, and a replay clears the fence in setup.
+          if ((step_q[c] < 3'd3) && eop_done_i) begin
+            replay_now[c] = (step_q[c] != 3'd0);
+            drain_lw_d[c] = 1'b1;
+            state_d[c]    = CS_QUEUED;
+            step_d[c]     = '0;
+          end else begin
+            case (step_q[c])
+              3'd0: begin
+                fence_now[c] = 1'b1;
+                step_d[c]    = 3'd1;
+              end
+              3'd1: begin
+                step_d[c] = 3'd2;
+              end
+              3'd2: begin
+                if (setup_drained_i) begin
+                  // With no triangle in the replay buffer, N follows the last
+                  // committed triangle, whose page is kept because the next
+                  // record may be written there
+                  fence_log_now[c]  = 1'b1;
+                  tail_flush_now[c] = 1'b1;
+                  keep_all_d[c]     = 1'b0;
+                  if (oldest_valid_i && !oldest_eop_i) begin
+                    fence_seq_d[c] = oldest_seq_i;
+                    keep_page_d[c] = PAGE_W'((oldest_attr_i - heap_cfg_i.heap_base) >> 12);
+                  end else if (last_commit_valid_i) begin
+                    fence_seq_d[c] = last_commit_seq_i + 1'b1;
+                    keep_page_d[c] = PAGE_W'((last_commit_attr_i - heap_cfg_i.heap_base) >> 12);
+                  end else begin
+                    fence_seq_d[c] = '0;
+                    keep_all_d[c]  = 1'b1;
+                  end
+                  step_d[c] = 3'd3;
                 end
-                step_d[c] = 3'd3;
               end
-            end
-            default: begin
-              if (tail_flush_done_i) begin
-                state_d[c] = CS_PARTIAL;
-                step_d[c]  = '0;
+              default: begin
+                if (tail_flush_done_i) begin
+                  state_d[c] = CS_PARTIAL;
+                  step_d[c]  = '0;
+                end
               end
-            end
-          endcase
+            endcase
+          end
         end
 
         // Partial render of every tile with entries below N

@@ -361,6 +361,7 @@ module tpz_core
     .lpage_gnt_i       (lpage_gnt),
     .lpage_fail_i      (lpage_fail),
     .lpage_i           (lpage),
+    .pages_freed_i     (free_done),
     .axi_req_o         (lw_axi_req),
     .axi_rsp_i         (lw_axi_rsp),
     .err_o             (err[0])

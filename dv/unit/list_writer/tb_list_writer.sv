@@ -73,6 +73,7 @@ module tb_list_writer;
       .lpage_gnt_i      (lpage_gnt),
       .lpage_fail_i     (lpage_fail),
       .lpage_i          (lpage),
+      .pages_freed_i    (1'b0),
       .axi_req_o        (axi_req),
       .axi_rsp_i        (axi_rsp),
       .err_o            (err)
