@@ -41,14 +41,13 @@ module tpz_lw_mem
   localparam int unsigned TRACK = 256;
   localparam int unsigned TRACK_W = $clog2(TRACK + 1);
   localparam int unsigned READS_W = $clog2(LW_REFILLS + 1);
-  localparam logic [AXI_SUB_W-1:0] SUB_TABLE = 3'd0;
-  localparam logic [AXI_SUB_W-1:0] SUB_CHUNK = 3'd1;
+  localparam logic [AXI_SUB_W-1:0] SUB_LIST = 3'd0;
 
   typedef struct packed {
     logic                   has_slot;
     logic [LW_VICTIM_W-1:0] slot;
     logic [ADDR_W-1:0]      addr;
-  } table_track_t;
+  } write_track_t;
 
   function automatic logic [ADDR_W-1:0] table_addr(
       ctx_cfg_t [NUM_CTX-1:0] cfg, logic [CTX_W-1:0] ctx, logic [TILE_IDX_W-1:0] tile);
@@ -113,7 +112,7 @@ module tpz_lw_mem
   );
 
   assign r_fire  = axi_rsp_i.r_valid;
-  assign r_table = (axi_rsp_i.r.id == axi_id(CLS_LIST_WRITE, SUB_TABLE));
+  assign r_table = (axi_rsp_i.r.id == axi_id(CLS_LIST_WRITE, SUB_LIST));
   assign entry   = table_entry_t'({axi_rsp_i.r.data, beat_low_q});
 
   // An entry of another epoch is an empty list
@@ -168,12 +167,6 @@ module tpz_lw_mem
   // ---------------------------------------------------------------------------
   // Write bursts
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    WK_TABLE,
-    WK_PART,
-    WK_CHUNK
-  } write_kind_e;
-
   logic            ev_ready;
   logic            ev_out_valid;
   lw_evict_t       ev_head;
@@ -224,7 +217,6 @@ module tpz_lw_mem
   logic                       w_done_q;
   logic                       beat_q;
   logic                       last_beat_q;
-  write_kind_e                kind_q;
   logic         [ ADDR_W-1:0] addr_q;
   logic         [      255:0] data_q;
   logic         [       15:0] strb_q;
@@ -237,16 +229,11 @@ module tpz_lw_mem
   logic                       load_part;
   logic                       load_table;
   logic                       load_chunk;
-  logic                       tt_ready;
-  logic                       tt_valid;
-  table_track_t               tt_head;
-  logic         [TRACK_W-1:0] tt_count;
-  logic                       ct_ready;
-  logic                       ct_valid;
-  logic         [ ADDR_W-1:0] ct_head;
-  logic         [TRACK_W-1:0] ct_count;
+  logic                       wt_ready;
+  logic                       wt_valid;
+  write_track_t               wt_head;
+  logic         [TRACK_W-1:0] wt_count;
   logic                       b_fire;
-  logic                       b_table;
   table_entry_t               wb_entry;
 
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
@@ -256,9 +243,9 @@ module tpz_lw_mem
 
   // Sources alternate, and an eviction's partial beat follows its table write
   assign load_part = part_q;
-  assign load_table = !part_q && ev_out_valid && tt_ready && (!bt_out_valid || !pick_chunk_q);
-  assign load_chunk = !part_q && bt_out_valid && ct_ready && !load_table;
-  assign load = (!busy_q || finish) && (load_part ? ct_ready : (load_table || load_chunk));
+  assign load_table = !part_q && ev_out_valid && wt_ready && (!bt_out_valid || !pick_chunk_q);
+  assign load_chunk = !part_q && bt_out_valid && wt_ready && !load_table;
+  assign load = (!busy_q || finish) && (load_part ? wt_ready : (load_table || load_chunk));
   assign ev_pop = load && (load_part || (load_table && ev_head.line.mask == '0));
   assign bt_pop = load && !load_part && load_chunk;
 
@@ -279,7 +266,6 @@ module tpz_lw_mem
       aw_done_q    <= 1'b0;
       beat_q       <= 1'b0;
       last_beat_q  <= 1'b0;
-      kind_q       <= WK_TABLE;
       addr_q       <= '0;
       data_q       <= '0;
       strb_q       <= '0;
@@ -302,7 +288,6 @@ module tpz_lw_mem
         aw_done_q <= 1'b0;
         beat_q    <= 1'b0;
         if (load_part) begin
-          kind_q <= WK_PART;
           last_beat_q <= 1'b0;
           addr_q      <= heap_base_i + ADDR_W'({ev_head.line.list.tail,
                                                 ev_head.line.list.offset[5:4], 4'd0});
@@ -310,15 +295,13 @@ module tpz_lw_mem
           strb_q <= ev_head.line.mask;
           part_q <= 1'b0;
         end else if (load_table) begin
-          kind_q       <= WK_TABLE;
-          last_beat_q  <= 1'b1;
+              last_beat_q  <= 1'b1;
           addr_q       <= table_addr(ctx_cfg_i, ev_head.ctx, ev_head.tile);
           data_q       <= wb_entry;
           strb_q       <= '1;
           part_q       <= (ev_head.line.mask != '0);
           pick_chunk_q <= 1'b1;
         end else begin
-          kind_q       <= WK_CHUNK;
           last_beat_q  <= 1'b0;
           addr_q       <= heap_base_i + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0});
           data_q       <= {128'd0, bt_head.data};
@@ -329,52 +312,45 @@ module tpz_lw_mem
     end
   end
 
-  // Every tile-table write uses one ID, so writes to one entry land in order
-  tpz_lw_ram_fifo #(
-      .WIDTH($bits(table_track_t)),
-      .DEPTH(TRACK)
-  ) u_table_track (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(load && load_table),
-      .in_ready_o(tt_ready),
-      .in_data_i({
-        ev_head.has_slot, ev_head.slot, table_addr(ctx_cfg_i, ev_head.ctx, ev_head.tile)
-      }),
-      .out_valid_o(tt_valid),
-      .out_ready_i(b_fire && b_table),
-      .out_data_o(tt_head),
-      .count_o(tt_count)
-  );
+  // Every write uses one ID, so responses return in issue order and one
+  // count covers every earlier write
+  logic [ADDR_W-1:0] load_addr;
+
+  always_comb begin
+    if (load_table) begin
+      load_addr = table_addr(ctx_cfg_i, ev_head.ctx, ev_head.tile);
+    end else if (load_part) begin
+      load_addr = heap_base_i + ADDR_W'({ev_head.line.list.tail, ev_head.line.list.offset[5:4],
+                                         4'd0});
+    end else begin
+      load_addr = heap_base_i + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0});
+    end
+  end
 
   tpz_lw_ram_fifo #(
-      .WIDTH(ADDR_W),
+      .WIDTH($bits(write_track_t)),
       .DEPTH(TRACK)
-  ) u_chunk_track (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(load && !load_table),
-      .in_ready_o(ct_ready),
-      .in_data_i   (load_part ? heap_base_i + ADDR_W'({ev_head.line.list.tail,
-                                                      ev_head.line.list.offset[5:4], 4'd0})
-                            : heap_base_i + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0})),
-      .out_valid_o(ct_valid),
-      .out_ready_i(b_fire && !b_table),
-      .out_data_o(ct_head),
-      .count_o(ct_count)
+  ) u_write_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (load),
+      .in_ready_o (wt_ready),
+      .in_data_i  ({load_table && ev_head.has_slot, ev_head.slot, load_addr}),
+      .out_valid_o(wt_valid),
+      .out_ready_i(b_fire),
+      .out_data_o (wt_head),
+      .count_o    (wt_count)
   );
 
   assign b_fire          = axi_rsp_i.b_valid;
-  assign b_table         = (axi_rsp_i.b.id == axi_id(CLS_LIST_WRITE, SUB_TABLE));
-  assign release_valid_o = b_fire && b_table && tt_head.has_slot;
-  assign release_slot_o  = tt_head.slot;
+  assign release_valid_o = b_fire && wt_head.has_slot;
+  assign release_slot_o  = wt_head.slot;
 
   always_comb begin
     axi_req_o          = '0;
     axi_req_o.aw_valid = busy_q && !aw_done_q;
-    axi_req_o.aw.id    = axi_id(CLS_LIST_WRITE, (kind_q == WK_TABLE) ? SUB_TABLE : SUB_CHUNK);
+    axi_req_o.aw.id    = axi_id(CLS_LIST_WRITE, SUB_LIST);
     axi_req_o.aw.addr  = addr_q;
     axi_req_o.aw.len   = 8'(last_beat_q);
     axi_req_o.aw.size  = 3'd4;
@@ -384,7 +360,7 @@ module tpz_lw_mem
     axi_req_o.w.last   = (beat_q == last_beat_q);
     axi_req_o.b_ready  = 1'b1;
     axi_req_o.ar_valid = rq_valid && rt_ready;
-    axi_req_o.ar.id    = axi_id(CLS_LIST_WRITE, SUB_TABLE);
+    axi_req_o.ar.id    = axi_id(CLS_LIST_WRITE, SUB_LIST);
     axi_req_o.ar.addr  = table_addr(ctx_cfg_i, rq_head.ctx, rq_head.tile);
     axi_req_o.ar.len   = 8'd1;
     axi_req_o.ar.size  = 3'd4;
@@ -402,7 +378,7 @@ module tpz_lw_mem
   end
 
   assign writes_idle_o = !busy_q && !part_q && !ev_out_valid && !bt_out_valid
-                      && (tt_count == '0) && (ct_count == '0);
+                      && (wt_count == '0);
   assign idle_o = writes_idle_o && !rq_valid && (rt_count == '0) && (drop_q == '0);
 
   // ---------------------------------------------------------------------------
@@ -431,7 +407,7 @@ module tpz_lw_mem
     err_o.cls = CLS_LIST_WRITE;
     err_o.resp = b_err ? axi_rsp_i.b.resp : (r_bad ? axi_rsp_i.r.resp : RESP_SLVERR);
     err_o.ctx = b_err ? '0 : rt_head.ctx;
-    err_o.addr = b_err ? (b_table ? tt_head.addr : ct_head) :
+    err_o.addr = b_err ? wt_head.addr :
         table_addr(ctx_cfg_i, rt_head.ctx, rt_head.tile);
   end
 
@@ -444,7 +420,8 @@ module tpz_lw_mem
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_mem_evict_room, ev_valid_i |-> ev_ready)
   `TPZ_ASSERT(a_mem_refill_room, rf_push |-> rf_ready)
-  `TPZ_ASSERT(a_mem_b_expected, b_fire |-> (b_table ? tt_valid : ct_valid))
+  `TPZ_ASSERT(a_mem_b_expected, b_fire |-> wt_valid)
+  `TPZ_ASSERT(a_mem_b_id, b_fire |-> (axi_rsp_i.b.id == axi_id(CLS_LIST_WRITE, SUB_LIST)))
   `TPZ_ASSERT(a_mem_r_expected, r_fire |-> r_table && rt_valid)
   `TPZ_ASSERT_HANDSHAKE(a_mem_aw_hold, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `TPZ_ASSERT_HANDSHAKE(a_mem_ar_hold, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)

@@ -453,8 +453,8 @@ module tb_list_writer;
     check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits, prims_sent));
     compare_all(0, 1'b0, 0);
 
-    // Double eviction of one tile within the memory latency, with writes of
-    // different IDs reordered by the memory
+    // Double eviction of one tile within the memory latency. Every write uses
+    // one ID, so the memory may not reorder their responses.
     phase = "double eviction";
     new_epoch(0);
     u_mem.lat_min = 250;
@@ -470,7 +470,7 @@ module tb_list_writer;
     end_pass(0);
     compare_all(0, 1'b0, 0);
     $display("tb_list_writer: %0d responses returned out of order", u_mem.reordered);
-    check(u_mem.reordered > 0, "memory reordered responses");
+    check(u_mem.reordered == 0, "no responses reordered on one ID");
 
     // Rates
     phase = "rates";
