@@ -156,7 +156,11 @@ next chunk into bytes 60 to 63, and starts the next chunk. Chunks are carved
 in order from the context's current list page, 64 per page. A spare page is
 requested on ``lpage_req`` when half of the current page is used, so the
 append loop waits for a page only when the heap is slow to answer. A list
-page request that fails leaves the context overflowing (section 5.3).
+page request that fails leaves the context overflowing (section 5.3), and the
+list writer asks for no page again until pages are next freed, a fence
+flushes the pipeline or the epoch changes. The frees that let a context
+resume after waiting for an older pass (section 5.3) therefore also let its
+list writer ask again.
 
 Victim buffer
 -------------
@@ -191,6 +195,8 @@ response count then tells which writes are in memory, and a list read that
 waits for the response of a tile's last write also waits for every earlier
 write of that tile. An eviction's partial beat is written right after its
 table write. Write sources alternate between evictions and completed beats.
+One tracker holds up to 256 writes awaiting their responses, enough for one
+write per clock at a 200-cycle response.
 
 Tail flush and resident lookup
 ------------------------------
@@ -199,16 +205,38 @@ A tail flush writes back every filled line of the context, table entry first
 and then the partial beat, and pulses ``tail_flush_done`` (``eop_done`` for a
 marker) when every write of the list writer, including earlier evictions,
 has its response. The resident lookup lists each filled line's tile and first
-sequence number, one line per clock and two for a filled line. At a fence the
-list writer flushes the line of the tile that the sequencer starts first
-before any other line (section 5.5).
+sequence number, one line per clock and two for a filled line.
+
+A tail flush request ends a lookup under way. The signals that come with the
+request are listed in the table below.
+
+==================  =========================================================
+Signal              Meaning
+==================  =========================================================
+``first_line``      flush the line shown by the lookup in the request's clock
+                    before any other line
+``first_wait``      after that line, or at once without it, wait until every
+                    queued write has been issued, then pulse ``first_ready``
+                    when all of them have their responses
+``first_ready``     every list-writer write issued up to the chosen line has
+                    its response
+==================  =========================================================
+
+The walk over the other lines starts once the queued writes have been issued,
+which takes a few clocks, and it skips the chosen line. Because every write
+uses one ID, the count of writes in flight at that point is the number of
+responses to wait for.
+
+The marker's flush never starts in the clock of a fence. A marker flush under
+way when a fence arrives ends with no pulse, and the tail flush that the
+fence then asks for walks every line again.
 
 The list writer also keeps, for the binning context, the last eligible
-evicted tile: the index of the last tile it evicted whose first entry is
-older than the primitive at the append stage in the clock of the eviction.
-The register is cleared at ``epoch_change``. A tile recorded in it has
-entries below any later fence point of the same epoch, because every
-primitive before the one at the append stage has already committed.
+evicted tile: the index of the last tile it evicted whose first sequence
+number is at or below that of the last committed primitive. The register and
+the committed sequence number are cleared at ``epoch_change``. A tile
+recorded in it has entries below any later fence point of the same epoch,
+because N is above every committed primitive.
 
 3.5 Heap Manager
 ================
@@ -337,19 +365,5 @@ yet, and none of them has been measured.
 The RTL of this release differs from this chapter in the points listed
 below.
 
-- Chunk beats are written on a second sub-ID of ``LIST_WRITE``, so table
-  writes and chunk writes are not ordered against each other.
-- The list writer does not keep the last eligible evicted tile, and the
-  resident lookup is not used by the sequencer.
-- The tail flush walks the lines in line order and cannot flush a chosen
-  tile first.
-- The write tracking holds 16 chunk writes awaiting response, which at a
-  200-cycle write response allows 0.08 chunk beats per clock, or about 0.6
-  single-tile triangles per clock with 2-byte entries, below the 0.9 target.
-  This figure is derived from the queue sizes and has not been measured.
-- The same limit of 16 table writes allows at most 0.08 evictions per clock,
-  well below the 0.25 to 0.33 of section 3.6 for scattered single-tile
-  triangles. This figure is derived from the queue sizes and has not been
-  measured.
 - A write error of the list writer is reported with context 0, whichever
   context owns the write.

@@ -23,7 +23,12 @@ module tpz_list_writer
     input  logic                                      flush_i,
     input  logic                                      epoch_change_i,
     input  logic                                      tail_flush_i,
+    input  logic                                      first_line_i,
+    input  logic                                      first_wait_i,
     output logic                                      tail_flush_done_o,
+    output logic                                      first_ready_o,
+    output logic                                      evicted_valid_o,
+    output logic           [TILE_IDX_W-1:0]           evicted_tile_o,
     output logic                                      idle_o,
     // Resident-tile lookup
     input  logic                                      res_start_i,
@@ -44,13 +49,16 @@ module tpz_list_writer
     output err_report_t                               err_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WK_IDLE,
     WK_FLUSH_READ,
     WK_FLUSH_PUSH,
     WK_FLUSH_WAIT,
     WK_RES_READ,
-    WK_RES_SHOW
+    WK_RES_SHOW,
+    WK_FIRST_READ,
+    WK_FIRST_PUSH,
+    WK_FIRST_DRAIN
   } walk_e;
 
   // ---------------------------------------------------------------------------
@@ -187,6 +195,7 @@ module tpz_list_writer
   logic     [  LW_LINE_W-1:0] wr_line;
   lw_line_t                   wr_data;
   logic                       append_commit;
+  logic     [      SEQ_W-1:0] append_commit_seq;
   logic                       beat_valid;
   logic                       beat_ready;
   lw_beat_t                   beat;
@@ -218,6 +227,7 @@ module tpz_list_writer
       .wr_line_o    (wr_line),
       .wr_data_o    (wr_data),
       .commit_o     (append_commit),
+      .commit_seq_o (append_commit_seq),
       .beat_valid_o (beat_valid),
       .beat_ready_i (beat_ready),
       .beat_o       (beat),
@@ -284,6 +294,9 @@ module tpz_list_writer
   lw_evict_t mem_ev;
   logic      walk_push;
   logic      writes_idle;
+  logic      writes_issued;
+  logic [8:0] writes_out;
+  logic      write_done;
   logic      mem_idle;
 
   always_comb begin
@@ -323,6 +336,9 @@ module tpz_list_writer
       .release_valid_o(release_valid),
       .release_slot_o (release_slot),
       .writes_idle_o  (writes_idle),
+      .writes_issued_o(writes_issued),
+      .writes_out_o   (writes_out),
+      .write_done_o   (write_done),
       .idle_o         (mem_idle),
       .axi_req_o      (axi_req_o),
       .axi_rsp_i      (axi_rsp_i),
@@ -332,17 +348,29 @@ module tpz_list_writer
   // ---------------------------------------------------------------------------
   // Tail flush and resident walk
   // ---------------------------------------------------------------------------
-  logic pipe_empty;
-  logic flush_req_q;
-  logic flush_eop_q;
-  logic res_req_q;
-  logic walk_last;
+  logic                 pipe_empty;
+  logic                 flush_req_q;
+  logic                 flush_eop_q;
+  logic                 flush_tail_q;
+  logic                 res_req_q;
+  logic                 walk_last;
+  logic                 line_live;
+  logic                 first_line_q;
+  logic                 first_wait_q;
+  logic                 first_done_q;
+  logic [LW_LINE_W-1:0] first_at_q;
+  logic                 first_skip;
 
   assign pipe_empty = !append_busy && !ev_valid;
-  assign walk_last = (walk_line_q == LW_LINE_W'(LW_LINES - 1));
-  assign walk_rd_en = (walk_q == WK_FLUSH_READ) || (walk_q == WK_RES_READ);
-  assign walk_push  = (walk_q == WK_FLUSH_PUSH) && line_valid[walk_line_q]
-                   && line_filled[walk_line_q] && ev_room;
+  assign walk_last  = (walk_line_q == LW_LINE_W'(LW_LINES - 1));
+  assign line_live  = line_valid[walk_line_q] && line_filled[walk_line_q];
+  assign walk_rd_en = (walk_q == WK_FLUSH_READ) || (walk_q == WK_RES_READ)
+                   || (walk_q == WK_FIRST_READ);
+
+  // The line started first is written once, ahead of the walk
+  assign first_skip = first_done_q && (walk_line_q == first_at_q);
+  assign walk_push  = ((walk_q == WK_FLUSH_PUSH) && !first_skip || (walk_q == WK_FIRST_PUSH))
+                   && line_live && ev_room;
 
   assign res_valid_o = (walk_q == WK_RES_SHOW);
   assign res_o.tile = line_tile[walk_line_q];
@@ -354,16 +382,23 @@ module tpz_list_writer
       walk_line_q       <= '0;
       flush_req_q       <= 1'b0;
       flush_eop_q       <= 1'b0;
+      flush_tail_q      <= 1'b0;
       res_req_q         <= 1'b0;
       tail_flush_done_o <= 1'b0;
       eop_done_o        <= 1'b0;
       res_done_o        <= 1'b0;
+      first_line_q      <= 1'b0;
+      first_wait_q      <= 1'b0;
+      first_done_q      <= 1'b0;
+      first_at_q        <= '0;
     end else begin
       tail_flush_done_o <= 1'b0;
       eop_done_o        <= 1'b0;
       res_done_o        <= 1'b0;
       if (tail_flush_i) begin
-        flush_req_q <= 1'b1;
+        flush_req_q  <= 1'b1;
+        first_wait_q <= first_wait_i;
+        first_line_q <= first_line_i;
       end
       if (res_start_i) begin
         res_req_q <= 1'b1;
@@ -375,11 +410,23 @@ module tpz_list_writer
           // A fence keeps the marker in the replay buffer, so its flush
           // never starts in the clock of a fence
           if (eop_at_head && pipe_empty && !eop_done_o && !flush_i) begin
-            flush_eop_q <= 1'b1;
-            walk_q      <= WK_FLUSH_READ;
+            flush_eop_q  <= 1'b1;
+            first_done_q <= 1'b0;
+            walk_q       <= WK_FLUSH_READ;
           end else if (flush_req_q && pipe_empty && !q_out_valid) begin
-            flush_eop_q <= 1'b0;
-            walk_q      <= WK_FLUSH_READ;
+            flush_req_q  <= 1'b0;
+            flush_eop_q  <= 1'b0;
+            flush_tail_q <= 1'b1;
+            first_done_q <= 1'b0;
+            if (first_line_q) begin
+              walk_line_q  <= first_at_q;
+              first_line_q <= 1'b0;
+              walk_q       <= WK_FIRST_READ;
+            end else if (first_wait_q) begin
+              walk_q <= WK_FIRST_DRAIN;
+            end else begin
+              walk_q <= WK_FLUSH_READ;
+            end
           end else if (res_req_q && pipe_empty) begin
             res_req_q <= 1'b0;
             walk_q    <= WK_RES_READ;
@@ -388,8 +435,24 @@ module tpz_list_writer
         WK_FLUSH_READ: begin
           walk_q <= WK_FLUSH_PUSH;
         end
+        WK_FIRST_READ: begin
+          walk_q <= WK_FIRST_PUSH;
+        end
+        WK_FIRST_PUSH: begin
+          if (walk_push || !line_live) begin
+            first_done_q <= 1'b1;
+            walk_q       <= WK_FIRST_DRAIN;
+          end
+        end
+        WK_FIRST_DRAIN: begin
+          if (writes_issued && !walk_push) begin
+            first_wait_q <= 1'b0;
+            walk_line_q  <= '0;
+            walk_q       <= WK_FLUSH_READ;
+          end
+        end
         WK_FLUSH_PUSH: begin
-          if (walk_push || !(line_valid[walk_line_q] && line_filled[walk_line_q])) begin
+          if (walk_push || !line_live || first_skip) begin
             walk_line_q <= walk_line_q + 1'b1;
             walk_q      <= walk_last ? WK_FLUSH_WAIT : WK_FLUSH_READ;
           end
@@ -397,17 +460,20 @@ module tpz_list_writer
         WK_FLUSH_WAIT: begin
           // Every write of the flush, and every earlier eviction, is acknowledged
           if (writes_idle && !walk_push) begin
-            walk_q <= WK_IDLE;
+            walk_q       <= WK_IDLE;
+            flush_tail_q <= 1'b0;
+            first_done_q <= 1'b0;
             if (flush_eop_q && !flush_i) begin
               eop_done_o <= 1'b1;
-            end else if (!flush_eop_q && flush_req_q) begin
-              flush_req_q       <= 1'b0;
+            end else if (flush_tail_q) begin
               tail_flush_done_o <= 1'b1;
             end
           end
         end
         WK_RES_READ: begin
-          if (line_valid[walk_line_q] && line_filled[walk_line_q]) begin
+          if (tail_flush_i) begin
+            walk_q <= WK_IDLE;
+          end else if (line_live) begin
             walk_q <= WK_RES_SHOW;
           end else if (walk_last) begin
             walk_q     <= WK_IDLE;
@@ -416,8 +482,13 @@ module tpz_list_writer
             walk_line_q <= walk_line_q + 1'b1;
           end
         end
+        // A tail flush ends the lookup, and the shown line is the chosen one
+        // when the flush asks for it
         WK_RES_SHOW: begin
-          if (res_ready_i) begin
+          if (tail_flush_i) begin
+            first_at_q <= walk_line_q;
+            walk_q     <= WK_IDLE;
+          end else if (res_ready_i) begin
             if (walk_last) begin
               walk_q     <= WK_IDLE;
               res_done_o <= 1'b1;
@@ -431,9 +502,77 @@ module tpz_list_writer
       endcase
 
       // A marker flush cut by a fence ends with no pulse, and the tail flush
-      // that the fence asks for walks every line again
+      // that the fence asks for walks every line again, so that the chosen
+      // line goes first
       if (flush_i) begin
         flush_eop_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First-tile barrier
+  // ---------------------------------------------------------------------------
+  // Every write uses one ID, so once the writes queued up to the chosen line
+  // are in the tracker, their count of responses covers all of them.
+  logic       barrier_q;
+  logic [8:0] barrier_count_q;
+  logic [8:0] barrier_left;
+  logic       barrier_set;
+
+  assign barrier_set  = (walk_q == WK_FIRST_DRAIN) && writes_issued && !walk_push;
+  assign barrier_left = writes_out - 9'(write_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      barrier_q       <= 1'b0;
+      barrier_count_q <= '0;
+      first_ready_o   <= 1'b0;
+    end else begin
+      first_ready_o <= 1'b0;
+      if (barrier_set) begin
+        barrier_q       <= (barrier_left != '0);
+        barrier_count_q <= barrier_left;
+        first_ready_o   <= (barrier_left == '0);
+      end else if (barrier_q && write_done) begin
+        barrier_count_q <= barrier_count_q - 1'b1;
+        if (barrier_count_q == 9'd1) begin
+          barrier_q     <= 1'b0;
+          first_ready_o <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Last eligible evicted tile
+  // ---------------------------------------------------------------------------
+  // An evicted tile whose first entry has committed has entries below any
+  // later fence of the same epoch.
+  logic                 committed_q;
+  logic [    SEQ_W-1:0] committed_seq_q;
+  logic                 evict_eligible;
+
+  assign evict_eligible = ev_valid && !copy_data.list.empty && committed_q
+                       && (copy_data.list.first_seq <= committed_seq_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q     <= 1'b0;
+      committed_seq_q <= '0;
+      evicted_valid_o <= 1'b0;
+      evicted_tile_o  <= '0;
+    end else if (epoch_change_i) begin
+      committed_q     <= 1'b0;
+      evicted_valid_o <= 1'b0;
+    end else begin
+      if (append_commit) begin
+        committed_q     <= 1'b1;
+        committed_seq_q <= append_commit_seq;
+      end
+      if (evict_eligible) begin
+        evicted_valid_o <= 1'b1;
+        evicted_tile_o  <= ev_tile;
       end
     end
   end
@@ -451,11 +590,21 @@ module tpz_list_writer
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  `TPZ_ASSERT(a_lw_first_skip_tail, first_done_q |-> flush_tail_q)
+  `TPZ_ASSERT(a_lw_first_shown, tail_flush_i && first_line_i |-> (walk_q == WK_RES_SHOW))
+  `TPZ_ASSERT(a_lw_first_waits, tail_flush_i && first_line_i |-> first_wait_i)
+  `TPZ_ASSERT(a_lw_barrier_count, barrier_q && write_done |-> (barrier_count_q != '0))
+  `TPZ_ASSERT(a_lw_barrier_once, barrier_set |-> !barrier_q)
+  `TPZ_ASSERT(a_lw_commit_order, append_commit && committed_q && !epoch_change_i
+                                 |-> (append_commit_seq >= committed_seq_q))
   `TPZ_ASSERT(a_lw_no_double_commit, !(append_commit && eop_done_o))
   `TPZ_ASSERT(a_lw_epoch_change_idle, epoch_change_i |-> !q_out_valid && !append_busy)
   `TPZ_ASSERT(a_lw_ev_port, !(ev_rd_en && walk_rd_en))
-  `TPZ_ASSERT_HANDSHAKE(a_lw_res_hold, res_valid_o, res_ready_i, res_o)
+  // A tail flush may end the lookup with a line shown and not taken
+  `TPZ_ASSERT(a_lw_res_hold, res_valid_o && !res_ready_i && !tail_flush_i
+                             |=> res_valid_o && $stable(res_o))
   `TPZ_ASSERT_KNOWN(a_lw_ctrl_known, {entry_ready_o, commit_o, eop_done_o, tail_flush_done_o,
-                                      idle_o, res_valid_o, res_done_o, lpage_req_o})
+                                      idle_o, res_valid_o, res_done_o, lpage_req_o, first_ready_o,
+                                      evicted_valid_o})
 
 endmodule

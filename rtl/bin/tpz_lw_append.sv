@@ -29,6 +29,7 @@ module tpz_lw_append
     output logic     [  LW_LINE_W-1:0]              wr_line_o,
     output lw_line_t                                wr_data_o,
     output logic                                    commit_o,
+    output logic     [      SEQ_W-1:0]              commit_seq_o,
     // Chunk beats
     output logic                                    beat_valid_o,
     input  logic                                    beat_ready_i,
@@ -416,13 +417,14 @@ module tpz_lw_append
   assign wr_line_o    = s3_item_q.line;
   assign wr_data_o    = s3_state_q;
   assign commit_o     = advance && s3_valid_q && s3_item_q.last;
+  assign commit_seq_o = s3_item_q.seq;
   assign beat_valid_o = s3_valid_q && s3_beat_valid_q;
   assign beat_o       = s3_beat_q;
   assign busy_o       = s1_valid_q || s2_valid_q || s3_valid_q;
 
   // Item fields that only the allocation and the queue use
   logic unused_item;
-  assign unused_item = ^{s3_item_q.eop, s3_item_q.ctx, s3_item_q.seq, s3_item_q.rec,
+  assign unused_item = ^{s3_item_q.eop, s3_item_q.ctx, s3_item_q.rec,
                          s3_item_q.fill, s3_item_q.victim};
 
   // ---------------------------------------------------------------------------

@@ -30,6 +30,9 @@ module tpz_lw_mem
     output logic                                       release_valid_o,
     output logic        [LW_VICTIM_W-1:0]              release_slot_o,
     output logic                                       writes_idle_o,
+    output logic                                       writes_issued_o,
+    output logic        [                    8:0]      writes_out_o,
+    output logic                                       write_done_o,
     output logic                                       idle_o,
     // Memory
     output axi_hp_req_t                                axi_req_o,
@@ -379,6 +382,10 @@ module tpz_lw_mem
 
   assign writes_idle_o = !busy_q && !part_q && !ev_out_valid && !bt_out_valid
                       && (wt_count == '0);
+  // Every queued write is in the tracker, so the tracker count covers it
+  assign writes_issued_o = !part_q && !ev_out_valid && !bt_out_valid;
+  assign writes_out_o    = 9'(wt_count);
+  assign write_done_o    = b_fire;
   assign idle_o = writes_idle_o && !rq_valid && (rt_count == '0) && (drop_q == '0);
 
   // ---------------------------------------------------------------------------

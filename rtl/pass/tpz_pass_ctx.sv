@@ -72,6 +72,8 @@ module tpz_pass_ctx
     output logic                                         render_start_o,
     output logic        [     CTX_W-1:0]                 render_ctx_o,
     output logic                                         render_partial_o,
+    output logic                                         render_first_o,
+    input  logic                                         first_chosen_i,
     output logic        [   NUM_CTX-1:0][     SEQ_W-1:0] fence_seq_o,
     output logic        [   NUM_CTX-1:0]                 flushed_o,
     output logic        [   NUM_CTX-1:0]                 aborted_o,
@@ -106,6 +108,7 @@ module tpz_pass_ctx
   logic [NUM_CTX-1:0] flushed_d, flushed_q;
   logic [NUM_CTX-1:0] marker_d, marker_q;
   logic [NUM_CTX-1:0] drain_lw_d, drain_lw_q;
+  logic [NUM_CTX-1:0] early_d, early_q;
   logic [NUM_CTX-1:0] blocked_q;
   logic [NUM_CTX-1:0][SEQ_W-1:0] fence_seq_d, fence_seq_q;
   logic [NUM_CTX-1:0][PAGE_W-1:0] keep_page_d, keep_page_q;
@@ -253,6 +256,7 @@ module tpz_pass_ctx
     flushed_d        = flushed_q;
     marker_d         = marker_q;
     drain_lw_d       = drain_lw_q;
+    early_d          = early_q;
     fence_seq_d      = fence_seq_q;
     keep_page_d      = keep_page_q;
     keep_all_d       = keep_all_q;
@@ -266,6 +270,7 @@ module tpz_pass_ctx
     render_start_o   = 1'b0;
     render_ctx_o     = render_ctx_i;
     render_partial_o = 1'b0;
+    render_first_o   = 1'b0;
     partial_start    = 1'b0;
     free_want_o      = '0;
     free_kind_o      = {NUM_CTX{FREE_CONTEXT}};
@@ -465,10 +470,20 @@ module tpz_pass_ctx
                   step_d[c] = 3'd3;
                 end
               end
+              // The first tile starts ahead of the scan when the back end is
+              // idle, and the partial render is then under way
               default: begin
                 if (tail_flush_done_i) begin
                   state_d[c] = CS_PARTIAL;
-                  step_d[c]  = '0;
+                  step_d[c]  = early_q[c] ? 3'd1 : 3'd0;
+                  early_d[c] = 1'b0;
+                end else if (first_chosen_i && !early_q[c] && barrier_ok && !render_start_o) begin
+                  render_start_o   = 1'b1;
+                  render_ctx_o     = CTX_W'(c);
+                  render_partial_o = 1'b1;
+                  render_first_o   = 1'b1;
+                  partial_start    = 1'b1;
+                  early_d[c]       = 1'b1;
                 end
               end
             endcase
@@ -610,6 +625,7 @@ module tpz_pass_ctx
       flushed_q      <= '0;
       marker_q       <= '0;
       drain_lw_q     <= '0;
+      early_q        <= '0;
       blocked_q      <= '0;
       fence_seq_q    <= '0;
       keep_page_q    <= '0;
@@ -627,6 +643,7 @@ module tpz_pass_ctx
       flushed_q      <= flushed_d;
       marker_q       <= marker_d;
       drain_lw_q     <= drain_lw_d;
+      early_q        <= early_d;
       fence_seq_q    <= fence_seq_d;
       keep_page_q    <= keep_page_d;
       keep_all_q     <= keep_all_d;
@@ -800,7 +817,9 @@ module tpz_pass_ctx
     `TPZ_ASSERT(a_ctx_epoch_wr_idle,
                 epoch_wr_i && (epoch_wr_ctx_i == CTX_W'(c)) |-> (state_q[c] == CS_IDLE))
     `TPZ_ASSERT(a_ctx_partial_head, (state_q[c] == CS_PARTIAL) |-> (head_ctx == CTX_W'(c)))
+    `TPZ_ASSERT(a_ctx_early_fence, early_q[c] |-> (state_q[c] == CS_FENCE))
   end
+  `TPZ_ASSERT(a_ctx_first_partial, render_first_o |-> render_start_o && render_partial_o)
   `TPZ_ASSERT(a_ctx_order_count, order_count_q <= 2'(NUM_CTX))
   `TPZ_ASSERT(a_ctx_render_in_order, render_start_o |-> render_ctx_o == head_ctx)
   `TPZ_ASSERT(a_ctx_no_render_busy, render_start_o |-> !render_busy_i)

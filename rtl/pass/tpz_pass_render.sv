@@ -14,6 +14,12 @@ module tpz_pass_render
     input  logic        [     CTX_W-1:0] ctx_i,
     input  logic                         partial_i,
     input  logic                         reload_i,
+    input  logic                         first_i,
+    input  logic        [TILE_IDX_W-1:0] first_tile_i,
+    input  logic      [TILE_COORD_W-1:0] first_x_i,
+    input  logic      [TILE_COORD_W-1:0] first_y_i,
+    input  logic                         first_ready_i,
+    input  logic                         flush_done_i,
     input  logic        [     SEQ_W-1:0] fence_seq_i,
     input  logic        [   EPOCH_W-1:0] epoch_i,
     input  logic        [TILE_CNT_W-1:0] tiles_i,
@@ -69,26 +75,53 @@ module tpz_pass_render
   // ---------------------------------------------------------------------------
   // Scan command
   // ---------------------------------------------------------------------------
+  // A partial render that starts a tile ahead of the scan sends two
+  // commands. The first names that tile and goes once its flush writes have
+  // their responses. The second skips it and goes after the tail flush.
   logic                  active_q;
   logic      [CTX_W-1:0] ctx_q;
   logic                  scan_valid_q;
   scan_cmd_t             scan_q;
+  logic                  wait_first_q;
+  logic                  wait_skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_q        <= '0;
       scan_valid_q <= 1'b0;
       scan_q       <= '0;
+      wait_first_q <= 1'b0;
+      wait_skip_q  <= 1'b0;
     end else begin
       if (start_i) begin
-        ctx_q            <= ctx_i;
-        scan_valid_q     <= 1'b1;
-        scan_q.ctx       <= ctx_i;
-        scan_q.partial   <= partial_i;
-        scan_q.fence_seq <= partial_i ? fence_seq_i : '0;
-        scan_q.epoch     <= epoch_i;
-      end else if (scan_ready_i) begin
-        scan_valid_q <= 1'b0;
+        ctx_q              <= ctx_i;
+        scan_valid_q       <= !first_i;
+        wait_first_q       <= first_i;
+        wait_skip_q        <= 1'b0;
+        scan_q.ctx         <= ctx_i;
+        scan_q.partial     <= partial_i;
+        scan_q.fence_seq   <= partial_i ? fence_seq_i : '0;
+        scan_q.epoch       <= epoch_i;
+        scan_q.first_valid <= 1'b0;
+        scan_q.first_tile  <= first_tile_i;
+        scan_q.first_x     <= first_x_i;
+        scan_q.first_y     <= first_y_i;
+        scan_q.skip_valid  <= 1'b0;
+        scan_q.skip_tile   <= first_tile_i;
+      end else if (scan_valid_q) begin
+        if (scan_ready_i) begin
+          scan_valid_q <= 1'b0;
+        end
+      end else if (wait_first_q && first_ready_i) begin
+        scan_valid_q       <= 1'b1;
+        wait_first_q       <= 1'b0;
+        wait_skip_q        <= 1'b1;
+        scan_q.first_valid <= 1'b1;
+      end else if (wait_skip_q && flush_done_i) begin
+        scan_valid_q       <= 1'b1;
+        wait_skip_q        <= 1'b0;
+        scan_q.first_valid <= 1'b0;
+        scan_q.skip_valid  <= 1'b1;
       end
     end
   end
@@ -109,8 +142,55 @@ module tpz_pass_render
   logic take;
   logic [2:0] in_flight;
 
-  assign found_ready_o = slots_found_ready && bm_ready;
-  assign take          = found_valid_i && found_ready_o;
+  // The first tile takes its slot at the start of the render, and its found
+  // tile from the list reader is then dropped
+  logic                    inject_q;
+  logic                    absorb_q;
+  logic [  TILE_IDX_W-1:0] first_tile_q;
+  logic [TILE_COORD_W-1:0] first_x_q;
+  logic [TILE_COORD_W-1:0] first_y_q;
+  logic        first_known;
+  logic        first_reload;
+  logic        slot_valid;
+  tile_found_t slot_found;
+  logic        slot_reload;
+
+  always_comb begin
+    slot_found          = found_i;
+    slot_found.tile     = inject_q ? first_tile_q : found_i.tile;
+    slot_found.tile_x   = inject_q ? first_x_q : found_i.tile_x;
+    slot_found.tile_y   = inject_q ? first_y_q : found_i.tile_y;
+    slot_found.has_list = inject_q || found_i.has_list;
+    slot_found.last     = !inject_q && found_i.last;
+  end
+
+  assign slot_valid    = inject_q ? first_known : (found_valid_i && !absorb_q && bm_ready);
+  assign slot_reload   = inject_q ? first_reload : bm_reload;
+  assign found_ready_o = absorb_q || (!inject_q && slots_found_ready && bm_ready);
+  assign take          = found_valid_i && found_ready_o && !absorb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_q     <= 1'b0;
+      absorb_q     <= 1'b0;
+      first_tile_q <= '0;
+      first_x_q    <= '0;
+      first_y_q    <= '0;
+    end else if (start_i) begin
+      inject_q     <= first_i;
+      absorb_q     <= first_i;
+      first_tile_q <= first_tile_i;
+      first_x_q    <= first_x_i;
+      first_y_q    <= first_y_i;
+    end else begin
+      if (inject_q && slot_valid && slots_found_ready) begin
+        inject_q <= 1'b0;
+      end
+      if (absorb_q && found_valid_i) begin
+        absorb_q <= 1'b0;
+      end
+    end
+  end
 
   tpz_pass_bitmap u_bitmap (
       .clk_i       (clk_i),
@@ -123,7 +203,11 @@ module tpz_pass_render
       .write_i     (partial_i),
       .scan_done_i (scan_done_i),
       .busy_o      (bm_busy),
-      .tile_valid_i(found_valid_i),
+      .first_i     (first_i),
+      .first_tile_i(first_tile_i),
+      .first_known_o(first_known),
+      .first_reload_o(first_reload),
+      .tile_valid_i(found_valid_i && !absorb_q && !inject_q),
       .tile_i      (found_i.tile),
       .tile_ready_o(bm_ready),
       .reload_o    (bm_reload),
@@ -155,10 +239,10 @@ module tpz_pass_render
       .scan_done_i   (scan_done_i),
       .active_o      (slots_active),
       .done_o        (slots_done),
-      .found_valid_i (found_valid_i && bm_ready),
+      .found_valid_i (slot_valid),
       .found_ready_o (slots_found_ready),
-      .found_i       (found_i),
-      .reload_i      (bm_reload),
+      .found_i       (slot_found),
+      .reload_i      (slot_reload),
       .go_valid_o    (go_valid_o),
       .go_ready_i    (go_ready_i),
       .go_slot_o     (go_slot_o),
@@ -183,7 +267,8 @@ module tpz_pass_render
   // ---------------------------------------------------------------------------
   // A render is complete when every slot is free again and every stored-bit
   // write has its response, so the next render never reads a stale word.
-  assign done_o = active_q && !start_i && !scan_valid_q && !slots_active && !bm_busy;
+  assign done_o = active_q && !start_i && !scan_valid_q && !wait_first_q && !wait_skip_q && !inject_q
+                && !absorb_q && !slots_active && !bm_busy;
   assign busy_o = active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,6 +288,10 @@ module tpz_pass_render
   assign unused_bits = ^{in_flight, slots_done};
 
   `TPZ_ASSERT(a_render_no_restart, start_i |-> !active_q)
+  `TPZ_ASSERT(a_render_first_partial, start_i && first_i |-> partial_i)
+  `TPZ_ASSERT(a_render_absorb_first, absorb_q && found_valid_i |-> (found_i.tile == first_tile_q)
+                                                                 && !found_i.last)
+  `TPZ_ASSERT(a_render_skip_after_first, scan_valid_o && scan_ready_i && scan_o.skip_valid |-> !absorb_q)
   `TPZ_ASSERT(a_render_scan_first, slots_active |-> active_q)
   `TPZ_ASSERT_HANDSHAKE(a_render_scan_hs, scan_valid_o, scan_ready_i, scan_o)
   `TPZ_ASSERT_KNOWN(a_render_ctrl_known, {busy_o, done_o, scan_valid_o, found_ready_o})

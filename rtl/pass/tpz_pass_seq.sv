@@ -45,7 +45,12 @@ module tpz_pass_seq
     output logic                                          pipe_flush_o,
     output logic                                          epoch_change_o,
     output logic                                          tail_flush_o,
+    output logic                                          first_line_o,
+    output logic                                          first_wait_o,
     input  logic                                          tail_flush_done_i,
+    input  logic                                          first_ready_i,
+    input  logic                                          evicted_valid_i,
+    input  logic           [TILE_IDX_W-1:0]               evicted_tile_i,
     input  logic                                          eop_done_i,
     input  logic                                          lw_idle_i,
     output logic                                          res_start_o,
@@ -154,6 +159,15 @@ module tpz_pass_seq
   err_report_t                                  bitmap_err;
   logic                                         too_small;
 
+  logic                  fence_flush;
+  logic                  render_first;
+  logic                  first_chosen;
+  logic [TILE_IDX_W-1:0] first_tile;
+  logic [TILE_COORD_W-1:0] first_x;
+  logic [TILE_COORD_W-1:0] first_y;
+  logic                  first_ready;
+  logic                  flush_done;
+
   tpz_pass_ctx #(
       .NUM_ERR(NUM_ERR)
   ) u_ctx (
@@ -188,7 +202,7 @@ module tpz_pass_seq
       .last_commit_attr_i (last_commit_attr_i),
       .pipe_flush_o       (pipe_flush_o),
       .epoch_change_o     (epoch_change_o),
-      .tail_flush_o       (tail_flush_o),
+      .tail_flush_o       (fence_flush),
       .tail_flush_done_i  (tail_flush_done_i),
       .eop_done_i         (eop_done_i),
       .lw_idle_i          (lw_idle_i),
@@ -215,6 +229,8 @@ module tpz_pass_seq
       .render_start_o     (render_start),
       .render_ctx_o       (render_start_ctx),
       .render_partial_o   (render_partial),
+      .render_first_o     (render_first),
+      .first_chosen_i     (first_chosen),
       .fence_seq_o        (fence_seq),
       .flushed_o          (flushed),
       .aborted_o          (aborted),
@@ -278,6 +294,12 @@ module tpz_pass_seq
       .ctx_i         (render_start_ctx),
       .partial_i     (render_partial),
       .reload_i      (flushed[render_start_ctx]),
+      .first_i       (render_first),
+      .first_tile_i  (first_tile),
+      .first_x_i     (first_x),
+      .first_y_i     (first_y),
+      .first_ready_i (first_ready),
+      .flush_done_i  (flush_done),
       .fence_seq_i   (fence_seq[render_start_ctx]),
       .epoch_i       (epoch_o[render_start_ctx]),
       .tiles_i       (tiles[render_start_ctx]),
@@ -490,17 +512,118 @@ module tpz_pass_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Resident tiles (not used yet)
+  // First tile of a partial render
   // ---------------------------------------------------------------------------
-  assign res_start_o = 1'b0;
-  assign res_ready_o = 1'b0;
+  // At the fence the resident lines are listed, and the first line with an
+  // entry below N is flushed first. Otherwise the last eligible evicted tile
+  // is taken. The tile index is split into x and y, one quotient bit per
+  // clock, for the load job.
+  typedef enum logic [1:0] {
+    FT_IDLE,
+    FT_LOOKUP,
+    FT_DIVIDE
+  } first_e;
+
+  localparam int unsigned DIV_CNT_W = $clog2(TILE_IDX_W + 1);
+
+  first_e                  first_q;
+  logic [       SEQ_W-1:0] first_seq_q;
+  logic [  TILE_IDX_W-1:0] div_quot_q;
+  logic [TILE_COORD_W+1:0] div_rem_q;
+  logic [TILE_COORD_W+1:0] div_try;
+  logic [TILE_COORD_W+1:0] div_x_q;
+  logic [   DIV_CNT_W-1:0] div_left_q;
+  logic [  TILE_COORD_W:0] tiles_x_q;
+  logic                    res_take;
+  logic                    res_none;
+
+  assign res_take = (first_q == FT_LOOKUP) && res_valid_i && (res_i.first_seq < first_seq_q);
+  assign res_none = (first_q == FT_LOOKUP) && !res_take && res_done_i;
+  assign div_try  = {div_rem_q[TILE_COORD_W:0], div_quot_q[TILE_IDX_W-1]};
+
+  assign res_start_o  = (first_q == FT_IDLE) && fence_flush;
+  assign res_ready_o  = (first_q == FT_LOOKUP) && !res_take;
+  assign tail_flush_o = res_take || res_none;
+  assign first_line_o = res_take;
+  assign first_wait_o = res_take || (res_none && evicted_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q      <= FT_IDLE;
+      first_seq_q  <= '0;
+      div_quot_q   <= '0;
+      div_rem_q    <= '0;
+      div_x_q      <= '0;
+      div_left_q   <= '0;
+      tiles_x_q    <= '0;
+      first_chosen <= 1'b0;
+      first_tile   <= '0;
+      first_ready  <= 1'b0;
+      flush_done   <= 1'b0;
+    end else begin
+      first_chosen <= 1'b0;
+      if (first_ready_i) begin
+        first_ready <= 1'b1;
+      end
+      if (tail_flush_done_i) begin
+        flush_done <= 1'b1;
+      end
+
+      case (first_q)
+        FT_IDLE: begin
+          if (fence_flush) begin
+            first_seq_q <= fence_seq[bin_ctx_o];
+            tiles_x_q   <= ctx_part_i[bin_ctx_o].tiles_x;
+            first_ready <= 1'b0;
+            flush_done  <= 1'b0;
+            first_q     <= FT_LOOKUP;
+          end
+        end
+        FT_LOOKUP: begin
+          if (res_take || (res_none && evicted_valid_i)) begin
+            first_tile <= res_take ? res_i.tile : evicted_tile_i;
+            div_quot_q <= res_take ? res_i.tile : evicted_tile_i;
+            div_rem_q  <= '0;
+            div_left_q <= DIV_CNT_W'(TILE_IDX_W);
+            first_q    <= FT_DIVIDE;
+          end else if (res_none) begin
+            first_q <= FT_IDLE;
+          end
+        end
+        FT_DIVIDE: begin
+          if (div_left_q == '0) begin
+            div_x_q      <= div_rem_q;
+            first_chosen <= 1'b1;
+            first_q      <= FT_IDLE;
+          end else begin
+            div_left_q <= div_left_q - 1'b1;
+            if (div_try >= (TILE_COORD_W + 2)'(tiles_x_q)) begin
+              div_rem_q  <= div_try - (TILE_COORD_W + 2)'(tiles_x_q);
+              div_quot_q <= {div_quot_q[TILE_IDX_W-2:0], 1'b1};
+            end else begin
+              div_rem_q  <= div_try;
+              div_quot_q <= {div_quot_q[TILE_IDX_W-2:0], 1'b0};
+            end
+          end
+        end
+        default: first_q <= FT_IDLE;
+      endcase
+    end
+  end
+
+  assign first_x = TILE_COORD_W'(div_x_q);
+  assign first_y = TILE_COORD_W'(div_quot_q);
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctx_desc_i, res_valid_i, res_i, res_done_i, order_count};
+  assign unused_inputs = ^{ctx_desc_i, order_count, div_x_q[TILE_COORD_W+1:TILE_COORD_W],
+                           div_quot_q[TILE_IDX_W-1:TILE_COORD_W]};
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  `TPZ_ASSERT(a_seq_first_one_flush, fence_flush |-> (first_q == FT_IDLE))
+  `TPZ_ASSERT(a_seq_first_in_frame, first_chosen |-> (div_x_q < (TILE_COORD_W + 2)'(tiles_x_q)))
+  `TPZ_ASSERT(a_seq_first_ready_flush, first_ready_i |-> !flush_done)
   `TPZ_ASSERT(a_seq_w_order, axi_req_o.w_valid |-> order_valid)
   `TPZ_ASSERT(a_seq_b_sub, axi_rsp_i.b_valid |-> bm_b_valid || clear_b_valid)
   `TPZ_ASSERT_HANDSHAKE(a_seq_aw_hs, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)

@@ -380,6 +380,12 @@ package tpz_pkg;
     logic                    partial;
     logic [SEQ_W-1:0]        fence_seq;
     logic [EPOCH_W-1:0]      epoch;
+    logic                    first_valid;
+    logic [TILE_IDX_W-1:0]   first_tile;
+    logic [TILE_COORD_W-1:0] first_x;
+    logic [TILE_COORD_W-1:0] first_y;
+    logic                    skip_valid;
+    logic [TILE_IDX_W-1:0]   skip_tile;
   } scan_cmd_t;
 
   typedef struct packed {

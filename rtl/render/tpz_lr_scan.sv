@@ -64,6 +64,9 @@ module tpz_lr_scan
   logic                    partial_q;
   logic [       SEQ_W-1:0] fence_q;
   logic [     EPOCH_W-1:0] epoch_q;
+  logic                    first_q;
+  logic                    skip_valid_q;
+  logic [  TILE_IDX_W-1:0] skip_tile_q;
   logic                    issuing_q;
   logic [TILE_COORD_W-1:0] next_x_q;
   logic [TILE_COORD_W-1:0] next_y_q;
@@ -167,7 +170,17 @@ module tpz_lr_scan
   assign rsp_first_seq   = r_i.data[119:96];
   assign rsp_tail_offset = r_i.data[127:120];
   assign rsp_match       = !rsp_error && (rsp_epoch == epoch_q);
-  assign rsp_visit       = partial_q ? (rsp_match && (rsp_first_seq < fence_q)) : 1'b1;
+  // The tile started ahead of the scan is visited on its own command, and the
+  // scan that follows passes over it
+  always_comb begin
+    if (first_q) begin
+      rsp_visit = 1'b1;
+    end else if (skip_valid_q && (pend_out.tile == skip_tile_q)) begin
+      rsp_visit = 1'b0;
+    end else begin
+      rsp_visit = partial_q ? (rsp_match && (rsp_first_seq < fence_q)) : 1'b1;
+    end
+  end
 
   always_comb begin
     rsp_visit_data                  = '0;
@@ -206,7 +219,7 @@ module tpz_lr_scan
       out_push = 1'b1;
     end else if (flush_hold) begin
       out_push            = 1'b1;
-      out_data.found.last = 1'b1;
+      out_data.found.last = !first_q;
     end
   end
 
@@ -282,7 +295,7 @@ module tpz_lr_scan
       ST_FINISH: begin
         if (found_count == '0) begin
           state_d = ST_IDLE;
-          done_o  = 1'b1;
+          done_o  = !first_q;
         end
       end
       default: state_d = ST_IDLE;
@@ -297,6 +310,9 @@ module tpz_lr_scan
       partial_q   <= 1'b0;
       fence_q     <= '0;
       epoch_q     <= '0;
+      first_q     <= 1'b0;
+      skip_valid_q <= 1'b0;
+      skip_tile_q <= '0;
       next_x_q    <= '0;
       next_y_q    <= '0;
       next_tile_q <= '0;
@@ -309,14 +325,25 @@ module tpz_lr_scan
         partial_q   <= scan_i.partial;
         fence_q     <= scan_i.fence_seq;
         epoch_q     <= scan_i.epoch;
-        next_x_q    <= '0;
-        next_y_q    <= '0;
-        next_tile_q <= '0;
-        next_addr_q <= ctx_cfg_i[scan_i.ctx].table_base;
+        first_q      <= scan_i.first_valid;
+        skip_valid_q <= scan_i.skip_valid;
+        skip_tile_q  <= scan_i.skip_tile;
+        if (scan_i.first_valid) begin
+          next_x_q    <= scan_i.first_x;
+          next_y_q    <= scan_i.first_y;
+          next_tile_q <= scan_i.first_tile;
+          next_addr_q <= ctx_cfg_i[scan_i.ctx].table_base
+                       + (ADDR_W'(scan_i.first_tile) << $clog2(TABLE_ENTRY_BYTES));
+        end else begin
+          next_x_q    <= '0;
+          next_y_q    <= '0;
+          next_tile_q <= '0;
+          next_addr_q <= ctx_cfg_i[scan_i.ctx].table_base;
+        end
       end else if (pend_push) begin
         next_tile_q <= next_tile_q + 1'b1;
         next_addr_q <= next_addr_q + ADDR_W'(TABLE_ENTRY_BYTES);
-        if (last_tile) begin
+        if (last_tile || first_q) begin
           issuing_q <= 1'b0;
         end else if (next_x_q == last_x) begin
           next_x_q <= '0;
@@ -352,6 +379,10 @@ module tpz_lr_scan
   `TPZ_ASSERT(a_scan_rsp_expected, r_valid_i |-> pend_valid)
   `TPZ_ASSERT(a_scan_rsp_single, r_valid_i |-> r_i.last)
   `TPZ_ASSERT(a_scan_found_room, out_push |-> found_ready_int && list_ready_int)
+  `TPZ_ASSERT(a_scan_first_partial, scan_take && scan_i.first_valid |-> scan_i.partial)
+  `TPZ_ASSERT(a_scan_first_alone, scan_take |-> !(scan_i.first_valid && scan_i.skip_valid))
+  `TPZ_ASSERT(a_scan_first_one_read, pend_push && first_q |=> !issuing_q)
+  `TPZ_ASSERT(a_scan_first_no_last, out_push && first_q |-> !out_data.found.last)
   `TPZ_ASSERT(a_scan_no_cmd_busy, scan_valid_i && (state_q != ST_IDLE) |-> !scan_take)
   `TPZ_ASSERT_HANDSHAKE(a_scan_ar_hs, ar_valid_o, ar_ready_i, ar_o)
   `TPZ_ASSERT_HANDSHAKE(a_scan_found_hs, found_valid_o, found_ready_i, found_o)

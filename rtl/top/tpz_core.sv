@@ -112,6 +112,11 @@ module tpz_core
   logic                               epoch_change;
   logic                               tail_flush;
   logic                               tail_flush_done;
+  logic                               first_line;
+  logic                               first_wait;
+  logic                               first_ready;
+  logic                               evicted_valid;
+  logic [TILE_IDX_W-1:0]              evicted_tile;
   logic                               eop_done;
   logic                               lw_idle;
   logic                               res_start;
@@ -349,7 +354,12 @@ module tpz_core
     .flush_i           (pipe_flush),
     .epoch_change_i    (epoch_change),
     .tail_flush_i      (tail_flush),
+    .first_line_i      (first_line),
+    .first_wait_i      (first_wait),
     .tail_flush_done_o (tail_flush_done),
+    .first_ready_o     (first_ready),
+    .evicted_valid_o   (evicted_valid),
+    .evicted_tile_o    (evicted_tile),
     .idle_o            (lw_idle),
     .res_start_i       (res_start),
     .res_valid_o       (res_valid),
@@ -450,7 +460,12 @@ module tpz_core
     .pipe_flush_o        (pipe_flush),
     .epoch_change_o      (epoch_change),
     .tail_flush_o        (tail_flush),
+    .first_line_o        (first_line),
+    .first_wait_o        (first_wait),
     .tail_flush_done_i   (tail_flush_done),
+    .first_ready_i       (first_ready),
+    .evicted_valid_i     (evicted_valid),
+    .evicted_tile_i      (evicted_tile),
     .eop_done_i          (eop_done),
     .lw_idle_i           (lw_idle),
     .res_start_o         (res_start),

@@ -573,6 +573,8 @@ module tb_list_reader;
     scan.partial   <= partial;
     scan.fence_seq <= SEQ_W'(fence);
     scan.epoch     <= epoch;
+    scan.first_valid <= 1'b0;
+    scan.skip_valid  <= 1'b0;
     scan_valid     <= 1'b1;
     do begin
       @(posedge clk);
@@ -689,6 +691,8 @@ module tb_list_reader;
     scan.partial   <= 1'b0;
     scan.fence_seq <= '0;
     scan.epoch     <= epoch;
+    scan.first_valid <= 1'b0;
+    scan.skip_valid  <= 1'b0;
     render_ctx     <= '0;
     scan_valid     <= 1'b1;
     do begin

@@ -77,6 +77,7 @@ module tb_pass_seq;
   logic                                       lw_idle;
   logic                                       res_start;
   logic                                       res_ready;
+  logic                                       res_empty;
   logic        [  NUM_CTX-1:0]                ctx_hold;
   logic        [  NUM_CTX-1:0]                ctx_abort;
   logic                                       low_mark_off;
@@ -161,14 +162,19 @@ module tb_pass_seq;
       .pipe_flush_o       (pipe_flush),
       .epoch_change_o     (epoch_change),
       .tail_flush_o       (tail_flush),
+      .first_line_o       (),
+      .first_wait_o       (),
       .tail_flush_done_i  (tail_flush_done),
+      .first_ready_i      (1'b0),
+      .evicted_valid_i    (1'b0),
+      .evicted_tile_i     ('0),
       .eop_done_i         (eop_done),
       .lw_idle_i          (lw_idle),
       .res_start_o        (res_start),
       .res_valid_i        (1'b0),
       .res_ready_o        (res_ready),
       .res_i              ('0),
-      .res_done_i         (1'b0),
+      .res_done_i         (res_empty),
       .heap_ready_i       (heap_ready),
       .ctx_hold_o         (ctx_hold),
       .ctx_abort_o        (ctx_abort),
@@ -666,6 +672,11 @@ module tb_pass_seq;
         end
       end
     end
+  end
+
+  // The resident lookup finds no line
+  always @(posedge clk) begin
+    res_empty <= rst_n && res_start;
   end
 
   // Tail flush and idle
