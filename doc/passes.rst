@@ -170,6 +170,14 @@ The steps of a fence are as follows.
    ``low_mark_off`` is set, the replay buffer is replayed from N and input
    resumes. The vertex cap then counts from N's page.
 
+The list writer never starts the marker's flush in the clock of a fence, and
+a marker flush under way when the fence reaches the list writer ends with no
+``eop_done``. A marker flush can still end in the two clocks between the
+fence decision and the fence pulse. The marker has then committed and left
+the replay buffer, so the context does not fence. It queues the pass for its
+final render as at ``eop_done`` in ENDING, and a replay pulse clears the fence
+in setup when the fence pulse was already sent.
+
 The partial render needs no page, so it never waits on the heap. Entries of a
 triangle that were partly written at the fence are dropped by the filter and
 binned again from the replay buffer. The frees wait for the list reader
@@ -187,56 +195,83 @@ steps are as follows.
 2. When no resident tile is eligible, the sequencer takes the last eligible
    evicted tile of the list writer. When that register is empty too, no tile
    is started ahead, and the render begins with the scan.
-3. The chosen tile is given a slot, and its load action starts at once. On a
-   later flush of the pass, the stored-bitmap word of the last eligible
-   evicted tile is read at the fence, and that of a resident tile when it is
-   chosen.
+3. The sequencer splits the tile index into x and y, one quotient bit per
+   clock. When the back end is idle, the partial render then starts with
+   the chosen tile, which is given a slot at once. On a later flush of the
+   pass, the stored-bitmap word of the chosen tile is read first, and the
+   tile's load action starts when its stored bit is known.
 4. The list writer flushes the chosen tile's line before every other line.
 5. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
-   them, have their responses. A tile taken in step 2 has no flush writes,
-   and its list is read once every write issued before the fence has its
-   response. Because every list-writer write uses one ID, one response count
-   covers the earlier evictions and chunk writes of the tile (finding M1-3).
+   them, have their responses (``first_ready``). A tile taken in step 2 has
+   no flush writes, and its list is read once every write queued before the
+   tail flush has its response. Because every list-writer write uses one ID,
+   one response count covers the earlier evictions and chunk writes of the
+   tile (finding M1-3).
 6. The scan of the other tiles starts after ``tail_flush_done``, and it skips
    the chosen tile (section 4.3).
+
+The render sends the list reader two scan commands. The first has
+``first_valid`` set and names the chosen tile with its x and y, and the list
+reader reads only that entry. The second has ``skip_valid`` set and scans the
+table. The chosen tile's stored bit is merged into its bitmap word when that
+word is written, because the scan does not present the tile. When the back
+end is busy at the choice, the tile's line is still flushed first, and the
+render starts after ``tail_flush_done`` with one plain scan.
 
 The requirement asks that the first partial-render tile starts within 300
 cycles of the fence. This specification reads "starts" as the issue of the
 tile's first clear write into its slot, or of its first reload read. This
 reading is an interpretation of the requirement. The flush-start measurement
-reports that cycle, and also the cycle in which the tile's first quad reaches
-the rasterizer.
+reports that cycle, and also the cycle in which the tile's first primitive
+reaches the rasterizer, both counted from the fence pulse, which follows the
+context's entry into FENCE by one clock.
 
-The budget for a 200-cycle memory latency, a 128-bit heap port and a tail
-cache of 128 lines is given in the table below, in cycles after the fence.
+The design budget for a 200-cycle memory latency, a 128-bit heap port and a
+tail cache of 128 lines is given in the table below, in cycles after the
+fence pulse.
 
 =====================================================  =======  =======
 Step                                                   Start    End
 =====================================================  =======  =======
-overflow seen, input stopped, pipeline emptied         0        4
-resident lookup finds an eligible line (typical)       4        6
-resident lookup with no eligible line (worst case)     4        260
-bitmap word of the last evicted tile (a later flush)   4        209
-first tile granted a slot, first clear write issued    8
-bitmap word of a resident first tile (a later flush)   8        213
-first reload read issued (stored bit set)              213      215
+pipeline emptied, N taken                              0        3
+resident lookup finds an eligible line (typical)       3        7
+resident lookup with no eligible line (worst case)     3        260
+tile index split into x and y                          7        30
+first tile granted a slot, first clear write issued    30       40
+bitmap word of the first tile (a later flush)          31       235
+first reload read issued (stored bit set)              235      250
 first tile's table entry and partial beat, 3 beats     8        11
 their write responses                                  11       211
 first tile's table entry read                          212      412
 first tile's first chunk read                          413      613
 first vertex record read                               614      814
-first quad at the rasterizer                                    about 830
+first primitive at the rasterizer                               about 850
 rest of the tail, up to 384 beats                      11       395
 ``tail_flush_done``                                             about 600
 =====================================================  =======  =======
 
-The first tile starts by cycle 8 under a clear action and by cycle 215 under a
-reload. In the worst case of step 2 the tile is chosen at cycle 260, and its
-first clear write or reload read is issued by cycle 262, because the bitmap
-word was read during the lookup. Both are within the 300 cycles of the
-requirement. The step counts are design figures. No flush-start test has run
-yet, and the flush-start measurement must confirm them.
+The measured figures are given in the table below, in cycles after the
+fence pulse. They were measured by ``make rates`` in the Base build, which
+runs each scene with the flush monitor bound into the core. The first access
+is the first clear write or reload read of the first partial-render tile.
+
+===================  =======  ==============  ===============  =======================
+Scene                Flushes  First access    First primitive  Note
+===================  =======  ==============  ===============  =======================
+flush_start          1        44              854              latency 200, clear
+flush_start          2 to 6   249 to 253      854 to 925       bitmap word read first
+overflow_heap_half   1        48              956
+overflow_heap_half   2        292             1,149            bitmap word read first
+flush_first_tile     1        48              2,058            latency 400
+flush_first_tile     2 to 6   1,741 to 1,862  2,745 to 2,870   no tile started ahead
+===================  =======  ==============  ===============  =======================
+
+In flushes 2 to 6 of flush_first_tile the load and store unit is not idle
+when the tile is chosen, so no tile is started ahead and the render begins
+with the scan after ``tail_flush_done``. These flushes miss the 300 cycles.
+The worst case of step 2, with no eligible resident line, has not been
+measured.
 
 5.6 End of pass
 ===============
@@ -536,6 +571,9 @@ below.
   context's last N commits, and not when the context leaves BIN.
 - PARTIAL ends when the last tile of the partial render has been stored, later
   than section 5.4 requires, so the frees and the replay start later.
-- The partial render does not start a tile ahead of the scan (section 5.5).
-  It starts with the scan after ``tail_flush_done``, so the flush-start
-  requirement is not met with a full tail cache.
+- The stored-bitmap word of a tile taken from the last eligible evicted
+  register is read when the tile is chosen, after the resident lookup, and
+  not at the fence (section 5.5). When the lookup finds no eligible line in
+  a full tail cache, a reload then starts at about cycle 490 after the
+  fence, beyond the 300 cycles of the requirement. No scene measures this
+  case.

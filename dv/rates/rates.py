@@ -23,6 +23,14 @@ SCENES = {
 
 BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (\d+) marker (-?\d+) "
                       r"idle (\d+) quarter (\d+)$")
+FLUSH_LINE = re.compile(r"^flush: (\d+) fence (\d+) tile (-?\d+) (-?\d+) job (\d+|none) start (\d+|none) kind (clear|reload|none) "
+                        r"quad (\d+|none)$")
+FLUSH_TARGET = 300
+FLUSH_NOTES = {
+    "flush_start":        "memory latency 200",
+    "flush_first_tile":   "memory latency 400, write responses reordered",
+    "overflow_heap_half": "heap of half the pass",
+}
 RENDER_LINE = re.compile(r"^rate: render pass (\d+) pixels (\d+) quads (\d+) beats (\d+) first (\d+) last (\d+) "
                          r"write (-?\d+) response (-?\d+)$")
 
@@ -103,12 +111,71 @@ def measure(kind, build, scene_dir):
                                                         beats, write - last)
 
 
+# Flush start: cycles from the fence pulse to the first clear write or reload
+# read of the first partial-render tile, and to its first primitive at the
+# rasterizer
+def flush_records(sim_log):
+    try:
+        with open(sim_log) as handle:
+            lines = handle.read().splitlines()
+    except OSError:
+        raise NotMeasured("no simulator log")
+    records = []
+    for line in lines:
+        if line.startswith("flush:"):
+            found = FLUSH_LINE.match(line)
+            if not found:
+                raise NotMeasured("unparsed monitor line: %s" % line)
+            records.append(found.groups())
+    if not records:
+        raise NotMeasured("no fence")
+    return records
+
+
+def flush_main(args):
+    failed = 0
+    total = 0
+    for run in args.runs:
+        scene, build = run.split(":")
+        note = FLUSH_NOTES.get(scene, "")
+        failure = scene_failure(os.path.join(args.logs, "%s.%s.flush.log" % (scene, build)))
+        try:
+            if failure:
+                raise NotMeasured("scene fails: %s" % failure)
+            records = flush_records(os.path.join(args.root, "build", "scenes", scene, build + "-flush",
+                                                 "sim.log"))
+        except NotMeasured as reason:
+            print("%-20s %-4s FAIL   flush start not measured (%s), target %d, %s" % (
+                scene, build, reason, FLUSH_TARGET, note))
+            failed += 1
+            total += 1
+            continue
+        for index, fence, tile_x, tile_y, job, start, kind, quad in records:
+            total += 1
+            if start == "none":
+                verdict = "FAIL"
+                failed += 1
+            elif int(start) <= FLUSH_TARGET:
+                verdict = "PASS"
+            else:
+                verdict = "MISS"
+                failed += 1
+            print("%-20s %-4s %-6s flush %s at cycle %s, tile (%s, %s): start %s (%s), job %s, "
+                  "first primitive %s, target %d, %s" % (scene, build, verdict, index, fence, tile_x, tile_y,
+                                                         start, kind, job, quad, FLUSH_TARGET, note))
+    print("flush start: %d of %d flushes missed or not measured" % (failed, total))
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
     parser.add_argument("--logs", required=True)
+    parser.add_argument("--flush", action="store_true", help="flush-start figures")
     parser.add_argument("runs", nargs="+", help="SCENE:BUILD")
     args = parser.parse_args()
+    if args.flush:
+        return flush_main(args)
 
     failed = 0
     for run in args.runs:

@@ -1,0 +1,121 @@
+// =============================================================================
+// tpz_flush_monitor.sv : cycles from each fence to the first tile
+// =============================================================================
+module tpz_flush_monitor
+  import tpz_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                fence_i,
+    input logic                ld_valid_i,
+    input logic                ld_ready_i,
+    input tile_job_t           ld_job_i,
+    input logic                ls_wr_valid_i,
+    input logic                rt_ar_valid_i,
+    input logic                rt_ar_ready_i,
+    input logic                prim_valid_i,
+    input logic                prim_ready_i,
+    input raster_prim_t        prim_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Per-flush state
+  // ---------------------------------------------------------------------------
+  longint            cycle;
+  int                flush_count;
+  bit                open_flush;
+  longint            fence_cycle;
+  bit                have_job;
+  logic [SLOT_W-1:0] job_slot;
+  int                job_x;
+  int                job_y;
+  bit                job_reload;
+  longint            job_cycle;
+  longint            start_cycle;
+  longint            quad_cycle;
+
+  function automatic string delta(longint at);
+    return (at < 0) ? "none" : $sformatf("%0d", at - fence_cycle);
+  endfunction
+
+  // Reports a flush when its first tile has reached the rasterizer, when the
+  // next fence comes, or at the end of the run
+  function automatic void report();
+    $display("flush: %0d fence %0d tile %0d %0d job %s start %s kind %s quad %s", flush_count,
+             fence_cycle, have_job ? job_x : -1, have_job ? job_y : -1, delta(job_cycle),
+             delta(start_cycle), have_job ? (job_reload ? "reload" : "clear") : "none",
+             delta(quad_cycle));
+    open_flush = 0;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle      <= 0;
+      open_flush = 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // A fence opens a flush window
+      if (fence_i) begin
+        if (open_flush) begin
+          report();
+        end
+        flush_count++;
+        open_flush  = 1;
+        fence_cycle = cycle;
+        have_job    = 0;
+        job_cycle   = -1;
+        start_cycle = -1;
+        quad_cycle  = -1;
+      end else if (open_flush) begin
+
+        // First tile job of the partial render
+        if (!have_job && ld_valid_i && ld_ready_i && ld_job_i.partial) begin
+          have_job   = 1;
+          job_slot   = ld_job_i.slot;
+          job_reload = ld_job_i.reload;
+          job_x      = ld_job_i.tile_x;
+          job_y      = ld_job_i.tile_y;
+          job_cycle  = cycle;
+        end
+
+        // Its first clear write or reload read. The load unit takes jobs in
+        // order and the partial render waits for an idle back end, so the
+        // first such access after the job belongs to it.
+        if (have_job && (start_cycle < 0) && (cycle > job_cycle)
+            && (ls_wr_valid_i || (rt_ar_valid_i && rt_ar_ready_i))) begin
+          start_cycle = cycle;
+        end
+
+        // Its first primitive at the rasterizer
+        if (have_job && (quad_cycle < 0) && prim_valid_i && prim_ready_i && !prim_i.tile_end
+            && (prim_i.slot == job_slot)) begin
+          quad_cycle = cycle;
+          report();
+        end
+      end
+    end
+  end
+
+  final begin
+    if (open_flush) begin
+      report();
+    end
+  end
+
+endmodule
+
+bind tpz_core tpz_flush_monitor u_flush_monitor (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .fence_i      (fence),
+    .ld_valid_i   (ld_valid),
+    .ld_ready_i   (ld_ready),
+    .ld_job_i     (ld_job),
+    .ls_wr_valid_i(ls_wr_valid),
+    .rt_ar_valid_i(rt_axi_req.ar_valid),
+    .rt_ar_ready_i(rt_axi_rsp.ar_ready),
+    .prim_valid_i (prim_valid),
+    .prim_ready_i (prim_ready),
+    .prim_i       (prim)
+);
