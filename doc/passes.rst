@@ -267,9 +267,10 @@ flush_first_tile     1        48              2,058            latency 400
 flush_first_tile     2 to 6   1,741 to 1,862  2,745 to 2,870   no tile started ahead
 ===================  =======  ==============  ===============  =======================
 
-In flushes 2 to 6 of flush_first_tile the load and store unit is not idle
-when the tile is chosen, so no tile is started ahead and the render begins
-with the scan after ``tail_flush_done``. These flushes miss the 300 cycles.
+In flushes 2 to 6 of flush_first_tile the write-out stage of the load and
+store unit reports busy when the tile is chosen, so the back end is not idle,
+no tile is started ahead, and the render begins with the scan after
+``tail_flush_done``. The write-out stage was not examined further. These flushes miss the 300 cycles.
 The worst case of step 2, with no eligible resident line, has not been
 measured.
 
