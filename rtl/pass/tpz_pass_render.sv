@@ -267,8 +267,8 @@ module tpz_pass_render
   // ---------------------------------------------------------------------------
   // A render is complete when every slot is free again and every stored-bit
   // write has its response, so the next render never reads a stale word.
-  assign done_o = active_q && !start_i && !scan_valid_q && !wait_first_q && !wait_skip_q && !inject_q
-                && !absorb_q && !slots_active && !bm_busy;
+  assign done_o = active_q && !start_i && !scan_valid_q && !wait_first_q && !wait_skip_q
+                && !inject_q && !absorb_q && !slots_active && !bm_busy;
   assign busy_o = active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,7 +291,8 @@ module tpz_pass_render
   `TPZ_ASSERT(a_render_first_partial, start_i && first_i |-> partial_i)
   `TPZ_ASSERT(a_render_absorb_first, absorb_q && found_valid_i |-> (found_i.tile == first_tile_q)
                                                                  && !found_i.last)
-  `TPZ_ASSERT(a_render_skip_after_first, scan_valid_o && scan_ready_i && scan_o.skip_valid |-> !absorb_q)
+  `TPZ_ASSERT(a_render_skip_after_first,
+              scan_valid_o && scan_ready_i && scan_o.skip_valid |-> !absorb_q)
   `TPZ_ASSERT(a_render_scan_first, slots_active |-> active_q)
   `TPZ_ASSERT_HANDSHAKE(a_render_scan_hs, scan_valid_o, scan_ready_i, scan_o)
   `TPZ_ASSERT_KNOWN(a_render_ctrl_known, {busy_o, done_o, scan_valid_o, found_ready_o})
