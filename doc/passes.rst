@@ -197,9 +197,10 @@ steps are as follows.
    is started ahead, and the render begins with the scan.
 3. The sequencer splits the tile index into x and y, one quotient bit per
    clock. When the back end is idle, the partial render then starts with
-   the chosen tile, which is given a slot at once. On a later flush of the
-   pass, the stored-bitmap word of the chosen tile is read first, and the
-   tile's load action starts when its stored bit is known.
+   the chosen tile, which is given a slot at once, and its load action
+   starts when its stored bit is known. On a later flush of the pass, the
+   stored-bitmap word of the last eligible evicted tile is read at the
+   fence, and that of a resident tile when it is chosen.
 4. The list writer flushes the chosen tile's line before every other line.
 5. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
