@@ -269,9 +269,11 @@ flush_first_tile     2 to 6   1,741 to 1,862  2,745 to 2,870   no tile started a
 ===================  =======  ==============  ===============  =======================
 
 In flushes 2 to 6 of flush_first_tile the write-out stage of the load and
-store unit reports busy when the tile is chosen, so the back end is not idle,
-no tile is started ahead, and the render begins with the scan after
-``tail_flush_done``. The write-out stage was not examined further. These flushes miss the 300 cycles.
+store unit has 19 to 25 render-target writes awaiting their responses when
+the tile is chosen, so the back end is not idle, no tile is started ahead,
+and the render begins with the scan after ``tail_flush_done``. Why those
+responses are still outstanding long after the previous partial render was
+not found. These flushes miss the 300 cycles.
 The worst case of step 2, with no eligible resident line, has not been
 measured.
 
