@@ -61,6 +61,11 @@ module tb_list_writer;
       .flush_i          (pipe_flush),
       .epoch_change_i   (epoch_change),
       .tail_flush_i     (tail_flush),
+      .first_line_i     (1'b0),
+      .first_wait_i     (1'b0),
+      .first_ready_o    (),
+      .evicted_valid_o  (),
+      .evicted_tile_o   (),
       .tail_flush_done_o(tail_flush_done),
       .idle_o           (idle),
       .res_start_i      (res_start),
@@ -73,6 +78,7 @@ module tb_list_writer;
       .lpage_gnt_i      (lpage_gnt),
       .lpage_fail_i     (lpage_fail),
       .lpage_i          (lpage),
+      .pages_freed_i    (1'b0),
       .axi_req_o        (axi_req),
       .axi_rsp_i        (axi_rsp),
       .err_o            (err)
@@ -452,8 +458,8 @@ module tb_list_writer;
     check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits, prims_sent));
     compare_all(0, 1'b0, 0);
 
-    // Double eviction of one tile within the memory latency, with writes of
-    // different IDs reordered by the memory
+    // Double eviction of one tile within the memory latency. Every write uses
+    // one ID, so the memory may not reorder their responses.
     phase = "double eviction";
     new_epoch(0);
     u_mem.lat_min = 250;
@@ -469,7 +475,7 @@ module tb_list_writer;
     end_pass(0);
     compare_all(0, 1'b0, 0);
     $display("tb_list_writer: %0d responses returned out of order", u_mem.reordered);
-    check(u_mem.reordered > 0, "memory reordered responses");
+    check(u_mem.reordered == 0, "no responses reordered on one ID");
 
     // Rates
     phase = "rates";
