@@ -285,7 +285,6 @@ below.
 
 - The per-tile minimum and maximum depth is not kept, so no quad is rejected
   by it.
-- ``scan_cmd_t`` has no first-tile or skip fields (section 5.5).
 - The scan keeps 16 table reads in flight, which allows about 0.08 tiles per
   clock at a 200-cycle latency. Tiles that render in fewer than about 12
   clocks (8x8 tiles in the Wide build) are then bounded by the scan. This

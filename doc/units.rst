@@ -119,14 +119,14 @@ primitives in sequence order, each with that slot, and then one item with
 tiles before their ``go``. ``scan_done`` is pulsed after the last found tile
 is taken, or with no tile when a partial scan finds none.
 
-``scan_cmd_t`` also carries ``first_valid``, ``first_tile``, ``skip_valid``
-and ``skip_tile``. A command with ``first_valid`` set names the tile that a
+``scan_cmd_t`` also carries ``first_valid``, ``first_tile`` with its
+coordinates ``first_x`` and ``first_y``, ``skip_valid`` and ``skip_tile``. A command with ``first_valid`` set names the tile that a
 partial render starts ahead of the scan, and the sequencer sends it only after
 that tile's flush writes have their responses. The list reader then reads only
 that entry and sends one ``tile_found_t`` with ``last`` clear. The next
 command of the render has ``skip_valid`` set, is sent only after
 ``tail_flush_done``, and the list reader sends no ``tile_found_t`` for
-``skip_tile``. The fields are not yet in ``tpz_pkg`` (section 5.11).
+``skip_tile``.
 
 Rasterizer, depth and ordering buffer
 -------------------------------------
