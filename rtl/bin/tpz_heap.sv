@@ -574,6 +574,7 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_no_grant_held, pp_grant |-> !ctx_hold_i[req_ctx])
   `TPZ_ASSERT(a_heap_rsp_page, pp_grant |-> rsp_page == stack_pop_page)
   `TPZ_ASSERT(a_heap_lpage_answer, lpage_gnt_o |-> !lpage_fail_o)
+  `TPZ_ASSERT(a_heap_no_free_done_error, (state_q inside {HS_ERROR, HS_FAULT}) |-> !free_done_o)
   `TPZ_ASSERT(
       a_heap_count_total,
       running && axi_idle && !free_busy |-> free_count + list_pages_q[0] + list_pages_q[1] + vertex_pages_q[0] + vertex_pages_q[1] == heap_cfg_i.heap_pages)

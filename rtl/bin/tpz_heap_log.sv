@@ -216,8 +216,10 @@ module tpz_heap_log
   assign rd_valid_o = rd_issue;
   assign rd_addr_o = rd_addr_q;
 
+  // A halted engine never finishes, so a free cut short by a heap error is
+  // never reported done
   assign finish_log = ((fs_q == FS_RUN) && !halt_i && log_finished)
-                   || ((fs_q == FS_DRAIN) && (inflight_q == '0) && !fifo_out_valid);
+                   || ((fs_q == FS_DRAIN) && !halt_i && (inflight_q == '0) && !fifo_out_valid);
 
   tpz_fifo #(
       .WIDTH(HP_DATA_W),

@@ -141,7 +141,8 @@ module tpz_pass_ctx
   assign second_ctx = order_q[1];
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_bind
-    assign bind_now[c] = (state_q[c] == CS_IDLE) && ctx_bound_i[c] && !blocked_q[c];
+    assign bind_now[c] = (state_q[c] == CS_IDLE) && ctx_bound_i[c] && !blocked_q[c]
+                      && !heap_fault_q;
   end
 
   always_comb begin
@@ -570,10 +571,16 @@ module tpz_pass_ctx
         low_mark_off_d = 1'b0;
       end
 
-      // A heap fault ends in a rebuild instead of a free
-      if (heap_fault_q && (state_q[c] == CS_RELEASE) && (step_q[c] == 3'd0)) begin
+      // A heap fault ends in a rebuild instead of a free. A free already
+      // granted is dropped by the heap, so its finish never arrives.
+      if (heap_fault_q && (state_q[c] == CS_RELEASE)) begin
         state_d[c]     = CS_REBUILD;
         free_want_o[c] = 1'b0;
+      end
+      if (heap_fault_q && (state_q[c] == CS_FREEING) && (step_q[c] inside {3'd1, 3'd3})) begin
+        drain_lw_d[c] = 1'b1;
+        state_d[c]    = CS_ABORT_DROP;
+        step_d[c]     = '0;
       end
 
       // Epoch written by software. Any write clears the table before its next
@@ -790,6 +797,9 @@ module tpz_pass_ctx
     `TPZ_ASSERT(a_ctx_epoch_wr_idle,
                 epoch_wr_i && (epoch_wr_ctx_i == CTX_W'(c)) |-> (state_q[c] == CS_IDLE))
     `TPZ_ASSERT(a_ctx_partial_head, (state_q[c] == CS_PARTIAL) |-> (head_ctx == CTX_W'(c)))
+    `TPZ_ASSERT(a_ctx_fault_no_free_wait,
+                heap_fault_q && $past(heap_fault_q) |-> (state_q[c] != CS_RELEASE)
+                && !((state_q[c] == CS_FREEING) && (step_q[c] inside {3'd1, 3'd3})))
   end
   `TPZ_ASSERT(a_ctx_order_count, order_count_q <= 2'(NUM_CTX))
   `TPZ_ASSERT(a_ctx_render_in_order, render_start_o |-> render_ctx_o == head_ctx)

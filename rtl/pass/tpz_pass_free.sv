@@ -33,6 +33,12 @@ module tpz_pass_free
   // ---------------------------------------------------------------------------
   // Free requests, one at a time
   // ---------------------------------------------------------------------------
+  // A heap fault halts the free engine, so a request it has taken never
+  // finishes. The request counts as ended when the rebuild completes, because
+  // the rebuild returns every page, and one not yet taken is withdrawn.
+  rebuild_e rebuild_d, rebuild_q;
+  logic rebuild_end;
+
   logic                  free_valid_q;
   free_req_t             free_q;
   logic                  busy_q;
@@ -40,7 +46,7 @@ module tpz_pass_free
 
   always_comb begin
     grant_o = '0;
-    if (!busy_q) begin
+    if (!busy_q && !heap_fault_i) begin
       if (want_i[head_ctx_i]) begin
         grant_o[head_ctx_i] = 1'b1;
       end else if (want_i[second_ctx_i]) begin
@@ -71,10 +77,10 @@ module tpz_pass_free
             free_q.keep_page <= keep_page_i[c];
           end
         end
-      end else if (free_ready_i) begin
+      end else if (free_ready_i || heap_fault_i) begin
         free_valid_q <= 1'b0;
       end
-      if (free_done_i) begin
+      if (free_done_i || rebuild_end) begin
         busy_q <= 1'b0;
       end
     end
@@ -88,14 +94,12 @@ module tpz_pass_free
   // ---------------------------------------------------------------------------
   // The heap manager drops ready while it rebuilds, so the request waits for
   // ready to fall and rise again.
-  rebuild_e rebuild_d, rebuild_q;
-
   always_comb begin
     rebuild_d = rebuild_q;
     rebuild_o = 1'b0;
     case (rebuild_q)
       RB_IDLE: begin
-        if (rebuild_want_i && !busy_q) begin
+        if (rebuild_want_i) begin
           rebuild_o = 1'b1;
           rebuild_d = RB_WAIT_LOW;
         end
@@ -115,13 +119,16 @@ module tpz_pass_free
   end
 
   assign rebuild_done_o = (rebuild_q == RB_DONE);
+  assign rebuild_end    = (rebuild_q == RB_WAIT_HIGH) && (rebuild_d == RB_DONE);
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_free_single, free_done_i |-> busy_q)
   `TPZ_ASSERT(a_free_one_grant, $onehot0(grant_o))
-  `TPZ_ASSERT_HANDSHAKE(a_free_hs, free_valid_o, free_ready_i, free_o)
+  `TPZ_ASSERT(a_free_hs, free_valid_o && !free_ready_i && !heap_fault_i
+                        |=> free_valid_o && $stable(free_o))
+  `TPZ_ASSERT(a_free_rebuild_withdrawn, rebuild_o |-> !free_valid_o)
   `TPZ_ASSERT_KNOWN(a_free_ctrl_known, {free_valid_o, rebuild_o, busy_q})
 
 endmodule
