@@ -272,6 +272,35 @@ records into pages that are free again (finding M1-6). The markers arrive
 because the geometry stage keeps presenting written beats while a page
 request is held (section 2.4). Binding resumes after the rebuild.
 
+The outcome of a HEAP-class error for a context depends on the state the
+context is in when the error arrives, as listed in the table below. Input of
+the pass is dropped only while its marker has not yet been taken. Every
+context that holds a pass, DONE included, reports its pass aborted.
+
+=================================  ==========================================
+State at the error                 Outcome
+=================================  ==========================================
+IDLE                               no pass is taken until the rebuild has
+                                   completed
+CLEAR, BOUND, BIN, ENDING,         input is dropped up to the marker and list
+WAIT_OLDER, FENCE                  writes already issued complete, then
+                                   REBUILD
+PARTIAL, QUEUED, FINAL             the render is abandoned after the stores
+                                   already issued, input is dropped up to the
+                                   marker, then REBUILD
+FREEING, RELEASE                   the free under way is abandoned, input is
+                                   dropped up to the marker, then REBUILD
+ABORT_DROP, ABORT_DRAIN            the abort continues, then REBUILD
+DONE                               every page is already back, and the pass
+                                   is reported in order without waiting for
+                                   the rebuild
+=================================  ==========================================
+
+A free that the manager has taken is never completed after a HEAP-class
+error, because freeing stops. The rebuild returns the pages that the free had
+not yet returned, and the request counts as ended when the heap is ready
+again.
+
 When a write of the rebuild gets an error, the heap is faulted
 (``STATUS[4]``), the error is captured, and the aborted passes stay in
 REBUILD with allocation stopped. A held page request for one of them is
