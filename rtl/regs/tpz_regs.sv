@@ -562,7 +562,11 @@ module tpz_regs
   logic [FENCE_CNT_W-1:0] fence_count;
   logic                   unused_fence_room;
 
-  assign fence_pop = access && !req_write_q && (req_addr_q == REG_FENCE_LOG) && fence_out_valid;
+  // The entry is removed in the clock its word is captured. Removing it when
+  // the transfer completes, one clock later, lost a fence that arrived in
+  // between while the read returned the empty log.
+  assign fence_pop = rd_capture && !req_write_q && (req_addr_q == REG_FENCE_LOG)
+                  && fence_out_valid;
 
   tpz_fifo #(
     .WIDTH (32),
@@ -723,6 +727,7 @@ module tpz_regs
   `TPZ_ASSERT(a_part_fits, bind_state_q == BIND_LOAD |->
               32'(bind_part_q.slot_slices) <= SLICES_PER_BANK)
   `TPZ_ASSERT_KNOWN(a_irq_known, irq_o)
+  `TPZ_ASSERT(a_fence_pop_returned, fence_pop |=> apb_pready_o && (apb_prdata_o == $past(fence_out)))
   `TPZ_ASSERT_KNOWN(a_prdata_known, apb_prdata_o, access && !req_write_q)
 
 endmodule
