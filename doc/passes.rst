@@ -596,10 +596,6 @@ in the clock of its write.
 The RTL of this release differs from this chapter in the points listed
 below.
 
-- The vertex cap counts VERTEX_CAP pages beyond the anchor in every case of
-  section 5.2, so with the replay buffer empty a context gets one page fewer
-  than the rule allows, and with VERTEX_CAP set to 0 no first page of a pass
-  is ever granted.
 - ``low_mark_off`` is cleared only when a triangle at or above the binning
   context's last N commits, and not when the context leaves BIN.
 - PARTIAL ends when the last tile of the partial render has been stored, later

@@ -273,6 +273,7 @@ module tpz_heap
   logic [NUM_CTX-1:0]            window_clear;
   logic [NUM_CTX-1:0]            window_push;
   logic [   PAGE_W:0]            req_ahead;
+  logic                          req_holds_triangle;
   logic                          cap_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,7 +310,13 @@ module tpz_heap
   // Every vertex page of a bound context that is not binning counts as ahead
   assign req_ahead = (req_ctx == bin_ctx_i) ? (PAGE_W + 1)'(window_ahead[req_ctx])
                                             : vertex_pages_o[req_ctx];
-  assign cap_ok = (req_ahead < (PAGE_W + 1)'(heap_cfg_i.vertex_cap));
+
+  // With no triangle in the replay buffer the next triangle has no record
+  // yet, and one more page is allowed for it. The window follows the anchor a
+  // few clocks late, which can only overcount.
+  assign req_holds_triangle = (req_ctx == bin_ctx_i) && oldest_valid_i && !oldest_eop_i;
+  assign cap_ok = req_holds_triangle ? (req_ahead < (PAGE_W + 1)'(heap_cfg_i.vertex_cap))
+                                     : (req_ahead <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap));
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -572,6 +579,10 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_pop_avail, pop_fire |-> pop_avail)
   `TPZ_ASSERT(a_heap_page_range, pop_fire |-> (PAGE_W + 1)'(stack_pop_page) < heap_cfg_i.heap_pages)
   `TPZ_ASSERT(a_heap_no_grant_held, pp_grant |-> !ctx_hold_i[req_ctx])
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cap_checks
+    `TPZ_ASSERT(a_heap_window_cap, $stable(heap_cfg_i.vertex_cap) |->
+                (WIN_W + 1)'(window_ahead[ctx]) <= (WIN_W + 1)'(heap_cfg_i.vertex_cap) + 1'b1)
+  end
   `TPZ_ASSERT(a_heap_rsp_page, pp_grant |-> rsp_page == stack_pop_page)
   `TPZ_ASSERT(a_heap_lpage_answer, lpage_gnt_o |-> !lpage_fail_o)
   `TPZ_ASSERT(a_heap_no_free_done_error, (state_q inside {HS_ERROR, HS_FAULT}) |-> !free_done_o)
