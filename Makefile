@@ -59,6 +59,13 @@ mutants:
 	@bash $(TPZ_ROOT)/dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
+# Coverage: lines, branches and test-plan cover points, Base build in Verilator
+# -----------------------------------------------------------------------------
+.PHONY: coverage
+coverage:
+	@bash $(TPZ_ROOT)/dv/coverage/run.sh $(if $(COVERAGE_STRICT),--strict)
+
+# -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab:
