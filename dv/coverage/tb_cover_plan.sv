@@ -187,6 +187,23 @@ module tb_cover_plan
     end
   end
 
+  // Formats and actions of the colour targets in use
+  logic [7:0] fmt_used;
+  logic [3:0] load_used;
+  logic [3:0] store_used;
+  always_comb begin
+    fmt_used   = '0;
+    load_used  = '0;
+    store_used = '0;
+    for (int t = 0; t < MAX_TARGETS; t++) begin
+      if (t < int'(bind_desc.num_targets)) begin
+        fmt_used[bind_desc.rt[t].fmt]     = 1'b1;
+        load_used[bind_desc.rt[t].load]   = 1'b1;
+        store_used[bind_desc.rt[t].store] = 1'b1;
+      end
+    end
+  end
+
   // Bus errors by class
   logic [NUM_CLASSES-1:0] bus_error;
   always_comb begin
@@ -233,8 +250,7 @@ module tb_cover_plan
   `COVER_PLAN(cp_clear_after_flush, ld_taken && !ld_job.reload && flushed_q[ld_ctx]
                                     && ld_desc.rt[0].load == LOAD_CLEAR)
   `COVER_PLAN(cp_reload_stencil_only, ld_taken && ld_job.reload && ld_desc.ds.fmt == DS_D24S8
-                                      && ld_desc.ds.stencil_load == LOAD_LOAD
-                                      && ld_desc.ds.depth_load != LOAD_LOAD)
+                                      && ld_desc.ds.stencil_test && !ld_desc.ds.depth_test)
   `COVER_PLAN(cp_resolve_after_flush, st_taken && !st_job.partial && flushed_q[st_ctx]
                                       && st_desc.samples_log2 == 2'(MAX_SAMPLES_LOG)
                                       && st_desc.rt[0].store == STORE_RESOLVE)
@@ -290,23 +306,23 @@ module tb_cover_plan
   `COVER_PLAN(cp_shape_16x8,  bind_now && bind_part.shape == TILE_16X8)
   `COVER_PLAN(cp_shape_8x8,   bind_now && bind_part.shape == TILE_8X8)
 
-  `COVER_PLAN(cp_color_rgba8,   bind_now && bind_desc.rt[0].fmt == FMT_RGBA8)
-  `COVER_PLAN(cp_color_rgb10a2, bind_now && bind_desc.rt[0].fmt == FMT_RGB10A2)
-  `COVER_PLAN(cp_color_rgba16f, bind_now && bind_desc.rt[0].fmt == FMT_RGBA16F)
-  `COVER_PLAN(cp_color_r32f,    bind_now && bind_desc.rt[0].fmt == FMT_R32F)
+  `COVER_PLAN(cp_color_rgba8,   bind_now && fmt_used[FMT_RGBA8])
+  `COVER_PLAN(cp_color_rgb10a2, bind_now && fmt_used[FMT_RGB10A2])
+  `COVER_PLAN(cp_color_rgba16f, bind_now && fmt_used[FMT_RGBA16F])
+  `COVER_PLAN(cp_color_r32f,    bind_now && fmt_used[FMT_R32F])
 
   `COVER_PLAN(cp_ds_d16,   bind_now && bind_desc.ds.fmt == DS_D16)
   `COVER_PLAN(cp_ds_d24s8, bind_now && bind_desc.ds.fmt == DS_D24S8)
   `COVER_PLAN(cp_ds_d32f,  bind_now && bind_desc.ds.fmt == DS_D32F)
   `COVER_PLAN(cp_ds_s8,    bind_now && bind_desc.ds.fmt == DS_S8)
 
-  `COVER_PLAN(cp_load_clear,    bind_now && bind_desc.rt[0].load == LOAD_CLEAR)
-  `COVER_PLAN(cp_load_load,     bind_now && bind_desc.rt[0].load == LOAD_LOAD)
-  `COVER_PLAN(cp_load_dontcare, bind_now && bind_desc.rt[0].load == LOAD_DONTCARE)
+  `COVER_PLAN(cp_load_clear,    bind_now && load_used[LOAD_CLEAR])
+  `COVER_PLAN(cp_load_load,     bind_now && load_used[LOAD_LOAD])
+  `COVER_PLAN(cp_load_dontcare, bind_now && load_used[LOAD_DONTCARE])
 
-  `COVER_PLAN(cp_store_store,    bind_now && bind_desc.rt[0].store == STORE_STORE)
-  `COVER_PLAN(cp_store_resolve,  bind_now && bind_desc.rt[0].store == STORE_RESOLVE)
-  `COVER_PLAN(cp_store_dontcare, bind_now && bind_desc.rt[0].store == STORE_DONTCARE)
+  `COVER_PLAN(cp_store_store,    bind_now && store_used[STORE_STORE])
+  `COVER_PLAN(cp_store_resolve,  bind_now && store_used[STORE_RESOLVE])
+  `COVER_PLAN(cp_store_dontcare, bind_now && store_used[STORE_DONTCARE])
 
   `COVER_PLAN(cp_depth_early, bind_now && bind_desc.ds.fmt != DS_NONE
                               && bind_desc.ds.mode == DEPTH_EARLY)
