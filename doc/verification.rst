@@ -330,3 +330,198 @@ The limitations of the model and the flow are listed in the table below.
                                               an unlimited heap must be given as
                                               counts
    =========================================  ====================================
+
+8.9 Coverage
+============
+
+Line and branch coverage is measured on the Base build with Verilator,
+because the event simulator counts neither. ``make coverage`` builds every
+unit testbench and the top-level testbench with ``--coverage-line`` and
+``--coverage-user``, runs the tests of ``dv/coverage/tests.list`` in parallel
+(``JOBS`` sets how many at once, by default one per core), merges the data
+with ``verilator_coverage`` and prints the figures of each unit and of the
+whole RTL. Only points in ``rtl/`` count, summed over every instance of a
+module, and the testbench is not measured. The target is 90% of lines and
+90% of branches after exclusions.
+
+The terms are used as follows:
+
+- A line is a source line inside a block or an arm that Verilator
+  instruments. It is hit when every point whose block contains it has
+  counted at least once. Declarations, continuous assignments and
+  structural files (``tpz_top_base``, ``tpz_walker``) carry no line point,
+  though a conditional operator in an assignment is counted as branches.
+- A branch is one arm of an ``if`` (an implicit ``else`` counts as an arm),
+  one item of a ``case`` including ``default``, or one side of a conditional
+  operator. Loop conditions, expression terms and toggles are not counted.
+
+The run fails (exit status 1) when a build, a test, the merge or the report
+fails, including a line of the data that the report cannot parse, a cover
+point missing from the data and an exclusion that matches no point. A test
+marked ``known`` in the list is on the known-issues list, and its failure
+leaves its data out without failing the run. A figure below the target or a
+cover point that was not hit is printed on a ``coverage SHORTFALL`` line and
+leaves the exit status at 0. ``make coverage COVERAGE_STRICT=1`` exits with
+3 on a shortfall. The missed lines and branches of each file are written to
+``build/coverage/missed.txt``.
+
+Figures
+-------
+
+The figures measured by ``make coverage`` on 15 unit tests and 33 scenes
+are listed in the table below. The pass-sequencer unit test fails in the
+coverage build and is marked ``known`` in ``dv/coverage/tests.list``, so its
+data is not merged and the pass sequencer is measured by the scenes alone.
+
+.. table:: Line and branch coverage, Base build
+
+   ================  ==============  ======  ==============  ======
+   Unit              Lines           %       Branches        %
+   ================  ==============  ======  ==============  ======
+   registers         363 / 364       99.7    170 / 171       99.4
+   setup             284 / 284       100.0   121 / 121       100.0
+   walker            238 / 238       100.0   77 / 78         98.7
+   list writer       563 / 566       99.5    199 / 203       98.0
+   heap manager      501 / 509       98.4    191 / 198       96.5
+   pass sequencer    683 / 736       92.8    296 / 332       89.2
+   list reader       335 / 335       100.0   118 / 120       98.3
+   rasterizer        447 / 447       100.0   237 / 238       99.6
+   depth             307 / 307       100.0   100 / 102       98.0
+   ordering buffer   303 / 305       99.3    91 / 94         96.8
+   blend             348 / 362       96.1    126 / 133       94.7
+   tile buffer       30 / 32         93.8    7 / 8           87.5
+   load and store    868 / 875       99.2    400 / 411       97.3
+   memory fabric     47 / 47         100.0   15 / 16         93.8
+   common            373 / 373       100.0   102 / 102       100.0
+   top               24 / 24         100.0   2 / 2           100.0
+   total             5714 / 5804     98.4    2252 / 2329     96.7
+   ================  ==============  ======  ==============  ======
+
+Both totals meet the 90% target. On their own, the branches of the pass
+sequencer and of the tile buffer are below 90%. The Wide build, its 256-bit
+port and the code that only its parameters generate are not measured.
+
+Exclusions
+----------
+
+Every exclusion is one line of ``dv/coverage/exclusions`` with its reason,
+and the report prints how many lines and branches each one removed. The
+exclusions are listed in the table below.
+
+.. table:: Coverage exclusions
+
+   ================================  ========================================
+   Excluded                          Reason
+   ================================  ========================================
+   every block whose last            Verilator 5.052 never counts such a
+   statement is a ``return``         block, even when it runs, so it cannot
+                                     be measured
+   macro shape functions of          evaluated only at elaboration
+   ``tpz_ram_1r1w``
+   ``ifndef SYNTHESIS`` code in      checking code for assertions, not
+   ``tpz_lw_alloc`` and              synthesized
+   ``tpz_conv_to_f32``
+   ``default`` arms of the state     every state encoding, or every named
+   machines of ``tpz_list_writer``,  state with unused encodings only left
+   ``tpz_regs``, ``tpz_lr_scan``     over, has an arm of its own
+   and ``tpz_pass_ctx``
+   ``default`` arm of the resolve    8 samples, taken only by the Wide
+   scale in ``tpz_ldst_resolve``     build
+   ================================  ========================================
+
+The ``return`` exclusion is the largest, at 343 lines and 95 branches, so
+about 5.6% of the instrumented lines are not measured at all. These blocks
+are arms of functions, most of them in the blend unit (72 lines), the
+rasterizer, load and store, depth, setup, the ordering buffer and the
+common arithmetic. The operator arms on those lines are still counted. A
+probe on a small module also showed Verilator dropping the points of a
+function when it optimizes. The blend unit built with ``-O0``
+gave the same points as the default build, and no other unit was compared.
+
+Cover points
+------------
+
+The cover points are SystemVerilog cover properties in
+``dv/coverage/tb_cover_plan.sv``, bound into ``tpz_core`` and observing its
+unit interfaces (chapter 4). They cover the overflow use case and its corner
+cases, overlapped contexts, ordered shading, the parameter range and bus
+errors, and the cover points of the protocol model (section 5.10). The
+parameter-range points are sampled when a context is bound, and cover only
+the values of the Base build. Only the top-level scenes contribute. The points are listed in the
+table below.
+
+.. table:: Cover points
+
+   ========================================  ====================================================
+   Cover point                               Event
+   ========================================  ====================================================
+   ``cp_fence``                              a fence
+   ``cp_fence_mid_triangle``                 a fence after some but not all tile entries of a
+                                             triangle were taken by the list writer
+   ``cp_fence_empty_replay``                 a fence with the replay buffer empty
+   ``cp_fence_marker_oldest``                a fence with the end-of-pass marker oldest in the
+                                             replay buffer
+   ``cp_fence_second_in_pass``               a second fence before the pass's marker
+   ``cp_fence_full_width``                   a fence in a pass 16384 pixels wide
+   ``cp_replay``                             a replay
+   ``cp_list_page_fail``                     a failed list-page allocation
+   ``cp_partial_render``                     a partial render starts
+   ``cp_partial_render_heap_empty``          a partial render running with no free page
+   ``cp_partial_store``                      a partial store job
+   ``cp_reload``                             a reload job
+   ``cp_clear_after_flush``                  a tile first loaded after a flush, under a clear
+                                             action
+   ``cp_reload_stencil_only``                a reload of D24S8 in a pass with only the stencil
+                                             test
+   ``cp_resolve_after_flush``                a final store that resolves the largest sample count
+                                             after a flush
+   ``cp_free_vertex_to``                     vertex pages freed up to the kept page
+   ``cp_free_list_all``                      every list page of a context freed
+   ``cp_rebuild``                            a free-stack rebuild
+   ``cp_page_aborted``                       an ABORTED answer on the page port
+   ``cp_heap_too_small``                     a heap-too-small error
+   ``cp_bin_during_render``                  a triangle taken while the other context renders
+   ``cp_overflow_waits_render``              overflow raised while the other context renders
+                                             (clocks)
+   ``cp_bin_context_1``                      a triangle binned in context 1
+   ``cp_page_next_pass``                     a page request for a pass other than the one binning
+   ``cp_pass_aborted``                       a pass reported aborted
+   ``cp_result_out_of_order``                a result returned while an older quad is in flight
+   ``cp_frame_1x1``                          a 1x1 frame
+   ``cp_frame_16384``                        a 16384x16384 frame
+   ``cp_frame_partial_tile``                 a frame width that is not a multiple of the tile
+                                             width
+   ``cp_samples_1, _2, _4``                  1, 2 and 4 samples
+   ``cp_targets_1 to _4``                    1 to 4 colour targets
+   ``cp_shape_32x32 to _8x8``                each tile shape
+   ``cp_color_rgba8 to _r32f``               each colour format on a target in use
+   ``cp_ds_d16 to _s8``                      each depth and stencil format
+   ``cp_load_clear, _load, _dontcare``       each colour load action on a target in use
+   ``cp_store_store, _resolve, _dontcare``   each colour store action on a target in use
+   ``cp_depth_early, _late``                 each depth mode with a depth attachment
+   ``cp_bus_error_list_write to _rt_store``  a bus error in each of the seven traffic classes
+   ========================================  ====================================================
+
+The counts are printed by ``make coverage``. The cover points that no test
+hit are listed in the table below, each with what the listed tests lack.
+
+.. table:: Cover points not hit
+
+   =======================================  =======================================================================
+   Cover point                              Missing from the tests
+   =======================================  =======================================================================
+   ``cp_fence_marker_oldest``               no scene fences while the end-of-pass marker is the oldest replay entry
+   ``cp_partial_render_heap_empty``         no partial render runs with the free count at zero
+   ``cp_resolve_after_flush``               no Base scene resolves 4 samples in a pass that flushed
+   ``cp_heap_too_small``                    no listed scene raises the heap-too-small error
+   ``cp_frame_16384``                       no 16384x16384 scene (section 8.8)
+   ``cp_samples_2``                         no scene with 2 samples
+   ``cp_targets_2, cp_targets_3``           no scene with 2 or 3 colour targets
+   ``cp_shape_32x16 to cp_shape_8x8``       every listed scene binds 32x32 tiles
+   ``cp_load_dontcare, cp_store_dontcare``  no colour target with a don't-care action
+   ``cp_bus_error_list_write``              the list-write error scene is a known issue, not in the list
+   =======================================  =======================================================================
+
+49 of the 64 cover points were hit. ``make coverage`` reports the 15 misses
+as a shortfall.
+
