@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : line, branch and cover point coverage of the Base build
+# run.sh : line, branch and cover point coverage, Base build
 # =============================================================================
 # usage: dv/coverage/run.sh [--strict] [--list FILE]
 # Exit 0 when every build, test, merge and figure succeeded, 1 when one did
