@@ -397,6 +397,10 @@ data is not merged and the pass sequencer is measured by the scenes alone.
    total             5714 / 5804     98.4    2252 / 2329     96.7
    ================  ==============  ======  ==============  ======
 
+A run from an empty build folder took 41 minutes of processor time, so it
+needs at least 5 minutes of wall time on 8 cores. It was timed only at
+``JOBS=3`` on a shared machine (17 minutes), not on 8 idle cores.
+
 Both totals meet the 90% target. On their own, the branches of the pass
 sequencer and of the tile buffer are below 90%. The Wide build, its 256-bit
 port and the code that only its parameters generate are not measured.
