@@ -11,7 +11,7 @@ include $(TPZ_ROOT)/tools/tools.mk
 
 .PHONY: mutants ci lint lint-verilator lint-slang test test-verilator test-long test-known test-range elab model clean
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage formal
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -60,6 +60,13 @@ rates:
 # -----------------------------------------------------------------------------
 mutants:
 	@bash $(TPZ_ROOT)/dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Coverage: lines, branches and test-plan cover points, Base build in Verilator
+# -----------------------------------------------------------------------------
+.PHONY: coverage
+coverage:
+	@bash $(TPZ_ROOT)/dv/coverage/run.sh $(if $(COVERAGE_STRICT),--strict)
 
 # -----------------------------------------------------------------------------
 # Elaboration check

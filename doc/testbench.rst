@@ -306,7 +306,9 @@ The testbench does not check the following, and the items are open:
 * Exclusive accesses. The model has none and flags ``AWLOCK`` or ``ARLOCK``.
 * Performance. Throughput figures come from the block's own counters read by
   the software program, and the testbench measures none itself.
-* Coverage points. No functional coverage is collected.
+* Coverage points. The testbench collects none itself. The cover properties
+  of the test plan are bound into the core by the coverage build (section
+  8.10) and counted only there.
 * Strobed write data that is unknown, and other unknown values, are seen only
   in the four-state event simulator.
 * Results for pixels outside ``pix_mask`` are returned like the others, and
