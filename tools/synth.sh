@@ -3,16 +3,20 @@
 # synth.sh : gatesyn run of one build at the ASAP7 slow corner
 # =============================================================================
 # usage: tools/synth.sh BUILD(base|wide) FILELIST SDC OUTDIR
+#   SYNTH_TOP      top module, tpz_top_BUILD if unset (a unit for a trial run)
+#   SYNTH_THREADS  threads, all cores if unset
+#   SYNTH_TIMEOUT  wall-clock limit in seconds, 3600 if unset
 set -euo pipefail
 build=$1
 filelist=$2
 sdc=$3
 out=$4
-top=tpz_top_$build
+top=${SYNTH_TOP:-tpz_top_$build}
+threads=${SYNTH_THREADS:-$(nproc)}
+limit=${SYNTH_TIMEOUT:-3600}
 
 platform=${FLOW_HOME:?FLOW_HOME must point to the flow scripts}/platforms/asap7
 lib_dir=$platform/lib/NLDM
-threads=$(nproc)
 
 # Standard cells first, because the first library sets the time unit
 libs=()
@@ -45,7 +49,7 @@ expand_list() {
 expand_list "$filelist"
 
 mkdir -p "$out"
-rm -f "$out/run.json"
+rm -f "$out/run.json" "$out"/*.rpt
 script="
 foreach lib {${libs[*]}} { read_liberty \$lib }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
@@ -54,19 +58,41 @@ set_memory_limit 4096
 set_design_rules -same_polarity
 read_rtl -top $top -define TPZ_MACROS ${read_words[*]}
 read_sdc $sdc
-synthesize
-report_results
-report_cell_usage
-report_checks -path_count 10 -group_path_count 10 -format end
-report_checks -path_count 10 -group_path_count 10
+synthesize -profile
+report_results > $out/results.rpt
+report_memories > $out/memories.rpt
+report_cell_usage -flat > $out/cells.rpt
+report_checks -path_count 20 > $out/paths.rpt
+report_checks -path_count 5000 -slack_max 0 -format end > $out/violators.rpt
 write_netlist $out/$top.v
 "
 
-# Kept under ten minutes so that a stuck run fails instead of stalling the flow
-timeout 600 gatesyn --run-record "$out/run.json" -e "$script" > "$out/synth.log" 2>&1 || {
-  status=$?
-  tail -40 "$out/synth.log" >&2
+# A run past the limit is stopped, so a stuck run fails instead of stalling
+# the flow
+start=$(date +%s)
+status=0
+timeout "$limit" gatesyn --run-record "$out/run.json" -e "$script" > "$out/synth.log" 2>&1 \
+  || status=$?
+elapsed=$(( $(date +%s) - start ))
+echo "synth: $top ran $elapsed s on $threads threads" | tee "$out/time.rpt"
+if (( status != 0 )); then
+  tail -20 "$out/synth.log" >&2
   echo "synth: $top failed with status $status" >&2
   exit 1
-}
-grep -E 'FLOW-04[0-2]|WNS|TNS|worst' "$out/synth.log" | head -20 || true
+fi
+
+# Worst failing endpoint of each unit, from the instance path of the endpoint
+awk '/^Endpoint/ {
+       name = $2; sub(/,$/, "", name)
+       n = split(name, part, ".")
+       unit = (n > 2) ? part[1] "." part[2] : part[1]
+       slack = $4; sub(/,$/, "", slack)
+       count[unit]++
+       if (!(unit in worst) || slack + 0 < worst[unit] + 0) { worst[unit] = slack; path[unit] = name " from " $6 }
+     }
+     END { for (u in worst) printf "%-28s %10s %6d  %s\n", u, worst[u], count[u], path[u] }' \
+  "$out/violators.rpt" | sort -k2,2g > "$out/units.rpt"
+
+cat "$out/results.rpt"
+echo "failing endpoints by unit (unit, worst slack, endpoints, worst path):"
+cat "$out/units.rpt"
