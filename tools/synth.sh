@@ -60,6 +60,7 @@ read_rtl -top $top -define TPZ_MACROS ${read_words[*]}
 read_sdc $sdc
 synthesize -profile
 report_results > $out/results.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 report_memories > $out/memories.rpt
 report_cell_usage -flat > $out/cells.rpt
 report_checks -path_count 20 > $out/paths.rpt
@@ -85,7 +86,7 @@ fi
 awk '/^Endpoint/ {
        name = $2; sub(/,$/, "", name)
        n = split(name, part, ".")
-       unit = (n > 2) ? part[1] "." part[2] : part[1]
+       unit = (n > 2) ? part[1] "." part[2] : (n > 1) ? part[1] : "(top)"
        slack = $4; sub(/,$/, "", slack)
        count[unit]++
        if (!(unit in worst) || slack + 0 < worst[unit] + 0) { worst[unit] = slack; path[unit] = name " from " $6 }
