@@ -35,3 +35,13 @@ set_output_delay -clock core_clk -min $output_min [all_outputs]
 # core, so no path from the port is timed. The reset tree is left unbuffered
 # until placement, which is why it is also kept out of synthesis timing.
 set_false_path -from [get_ports $reset_port]
+
+# -----------------------------------------------------------------------------
+# Design rules
+# -----------------------------------------------------------------------------
+# A fan-out limit on the whole design makes synthesis build buffer trees on
+# wide nets. Without it those nets stay unbuffered until placement, and the
+# netlist timing report shows their load as delay that layout removes.
+set max_fanout 32
+
+set_max_fanout $max_fanout [current_design]
