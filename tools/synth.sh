@@ -66,6 +66,17 @@ report_cell_usage -flat > $out/cells.rpt
 report_checks -path_count 20 > $out/paths.rpt
 report_checks -path_count 5000 -slack_max 0 -format end > $out/violators.rpt
 write_netlist $out/$top.v
+
+# Worst path into each unit
+set units {}
+foreach cell [get_cells *] {
+  if {[regexp {^((u_core[.])?u_[A-Za-z0-9_]+)[.]} [get_full_name \$cell] -> unit]} {
+    dict set units \$unit 1
+  }
+}
+foreach unit [lsort [dict keys \$units]] {
+  report_checks -to [get_cells \$unit.*] >> $out/unit_paths.rpt
+}
 "
 
 # A run past the limit is stopped, so a stuck run fails instead of stalling
@@ -82,18 +93,21 @@ if (( status != 0 )); then
   exit 1
 fi
 
-# Worst failing endpoint of each unit, from the instance path of the endpoint
-awk '/^Endpoint/ {
-       name = $2; sub(/,$/, "", name)
-       n = split(name, part, ".")
-       unit = (n > 2) ? part[1] "." part[2] : (n > 1) ? part[1] : "(top)"
-       slack = $4; sub(/,$/, "", slack)
-       count[unit]++
-       if (!(unit in worst) || slack + 0 < worst[unit] + 0) { worst[unit] = slack; path[unit] = name " from " $6 }
-     }
-     END { for (u in worst) printf "%-28s %10s %6d  %s\n", u, worst[u], count[u], path[u] }' \
-  "$out/violators.rpt" | sort -k2,2g > "$out/units.rpt"
+# Worst slack of each unit with its path, and its count of failing endpoints
+unit_of='function unit_of(name,   part, n) {
+           n = split(name, part, ".")
+           return (n > 2 && part[1] == "u_core") ? part[1] "." part[2] : (n > 1) ? part[1] : "(top)"
+         }'
+awk "$unit_of"'
+     FNR == 1 { file++ }
+     file == 1 && /^Endpoint/ { name = $2; sub(/,$/, "", name); failing[unit_of(name)]++ }
+     file == 2 && /^Endpoint/ { name = $2; sub(/,$/, "", name); unit = unit_of(name)
+                                 slack[unit] = $4; end[unit] = name; want = 1 }
+     file == 2 && /^Startpoint/ && want { begin[unit] = $2; sub(/,$/, "", begin[unit]); want = 0 }
+     END { for (u in slack) printf "%-26s %10.1f %6d  %s -> %s\n", u, slack[u], failing[u] + 0, begin[u], end[u]
+           for (u in failing) if (!(u in slack)) printf "%-26s %10s %6d\n", u, "-", failing[u] }' \
+  "$out/violators.rpt" "$out/unit_paths.rpt" | sort -k2,2g > "$out/units.rpt"
 
 cat "$out/results.rpt"
-echo "failing endpoints by unit (unit, worst slack, endpoints, worst path):"
+echo "units (worst slack, failing endpoints, worst path):"
 cat "$out/units.rpt"
