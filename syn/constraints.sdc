@@ -40,8 +40,8 @@ set_false_path -from [get_ports $reset_port]
 # Design rules
 # -----------------------------------------------------------------------------
 # A fan-out limit on the whole design makes synthesis build buffer trees on
-# wide nets. Without it those nets stay unbuffered until placement, and the
-# netlist timing report shows their load as delay that layout removes.
+# wide nets, as the repair step of layout would, so that the netlist is not
+# handed over with single gates driving hundreds of pins.
 set max_fanout 32
 
 set_max_fanout $max_fanout [current_design]
