@@ -39,9 +39,12 @@ set_false_path -from [get_ports $reset_port]
 # -----------------------------------------------------------------------------
 # Design rules
 # -----------------------------------------------------------------------------
-# A fan-out limit on the whole design makes synthesis build buffer trees on
-# wide nets, as the repair step of layout would, so that the netlist is not
-# handed over with single gates driving hundreds of pins.
-set max_fanout 32
+# Limits on the whole design make synthesis build buffer trees and size
+# drivers as the repair step of layout would, so the netlist timing report
+# does not count a small gate driving macro pins or a wide net as delay. The
+# transition limit is the default of the ASAP7 libraries.
+set max_fanout     32
+set max_transition 320
 
-set_max_fanout $max_fanout [current_design]
+set_max_fanout     $max_fanout     [current_design]
+set_max_transition $max_transition [current_design]
