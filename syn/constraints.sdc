@@ -39,10 +39,10 @@ set_false_path -from [get_ports $reset_port]
 # -----------------------------------------------------------------------------
 # Design rules
 # -----------------------------------------------------------------------------
-# Limits on the whole design make synthesis build buffer trees and size
-# drivers as the repair step of layout would, so the netlist timing report
-# does not count a small gate driving macro pins or a wide net as delay. The
-# transition limit is the default of the ASAP7 libraries.
+# Design-rule limits on the whole design, which synthesis and the repair step
+# of layout both apply. The transition limit is the default of the ASAP7
+# libraries. Synthesis still leaves some wide nets to layout, so its netlist
+# timing report can show them unbuffered.
 set max_fanout     32
 set max_transition 320
 
