@@ -23,6 +23,7 @@ module tpz_fifo #(
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] head_q;
   logic [PTR_W-1:0] rd_ptr_d, rd_ptr_q;
   logic [PTR_W-1:0] wr_ptr_d, wr_ptr_q;
   logic [CNT_W-1:0] count_d, count_q;
@@ -31,7 +32,7 @@ module tpz_fifo #(
 
   assign in_ready_o  = (count_q != CNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = mem_q[rd_ptr_q];
+  assign out_data_o  = head_q;
   assign count_o     = count_q;
 
   assign push = in_valid_i && in_ready_o;
@@ -72,9 +73,20 @@ module tpz_fifo #(
     end
   end
 
+  // Head copy. The output leaves a register, so the read pointer and its
+  // select fan-out stay out of the reader's paths.
+  always_ff @(posedge clk_i) begin
+    if (push && (count_q == '0 || (count_q == CNT_W'(1) && pop))) begin
+      head_q <= in_data_i;
+    end else if (pop) begin
+      head_q <= mem_q[next_ptr(rd_ptr_q)];
+    end
+  end
+
   // Checks
   `TPZ_ASSERT(a_fifo_no_overflow, in_valid_i && !in_ready_o |-> !push)
   `TPZ_ASSERT(a_fifo_count_range, count_q <= CNT_W'(DEPTH))
   `TPZ_ASSERT_KNOWN(a_fifo_out_known, out_data_o, out_valid_o)
+  `TPZ_ASSERT(a_fifo_head_copy, out_valid_o |-> out_data_o === mem_q[rd_ptr_q])
 
 endmodule
