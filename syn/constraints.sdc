@@ -35,3 +35,16 @@ set_output_delay -clock core_clk -min $output_min [all_outputs]
 # core, so no path from the port is timed. The reset tree is left unbuffered
 # until placement, which is why it is also kept out of synthesis timing.
 set_false_path -from [get_ports $reset_port]
+
+# -----------------------------------------------------------------------------
+# Design rules
+# -----------------------------------------------------------------------------
+# Design-rule limits on the whole design, which synthesis and the repair step
+# of layout both apply. The transition limit is the default of the ASAP7
+# libraries. Synthesis still leaves some wide nets to layout, so its netlist
+# timing report can show them unbuffered.
+set max_fanout     32
+set max_transition 320
+
+set_max_fanout     $max_fanout     [current_design]
+set_max_transition $max_transition [current_design]
