@@ -288,6 +288,16 @@ with the loads and stores of the load and store selection table. When its
 stores are acknowledged, every list page and every vertex page of the pass is
 freed, and the context returns to IDLE.
 
+The pipeline behind setup keeps running while a context waits for the older
+pass in WAIT_OLDER. Setup takes no input, but the triangles already taken are
+walked and committed, so the marker can reach the list writer during the wait.
+A waiting context whose oldest replay entry becomes the marker enters ENDING
+and stops waiting, because the marker needs no page. An ``eop_done`` that
+arrives in WAIT_OLDER queues the pass for its final render as in ENDING.
+Setup reports a taken marker one clock late, and a wait that ends in that
+clock counts the marker as taken and resumes in ENDING. A context in BIN has
+therefore never taken its marker, and ``eop_done`` never arrives in BIN.
+
 5.7 Errors and abort
 ====================
 

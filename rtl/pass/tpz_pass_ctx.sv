@@ -215,6 +215,7 @@ module tpz_pass_ctx
   logic [   NUM_CTX-1:0] epoch_step;
   logic [   NUM_CTX-1:0] overflow_fence;
   logic [   NUM_CTX-1:0] first_committed;
+  logic [   NUM_CTX-1:0] marker_in;
   logic                  any_rebuild;
   logic                  partial_start;
 
@@ -232,6 +233,10 @@ module tpz_pass_ctx
       // No fence while the marker is the oldest entry, because it needs no
       // page and its final render frees the whole pass
       overflow_fence[c] = overflow_i[c] && !(oldest_valid_i && oldest_eop_i);
+      // Setup reports the marker a clock after taking it. A wait that ends in
+      // that clock must still count it, or the context returns to BIN after
+      // its last beat and never sees eop_done.
+      marker_in[c] = marker_q[c] || (eop_accepted_i && bin_role[c]);
     end
     bin_busy    = |bin_role;
     any_rebuild = 1'b0;
@@ -406,7 +411,9 @@ module tpz_pass_ctx
           end
         end
 
-        // Overflow: wait for the older pass, which may free enough pages
+        // Overflow: wait for the older pass, which may free enough pages.
+        // The walker and list writer run on, so the marker can reach the list
+        // writer and commit during the wait.
         CS_WAIT_OLDER: begin
           if (aborted_q[c]) begin
             fence_now[c]  = 1'b1;
@@ -416,11 +423,11 @@ module tpz_pass_ctx
             // Binning went on while waiting, and the marker has been flushed
             drain_lw_d[c] = 1'b1;
             state_d[c]    = CS_QUEUED;
-          end else if (marker_q[c] && oldest_valid_i && oldest_eop_i) begin
+          end else if (marker_in[c] && oldest_valid_i && oldest_eop_i) begin
             state_d[c] = CS_ENDING;
           end else if (head_ctx == CTX_W'(c)) begin
             if (resume_ok_i) begin
-              state_d[c] = marker_q[c] ? CS_ENDING : CS_BIN;
+              state_d[c] = marker_in[c] ? CS_ENDING : CS_BIN;
             end else begin
               state_d[c] = CS_FENCE;
             end
@@ -825,6 +832,8 @@ module tpz_pass_ctx
                 epoch_wr_i && (epoch_wr_ctx_i == CTX_W'(c)) |-> (state_q[c] == CS_IDLE))
     `TPZ_ASSERT(a_ctx_partial_head, (state_q[c] == CS_PARTIAL) |-> (head_ctx == CTX_W'(c)))
     `TPZ_ASSERT(a_ctx_early_fence, early_q[c] |-> (state_q[c] == CS_FENCE))
+    `TPZ_ASSERT(a_ctx_bin_no_marker, (state_q[c] == CS_BIN) |-> !marker_q[c])
+    `TPZ_ASSERT(a_ctx_bin_no_eop_done, (state_q[c] == CS_BIN) |-> !eop_done_i)
     `TPZ_ASSERT(a_ctx_fault_no_free_wait,
                 heap_fault_q && $past(heap_fault_q) |-> (state_q[c] != CS_RELEASE)
                 && !((state_q[c] == CS_FREEING) && (step_q[c] inside {3'd1, 3'd3})))
