@@ -269,8 +269,11 @@ Offset   Name               Access  Contents
 0x110    QUADS              RO      quads issued to the shader cores
 0x114    RT_RD_LO / HI      RO      render-target bytes read (0x114, 0x118)
 0x11C    RT_WR_LO / HI      RO      render-target bytes written (0x11C, 0x120)
-0x124    FLUSHES            RO      partial renders started
-0x128    FENCE_LOG          RO      a read removes the oldest fence, [31:24] pass, [23:0] N
+0x124    FLUSHES            RO      partial renders started, each counted when its first
+                                    tile starts (section 5.4)
+0x128    FENCE_LOG          RO      a read removes the oldest fence, [31:24] pass, [23:0] N.
+                                    A fence is logged when N is taken, and a cancelled
+                                    fence is never logged (section 5.4).
 0x12C    FENCE_COUNT        RO      [4:0] fences in the log, at most 16
 0x400    descriptor         RW      staging registers, section 2.8
 =======  =================  ======  ==========================================================

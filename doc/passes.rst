@@ -178,6 +178,12 @@ the replay buffer, so the context does not fence. It queues the pass for its
 final render as at ``eop_done`` in ENDING, and a replay pulse clears the fence
 in setup when the fence pulse was already sent.
 
+A fence is entered in the fence log (``FENCE_LOG``) in the clock N is taken,
+after that window has passed, and ``FLUSHES`` counts a partial render when
+its first tile starts. A fence cancelled by the marker's flush therefore
+makes no log entry and no count. A fence that an error aborts after N is
+taken keeps its log entry.
+
 The partial render needs no page, so it never waits on the heap. Entries of a
 triangle that were partly written at the fence are dropped by the filter and
 binned again from the replay buffer. The frees wait for the list reader
