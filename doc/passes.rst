@@ -354,7 +354,10 @@ DONE                               every page is already back, and the pass
 A free that the manager has taken is never completed after a HEAP-class
 error, because freeing stops. The rebuild returns the pages that the free had
 not yet returned, and the request counts as ended when the heap is ready
-again.
+again. A free request that the manager has not taken is withdrawn and never
+runs. It also counts as ended when the heap is ready again, and the next
+request is granted only after that. The rebuild empties the list and vertex
+page logs of both contexts and sets every page count to zero.
 
 When a write of the rebuild gets an error, the heap is faulted
 (``STATUS[4]``), the error is captured, and the aborted passes stay in
