@@ -382,13 +382,16 @@ context bins.
 The sequencer keeps, per context, the number of table entries cleared since
 the reset or the last change of the table base (the clean count, zero after
 either). Before a pass enters BIN, entries from the clean count up to the
-pass's tile count are cleared to zero with ``BITMAP``-class writes, and the
-clean count becomes the tile count. A pass with no more tiles than the clean
-count clears nothing. The pass takes no input until every clear write of its
+pass's tile count are cleared to zero with ``BITMAP``-class writes. The clean
+count becomes the tile count when every clear write has its response, and
+only if each response is OKAY. A pass with no more tiles than the clean count
+clears nothing. The pass takes no input until every clear write of its
 context has an OKAY response, so no eviction of the pass can overtake a
 clear write. A clear write that gets an error aborts the pass and sets the
 clean count to zero, and the whole table is cleared before the next pass of
-the context.
+the context. A clear is never cut short. A pass that an error of any class
+aborts during CLEAR stays in CLEAR until the last response is back, and the
+clean count then follows the rules above.
 
 When an advance is due at epoch 0xFFFFFFFF, the sequencer first clears
 entries 0 up to the larger of the clean count and the tile count, and the
