@@ -178,6 +178,12 @@ the replay buffer, so the context does not fence. It queues the pass for its
 final render as at ``eop_done`` in ENDING, and a replay pulse clears the fence
 in setup when the fence pulse was already sent.
 
+A fence is entered in the fence log (``FENCE_LOG``) in the clock N is taken,
+after that window has passed, and ``FLUSHES`` counts a partial render when
+its first tile starts. A fence cancelled by the marker's flush therefore
+makes no log entry and no count. A fence that an error aborts after N is
+taken keeps its log entry.
+
 The partial render needs no page, so it never waits on the heap. Entries of a
 triangle that were partly written at the fence are dropped by the filter and
 binned again from the replay buffer. The frees wait for the list reader
@@ -288,6 +294,16 @@ with the loads and stores of the load and store selection table. When its
 stores are acknowledged, every list page and every vertex page of the pass is
 freed, and the context returns to IDLE.
 
+The pipeline behind setup keeps running while a context waits for the older
+pass in WAIT_OLDER. Setup takes no input, but the triangles already taken are
+walked and committed, so the marker can reach the list writer during the wait.
+A waiting context whose oldest replay entry becomes the marker enters ENDING
+and stops waiting, because the marker needs no page. An ``eop_done`` that
+arrives in WAIT_OLDER queues the pass for its final render as in ENDING.
+Setup reports a taken marker one clock late, and a wait that ends in that
+clock counts the marker as taken and resumes in ENDING. A context in BIN has
+therefore never taken its marker, and ``eop_done`` never arrives in BIN.
+
 5.7 Errors and abort
 ====================
 
@@ -338,7 +354,10 @@ DONE                               every page is already back, and the pass
 A free that the manager has taken is never completed after a HEAP-class
 error, because freeing stops. The rebuild returns the pages that the free had
 not yet returned, and the request counts as ended when the heap is ready
-again.
+again. A free request that the manager has not taken is withdrawn and never
+runs. It also counts as ended when the heap is ready again, and the next
+request is granted only after that. The rebuild empties the list and vertex
+page logs of both contexts and sets every page count to zero.
 
 When a write of the rebuild gets an error, the heap is faulted
 (``STATUS[4]``), the error is captured, and the aborted passes stay in
@@ -363,13 +382,16 @@ context bins.
 The sequencer keeps, per context, the number of table entries cleared since
 the reset or the last change of the table base (the clean count, zero after
 either). Before a pass enters BIN, entries from the clean count up to the
-pass's tile count are cleared to zero with ``BITMAP``-class writes, and the
-clean count becomes the tile count. A pass with no more tiles than the clean
-count clears nothing. The pass takes no input until every clear write of its
+pass's tile count are cleared to zero with ``BITMAP``-class writes. The clean
+count becomes the tile count when every clear write has its response, and
+only if each response is OKAY. A pass with no more tiles than the clean count
+clears nothing. The pass takes no input until every clear write of its
 context has an OKAY response, so no eviction of the pass can overtake a
 clear write. A clear write that gets an error aborts the pass and sets the
 clean count to zero, and the whole table is cleared before the next pass of
-the context.
+the context. A clear is never cut short. A pass that an error of any class
+aborts during CLEAR stays in CLEAR until the last response is back, and the
+clean count then follows the rules above.
 
 When an advance is due at epoch 0xFFFFFFFF, the sequencer first clears
 entries 0 up to the larger of the clean count and the tile count, and the
