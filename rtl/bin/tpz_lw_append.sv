@@ -343,8 +343,10 @@ module tpz_lw_append
           failed_q[index] <= 1'b0;
         end
         // Freed pages end the wait, as for the heap's own empty flag,
-        // because a context may resume after an older pass with no fence
-        if (flush_i || pages_freed_i) begin
+        // because a context may resume after an older pass with no fence.
+        // An idle pipeline keeps the flag, so that the frees of an aborted
+        // pass do not draw a page into a context that has nothing to bin.
+        if (flush_i || (pages_freed_i && busy_o)) begin
           failed_q[index] <= 1'b0;
         end
         cur_valid_q[index]   <= cur_valid;
