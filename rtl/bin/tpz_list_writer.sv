@@ -598,8 +598,14 @@ module tpz_list_writer
   `TPZ_ASSERT(a_lw_commit_order, append_commit && committed_q && !epoch_change_i
                                  |-> (append_commit_seq >= committed_seq_q))
   `TPZ_ASSERT(a_lw_no_double_commit, !(append_commit && eop_done_o))
+  `TPZ_ASSERT(a_lw_evicted_committed, evicted_valid_o |-> committed_q)
   `TPZ_ASSERT(a_lw_epoch_change_idle, epoch_change_i |-> !q_out_valid && !append_busy)
   `TPZ_ASSERT(a_lw_ev_port, !(ev_rd_en && walk_rd_en))
+  // A walk starts with every eviction in the write queue, so the chosen line
+  // and the lines after it are written behind them
+  `TPZ_ASSERT(a_lw_walk_behind_evicts,
+              (walk_q inside {WK_FIRST_PUSH, WK_FIRST_DRAIN, WK_FLUSH_PUSH, WK_FLUSH_WAIT})
+              |-> !ev_valid)
   // A tail flush may end the lookup with a line shown and not taken
   `TPZ_ASSERT(a_lw_res_hold, res_valid_o && !res_ready_i && !tail_flush_i
                              |=> res_valid_o && $stable(res_o))

@@ -12,6 +12,7 @@ module tb_list_writer;
   localparam logic [ADDR_W-1:0] TABLE0 = 40'h00_2000_0000;
   localparam logic [ADDR_W-1:0] TABLE1 = 40'h00_3000_0000;
   localparam int unsigned FRAME_TILES = 8160;
+  localparam int unsigned MARKER_SEQ = 32'hffff_ffff;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -31,6 +32,11 @@ module tb_list_writer;
   logic                                      epoch_change;
   logic                                      tail_flush;
   logic                                      tail_flush_done;
+  logic                                      first_line;
+  logic                                      first_wait;
+  logic                                      first_ready;
+  logic                                      evicted_valid;
+  logic           [TILE_IDX_W-1:0]           evicted_tile;
   logic                                      idle;
   logic                                      res_start;
   logic                                      res_valid;
@@ -61,11 +67,11 @@ module tb_list_writer;
       .flush_i          (pipe_flush),
       .epoch_change_i   (epoch_change),
       .tail_flush_i     (tail_flush),
-      .first_line_i     (1'b0),
-      .first_wait_i     (1'b0),
-      .first_ready_o    (),
-      .evicted_valid_o  (),
-      .evicted_tile_o   (),
+      .first_line_i     (first_line),
+      .first_wait_i     (first_wait),
+      .first_ready_o    (first_ready),
+      .evicted_valid_o  (evicted_valid),
+      .evicted_tile_o   (evicted_tile),
       .tail_flush_done_o(tail_flush_done),
       .idle_o           (idle),
       .res_start_i      (res_start),
@@ -117,6 +123,7 @@ module tb_list_writer;
   string       phase;
   bit          random_valid;
   bit          stop_sending;
+  bit          watch_evicted;
 
   function automatic void check(bit cond, string what);
     if (cond) passed++;
@@ -147,6 +154,52 @@ module tb_list_writer;
   always @(posedge clk) begin
     if (rst_n && commit) commits++;
   end
+  // The last eligible evicted tile must hold an entry of a primitive of the
+  // epoch that has committed. Sequence numbers rise within an epoch.
+  int unsigned         evicted_seen;
+  logic                evicted_valid_q;
+  logic [TILE_IDX_W-1:0] evicted_tile_q;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      evicted_valid_q = 1'b0;
+    end else if (evicted_valid && (!evicted_valid_q || evicted_tile != evicted_tile_q)) begin
+      int          last;
+      int unsigned top_seq;
+      bit          ok;
+      last    = int'(commits - commit_base) - 1;
+      top_seq = 0;
+      while (last >= 0 && last < epoch_prims.size() && epoch_prims[last] == MARKER_SEQ) last--;
+      if (last >= 0 && last < epoch_prims.size()) top_seq = epoch_prims[last];
+      ok = (last >= 0) && lists[0].exists(evicted_tile) && lists[0][evicted_tile].size() != 0;
+      if (ok) ok = (lists[0][evicted_tile][0].seq <= top_seq);
+      if (watch_evicted) begin
+        check(ok, $sformatf("evicted tile %0d recorded with no committed entry", evicted_tile));
+        evicted_seen++;
+      end
+    end
+    if (rst_n) begin
+      evicted_valid_q = evicted_valid;
+      evicted_tile_q  = evicted_tile;
+    end
+  end
+
+  // Evictions of one watched tile and table writes issued to its entry.
+  // Writes stop when the tile is evicted.
+  int          watch_tile;
+  int unsigned watch_evicts;
+  int unsigned watch_issued;
+  bit          watch_slow;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.ev_valid && u_dut.ev_ctx == '0 && u_dut.ev_tile == TILE_IDX_W'(watch_tile))
+    begin
+      watch_evicts++;
+      if (watch_slow) u_mem.ready_pct = 0;
+    end
+    if (rst_n && axi_req.aw_valid && axi_rsp.aw_ready
+        && axi_req.aw.addr == table_base(0) + ADDR_W'(watch_tile) * 32)
+      watch_issued++;
+  end
+
   int unsigned entries_sent, entries_taken;
   always @(posedge clk) begin
     if (rst_n && entry_valid && entry_ready) entries_taken++;
@@ -317,9 +370,10 @@ module tb_list_writer;
   endtask
 
   // One primitive over the given tiles
-  task automatic send_prim(int ctx, int tiles[$], bit record = 1'b1);
+  task automatic send_prim(int ctx, int tiles[$], bit record = 1'b1, bit next_seq = 1'b0);
     bin_entry_t item;
-    seq_q += 1 + (($urandom % 100) < 10 ? $urandom % 400 : $urandom % 3);
+    if (next_seq) seq_q++;
+    else seq_q += 1 + (($urandom % 100) < 10 ? $urandom % 400 : $urandom % 3);
     if (($urandom % 100) < 8) rec_q += 128 + $urandom % 4096;
     else rec_q += $urandom % 40;
     rec_q &= (longint'(1) << REC_W) - 1;
@@ -358,7 +412,7 @@ module tb_list_writer;
     do @(negedge clk); while (!eop_done);
     step();
     prims_sent++;
-    epoch_prims.push_back(0);
+    epoch_prims.push_back(MARKER_SEQ);
   endtask
 
   task automatic new_epoch(int ctx);
@@ -433,6 +487,11 @@ module tb_list_writer;
     res_start             = 1'b0;
     res_ready             = 1'b1;
     random_valid          = 1'b1;
+    watch_evicted         = 1'b1;
+    watch_tile            = -1;
+    watch_slow            = 1'b0;
+    first_line            = 1'b0;
+    first_wait            = 1'b0;
     seq_q                 = 0;
     rec_q                 = 64'h1234_5000 >> 5;
     phase                 = "reset";
@@ -505,6 +564,7 @@ module tb_list_writer;
 
     // Second context, then a fence in the first
     phase = "second context";
+    watch_evicted = 1'b0;
     new_epoch(1);
     random_prims(1, 1500, 0, 300, 3);
     end_pass(1);
@@ -512,6 +572,7 @@ module tb_list_writer;
 
     phase = "fence";
     new_epoch(0);
+    watch_evicted = 1'b1;
     random_prims(0, 1500, 0, 400, 3);
     begin
       int unsigned cut_seq;
@@ -584,12 +645,149 @@ module tb_list_writer;
     // freed, so the writer asks for a new page
     phase = "after fence";
     new_epoch(0);
-    prims_sent = 0;
-    commits    = 0;
+    prims_sent  = 0;
+    commits     = 0;
+    commit_base = 0;
     random_prims(0, 1000, 0, 200, 2);
     end_pass(0);
     check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits, prims_sent));
     compare_all(0, 1'b0, 0);
+
+    // A triangle wider than the tail cache evicts its own tiles before it
+    // commits, so none of them may be recorded as the last eligible evicted
+    // tile. Once it has committed, the next triangle's evictions record its
+    // tiles.
+    // Sequence numbers start again at 0, as in a new pass.
+    phase = "wide first triangle";
+    new_epoch(0);
+    begin
+      int tiles[$];
+      int unsigned seen_before;
+      for (int k = 0; k < 300; k++) tiles.push_back(2000 + k);
+      seen_before = evicted_seen;
+      seq_q       = 32'hffff_ffff;
+      send_prim(0, tiles, 1'b1, 1'b1);
+      while (commits - commit_base < epoch_prims.size()) step();
+      step();
+      check(!evicted_valid, "no evicted tile recorded before the first commit");
+      tiles.delete();
+      for (int k = 0; k < 200; k++) tiles.push_back(4000 + k);
+      send_prim(0, tiles);
+      while (commits - commit_base < epoch_prims.size()) step();
+      step();
+      check(evicted_valid && evicted_seen > seen_before,
+            "an evicted tile recorded after the first commit");
+    end
+    end_pass(0);
+    compare_all(0, 1'b0, 0);
+
+    // Tile X is evicted, its table write held back by a slow memory, and X is
+    // touched again and refilled from its victim entry. The fence then takes
+    // X's line as the first tile. Its table entry must hold the whole list
+    // when first_ready is pulsed, so the refilled line's write must not
+    // overtake the queued eviction of X.
+    phase = "first tile after a queued eviction";
+    begin
+      int unsigned rounds_queued = 0;
+      int unsigned rounds_unissued = 0;
+      for (int round = 0; round < 8; round++) begin
+        int          tile_x;
+        int          tiles     [$];
+        int          sent;
+        bit          shown;
+        bit          queued;
+        bit          unissued;
+        longint      top;
+        logic [ADDR_W-1:0] entry_addr;
+        new_epoch(0);
+        u_mem.lat_min   = 250;
+        u_mem.lat_max   = 400;
+        u_mem.ready_pct = 80;
+        tile_x          = 50 + round;
+        entry_addr      = table_base(0) + tile_x * 32;
+        tiles           = '{tile_x};
+        send_prim(0, tiles);
+        sent      = 0;
+        watch_tile   = tile_x;
+        watch_evicts = 0;
+        watch_issued = 0;
+        watch_slow   = 1'b1;
+        // Near a full tail cache the primitives are spaced out, so the
+        // eviction queue is empty when X is evicted
+        while (watch_evicts == 0 && sent < 600) begin
+          tiles = '{6000 + round * 600 + sent};
+          send_prim(0, tiles);
+          sent++;
+          if (sent > 100) wait_cycles(30);
+        end
+        check(sent < 600, "tile X evicted");
+        watch_slow = 1'b0;
+
+        // X comes back while its eviction waits. With the eviction queue
+        // full nothing moves, so writes start again after a while.
+        tiles = '{tile_x};
+        fork
+          send_prim(0, tiles);
+          begin
+            wait_cycles(60);
+            u_mem.ready_pct = 4;
+          end
+        join
+        while (commits - commit_base < epoch_prims.size()) step();
+
+        // Fence, lookup, and X's line taken first. No write is issued until
+        // the tail flush, so the writes still queued stay ahead of X's line.
+        u_mem.ready_pct = 0;
+        step();
+        pipe_flush = 1'b1;
+        step();
+        pipe_flush = 1'b0;
+        res_start  = 1'b1;
+        step();
+        res_start = 1'b0;
+        shown     = 1'b0;
+        while (!shown && !res_done) begin
+          @(negedge clk);
+          if (res_valid && res.tile == TILE_IDX_W'(tile_x)) begin
+            shown      = 1'b1;
+            unissued   = (watch_issued < watch_evicts);
+            queued     = unissued
+                      || (u_mem.pending_writes(entry_addr, entry_addr + 32, top) != 0);
+            res_ready  = 1'b0;
+            tail_flush = 1'b1;
+            first_line = 1'b1;
+            first_wait = 1'b1;
+            u_mem.ready_pct = 4;
+          end else begin
+            res_ready = 1'b1;
+          end
+          step();
+          tail_flush = 1'b0;
+          first_line = 1'b0;
+          first_wait = 1'b0;
+        end
+        res_ready = 1'b1;
+        check(shown, "tile X resident at the fence");
+        u_mem.ready_pct = 4;
+        if (!shown) begin
+          tail_flush = 1'b1;
+          step();
+          tail_flush = 1'b0;
+        end else begin
+          if (queued) rounds_queued++;
+          if (unissued) rounds_unissued++;
+          do @(negedge clk); while (!first_ready);
+          compare_list(0, tile_x, 0, 1'b0);
+        end
+        u_mem.ready_pct = 80;
+        do @(negedge clk); while (!tail_flush_done);
+        step();
+        compare_all(0, 1'b0, 0);
+      end
+      $display("tb_list_writer: %0d of 8 fences with a write of tile X unanswered, %0d unissued",
+               rounds_queued, rounds_unissued);
+      check(rounds_unissued > 0, "an eviction of tile X not issued at the fence");
+    end
 
     // Reset in mid-traffic, then an entry in the first clock after it
     phase = "reset in traffic";
