@@ -213,19 +213,33 @@ request are listed in the table below.
 ==================  =========================================================
 Signal              Meaning
 ==================  =========================================================
-``first_line``      flush the line shown by the lookup in the request's clock
-                    before any other line
+``first_line``      write back the line shown by the lookup in the request's
+                    clock ahead of the other lines, and behind every eviction
+                    already made
 ``first_wait``      after that line, or at once without it, wait until every
                     queued write has been issued, then pulse ``first_ready``
                     when all of them have their responses
-``first_ready``     every list-writer write issued up to the chosen line has
+``first_ready``     every list-writer write queued up to the chosen line has
                     its response
 ==================  =========================================================
 
-The walk over the other lines starts once the queued writes have been issued,
-which takes a few clocks, and it skips the chosen line. Because every write
-uses one ID, the count of writes in flight at that point is the number of
-responses to wait for.
+A tail flush starts only when the look-ahead queue, the append loop and the
+eviction stage are empty. Evictions and the write-backs of a walk enter one
+write queue in order, so every eviction made before the tail flush is issued
+ahead of the chosen line's table write, and the chosen line ahead of the
+other lines. A tile's table entry is therefore written in the order of its
+evictions and write-backs. This matters when the chosen tile was evicted and
+then refilled from its victim entry while that eviction was still queued,
+because an older state written last would hide the tile's newer entries from
+the list reader. Chunk beats come from a queue of their own and may be
+issued on either side of the chosen line. Their order does not matter,
+because every chunk byte is written once and no table write falls in a
+chunk.
+
+The walk over the other lines starts once the chosen line and every write
+queued before it have been issued, which takes a few clocks, and it skips
+the chosen line. Because every write uses one ID, the count of writes in
+flight at that point is the number of responses to wait for.
 
 The marker's flush never starts in the clock of a fence. A marker flush under
 way when a fence arrives ends with no pulse, and the tail flush that the
@@ -233,10 +247,15 @@ fence then asks for walks every line again.
 
 The list writer also keeps, for the binning context, the last eligible
 evicted tile: the index of the last tile it evicted whose first sequence
-number is at or below that of the last committed primitive. The register and
-the committed sequence number are cleared at ``epoch_change``. A tile
-recorded in it has entries below any later fence point of the same epoch,
-because N is above every committed primitive.
+number is at or below that of the last committed primitive. The register is
+cleared at ``epoch_change``, and so is the flag that marks the committed
+sequence number valid. No tile is recorded until a primitive of the epoch
+has committed. Without the flag, a first primitive with sequence number 0
+that evicts its own tiles before it commits would have them recorded, and a
+fence at N = 0 would start one of them ahead with nothing to render, adding
+render-target traffic that the model does not have. A tile recorded in the
+register has entries below any later fence point of the same epoch, because
+N is above every committed primitive.
 
 3.5 Heap Manager
 ================

@@ -201,7 +201,9 @@ steps are as follows.
    starts when its stored bit is known. On a later flush of the pass, the
    stored-bitmap word of the last eligible evicted tile is read at the
    fence, and that of a resident tile when it is chosen.
-4. The list writer flushes the chosen tile's line before every other line.
+4. The list writer writes the chosen tile's line back before every other
+   line and after every eviction made before the tail flush (section 3.4),
+   so an earlier eviction of the same tile never lands after it.
 5. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
    them, have their responses (``first_ready``). A tile taken in step 2 has
