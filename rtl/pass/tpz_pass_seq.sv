@@ -625,6 +625,9 @@ module tpz_pass_seq
   `TPZ_ASSERT(a_seq_first_in_frame, first_chosen |-> (div_x_q < (TILE_COORD_W + 2)'(tiles_x_q)))
   `TPZ_ASSERT(a_seq_first_ready_flush, first_ready_i |-> !flush_done)
   `TPZ_ASSERT(a_seq_w_order, axi_req_o.w_valid |-> order_valid)
+  // Bitmap reads follow the render barrier
+  `TPZ_ASSERT(a_seq_start_barrier,
+              render_start |-> !render_busy && ldst_idle_i && lr_idle_i && order_idle_i)
   `TPZ_ASSERT(a_seq_b_sub, axi_rsp_i.b_valid |-> bm_b_valid || clear_b_valid)
   `TPZ_ASSERT_HANDSHAKE(a_seq_aw_hs, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `TPZ_ASSERT_HANDSHAKE(a_seq_w_hs, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
