@@ -196,11 +196,12 @@ steps are as follows.
    evicted tile of the list writer. When that register is empty too, no tile
    is started ahead, and the render begins with the scan.
 3. The sequencer splits the tile index into x and y, one quotient bit per
-   clock. When the back end is idle, the partial render then starts with
-   the chosen tile, which is given a slot at once, and its load action
-   starts when its stored bit is known. On a later flush of the pass, the
-   stored-bitmap word of the last eligible evicted tile is read at the
-   fence, and that of a resident tile when it is chosen.
+   clock. At the render barrier (section 6.8), the partial render then
+   starts with the chosen tile, which is given a slot at once, and its load
+   action starts when its stored bit is known. On a later flush of the pass,
+   the stored-bitmap word of the chosen tile is read when the render starts
+   and never earlier, because the stored bits of the previous partial
+   render are only certain to be in memory at the barrier.
 4. The list writer flushes the chosen tile's line before every other line.
 5. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
@@ -215,10 +216,20 @@ steps are as follows.
 The render sends the list reader two scan commands. The first has
 ``first_valid`` set and names the chosen tile with its x and y, and the list
 reader reads only that entry. The second has ``skip_valid`` set and scans the
-table. The chosen tile's stored bit is merged into its bitmap word when that
-word is written, because the scan does not present the tile. When the back
-end is busy at the choice, the tile's line is still flushed first, and the
-render starts after ``tail_flush_done`` with one plain scan.
+table. When the back end is busy at the choice and stays busy until
+``tail_flush_done``, the tile's line is still flushed first, and the render
+then starts with one plain scan.
+
+Every partial render writes every word of the stored bitmap, in increasing
+word order as the scan passes each word. The first partial render of a pass
+reads no word and writes each word with the stored bits of the tiles it
+renders. A later partial render reads each word and writes it back with the
+bits of its own tiles added. The word of a tile started ahead is written in
+the same way, with that tile's bit merged in, because the scan does not
+present the tile. The render barrier then keeps the next render of either
+context from reading a word before these writes have their responses
+(section 6.8). The final render reads the bitmap when the pass has flushed
+and writes none.
 
 The requirement asks that the first partial-render tile starts within 300
 cycles of the fence. This specification reads "starts" as the issue of the
@@ -275,7 +286,9 @@ and the render begins with the scan after ``tail_flush_done``. Why those
 responses are still outstanding long after the previous partial render was
 not found. These flushes miss the 300 cycles.
 The worst case of step 2, with no eligible resident line, has not been
-measured.
+measured. The chosen tile's bitmap word is then read after the lookup ends at
+about cycle 260 and the split, so a tile with its stored bit set issues its
+first reload read at about cycle 490, beyond the 300 cycles.
 
 5.6 End of pass
 ===============
@@ -600,9 +613,3 @@ below.
   context's last N commits, and not when the context leaves BIN.
 - PARTIAL ends when the last tile of the partial render has been stored, later
   than section 5.4 requires, so the frees and the replay start later.
-- The stored-bitmap word of a tile taken from the last eligible evicted
-  register is read when the tile is chosen, after the resident lookup, and
-  not at the fence (section 5.5). When the lookup finds no eligible line in
-  a full tail cache, a reload then starts at about cycle 490 after the
-  fence, beyond the 300 cycles of the requirement. No scene measures this
-  case.

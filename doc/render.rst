@@ -208,6 +208,15 @@ tile stores, stored bits        next render's reloads and bitmap  render barrier
 pass k stores                   pass k+1 loads                    render barrier
 ==============================  ================================  ==============================================
 
+A render starts only at the render barrier. The render before it, of either
+context, must have completed, and a render completes only when the store of
+every tile has freed its slot and every stored-bit write has its response.
+The back end must also be idle, with no job in the load and store unit, no
+render-target write awaiting its response, no read in the list reader and no
+quad in the ordering buffer. Every bitmap read of a render, that of a tile
+started ahead of the scan included, is issued after the render starts
+(section 5.5), so it sees every stored bit of the renders before it.
+
 6.9 Back-end Budget
 ===================
 
