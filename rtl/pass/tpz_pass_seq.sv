@@ -561,7 +561,12 @@ module tpz_pass_seq
       first_ready  <= 1'b0;
       flush_done   <= 1'b0;
     end else begin
-      first_chosen <= 1'b0;
+      // The choice is held until the render starts with it or the tail
+      // flush ends, so a back end that drains after the choice still lets
+      // the tile start ahead
+      if (render_start || tail_flush_done_i || fence_flush) begin
+        first_chosen <= 1'b0;
+      end
       if (first_ready_i) begin
         first_ready <= 1'b1;
       end
@@ -625,6 +630,8 @@ module tpz_pass_seq
   `TPZ_ASSERT(a_seq_first_in_frame, first_chosen |-> (div_x_q < (TILE_COORD_W + 2)'(tiles_x_q)))
   `TPZ_ASSERT(a_seq_first_ready_flush, first_ready_i |-> !flush_done)
   `TPZ_ASSERT(a_seq_w_order, axi_req_o.w_valid |-> order_valid)
+  `TPZ_ASSERT(a_seq_first_stable, first_chosen |-> (first_q == FT_IDLE))
+  `TPZ_ASSERT(a_seq_first_start, render_start && render_first |-> first_chosen)
   // Bitmap reads follow the render barrier
   `TPZ_ASSERT(a_seq_start_barrier,
               render_start |-> !render_busy && ldst_idle_i && lr_idle_i && order_idle_i)
