@@ -216,9 +216,10 @@ steps are as follows.
 The render sends the list reader two scan commands. The first has
 ``first_valid`` set and names the chosen tile with its x and y, and the list
 reader reads only that entry. The second has ``skip_valid`` set and scans the
-table. When the back end is busy at the choice and stays busy until
-``tail_flush_done``, the tile's line is still flushed first, and the render
-then starts with one plain scan.
+table. The choice is held until the render barrier is reached or
+``tail_flush_done``, whichever comes first. When the barrier is not reached
+by ``tail_flush_done``, the tile's line has still been flushed first, and the
+render then starts with one plain scan.
 
 Every partial render writes every word of the stored bitmap, in increasing
 word order as the scan passes each word. The first partial render of a pass
@@ -272,19 +273,19 @@ is the first clear write or reload read of the first partial-render tile.
 Scene                Flushes  First access    First primitive  Note
 ===================  =======  ==============  ===============  =======================
 flush_start          1        44              854              latency 200, clear
-flush_start          2 to 6   249 to 253      854 to 925       bitmap word read first
+flush_start          2 to 6   253             925              bitmap word read first
 overflow_heap_half   1        48              956
-overflow_heap_half   2        292             1,149            bitmap word read first
+overflow_heap_half   2        293             1,126            bitmap word read first
 flush_first_tile     1        48              2,058            latency 400
-flush_first_tile     2 to 6   1,741 to 1,862  2,745 to 2,870   no tile started ahead
+flush_first_tile     2 to 6   656 to 964      1,969 to 2,155   back end busy at fence
 ===================  =======  ==============  ===============  =======================
 
 In flushes 2 to 6 of flush_first_tile the write-out stage of the load and
-store unit has 19 to 25 render-target writes awaiting their responses when
-the tile is chosen, so the back end is not idle, no tile is started ahead,
-and the render begins with the scan after ``tail_flush_done``. Why those
-responses are still outstanding long after the previous partial render was
-not found. These flushes miss the 300 cycles.
+store unit has render-target writes awaiting their responses when the tile is
+chosen. The choice is held, and the tile starts ahead when these responses
+are back, which is still before ``tail_flush_done`` but beyond the 300
+cycles. Why those responses are outstanding so long after the previous
+partial render was not found.
 The worst case of step 2, with no eligible resident line, has not been
 measured. The chosen tile's bitmap word is then read after the lookup ends at
 about cycle 260 and the split, so a tile with its stored bit set issues its
