@@ -202,11 +202,12 @@ steps are as follows.
    evicted tile of the list writer. When that register is empty too, no tile
    is started ahead, and the render begins with the scan.
 3. The sequencer splits the tile index into x and y, one quotient bit per
-   clock. When the back end is idle, the partial render then starts with
-   the chosen tile, which is given a slot at once, and its load action
-   starts when its stored bit is known. On a later flush of the pass, the
-   stored-bitmap word of the last eligible evicted tile is read at the
-   fence, and that of a resident tile when it is chosen.
+   clock. At the render barrier (section 6.8), the partial render then
+   starts with the chosen tile, which is given a slot at once, and its load
+   action starts when its stored bit is known. On a later flush of the pass,
+   the stored-bitmap word of the chosen tile is read when the render starts
+   and never earlier, because the stored bits of the previous partial
+   render are only certain to be in memory at the barrier.
 4. The list writer writes the chosen tile's line back before every other
    line and after every eviction made before the tail flush (section 3.4),
    so an earlier eviction of the same tile never lands after it.
@@ -223,10 +224,21 @@ steps are as follows.
 The render sends the list reader two scan commands. The first has
 ``first_valid`` set and names the chosen tile with its x and y, and the list
 reader reads only that entry. The second has ``skip_valid`` set and scans the
-table. The chosen tile's stored bit is merged into its bitmap word when that
-word is written, because the scan does not present the tile. When the back
-end is busy at the choice, the tile's line is still flushed first, and the
-render starts after ``tail_flush_done`` with one plain scan.
+table. The choice is held until the render barrier is reached or
+``tail_flush_done``, whichever comes first. When the barrier is not reached
+by ``tail_flush_done``, the tile's line has still been flushed first, and the
+render then starts with one plain scan.
+
+Every partial render writes every word of the stored bitmap, in increasing
+word order as the scan passes each word. The first partial render of a pass
+reads no word and writes each word with the stored bits of the tiles it
+renders. A later partial render reads each word and writes it back with the
+bits of its own tiles added. The word of a tile started ahead is written in
+the same way, with that tile's bit merged in, because the scan does not
+present the tile. The render barrier then keeps the next render of either
+context from reading a word before these writes have their responses
+(section 6.8). The final render reads the bitmap when the pass has flushed
+and writes none.
 
 The requirement asks that the first partial-render tile starts within 300
 cycles of the fence. This specification reads "starts" as the issue of the
@@ -269,21 +281,23 @@ is the first clear write or reload read of the first partial-render tile.
 Scene                Flushes  First access    First primitive  Note
 ===================  =======  ==============  ===============  =======================
 flush_start          1        44              854              latency 200, clear
-flush_start          2 to 6   249 to 253      854 to 925       bitmap word read first
+flush_start          2 to 6   253             925              bitmap word read first
 overflow_heap_half   1        48              956
-overflow_heap_half   2        292             1,149            bitmap word read first
+overflow_heap_half   2        293             1,126            bitmap word read first
 flush_first_tile     1        48              2,058            latency 400
-flush_first_tile     2 to 6   1,741 to 1,862  2,745 to 2,870   no tile started ahead
+flush_first_tile     2 to 6   656 to 964      1,969 to 2,155   back end busy at fence
 ===================  =======  ==============  ===============  =======================
 
 In flushes 2 to 6 of flush_first_tile the write-out stage of the load and
-store unit has 19 to 25 render-target writes awaiting their responses when
-the tile is chosen, so the back end is not idle, no tile is started ahead,
-and the render begins with the scan after ``tail_flush_done``. Why those
-responses are still outstanding long after the previous partial render was
-not found. These flushes miss the 300 cycles.
+store unit has render-target writes awaiting their responses when the tile is
+chosen. The choice is held, and the tile starts ahead when these responses
+are back, which is still before ``tail_flush_done`` but beyond the 300
+cycles. Why those responses are outstanding so long after the previous
+partial render was not found.
 The worst case of step 2, with no eligible resident line, has not been
-measured.
+measured. The chosen tile's bitmap word is then read after the lookup ends at
+about cycle 260 and the split, so a tile with its stored bit set issues its
+first reload read at about cycle 490, beyond the 300 cycles.
 
 5.6 End of pass
 ===============
@@ -624,9 +638,3 @@ below.
   context's last N commits, and not when the context leaves BIN.
 - PARTIAL ends when the last tile of the partial render has been stored, later
   than section 5.4 requires, so the frees and the replay start later.
-- The stored-bitmap word of a tile taken from the last eligible evicted
-  register is read when the tile is chosen, after the resident lookup, and
-  not at the fence (section 5.5). When the lookup finds no eligible line in
-  a full tail cache, a reload then starts at about cycle 490 after the
-  fence, beyond the 300 cycles of the requirement. No scene measures this
-  case.
