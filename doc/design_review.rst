@@ -311,10 +311,10 @@ that failed are listed in the table below.
        context and clears it at an epoch change (section 3.4). When no eligible
        tile is resident, the sequencer starts that tile first and reads its
        list after the responses of every list write issued before the fence
-       (section 5.5). The stored-bitmap word of that tile is read during the
-       resident lookup, so a reload still starts within 300 cycles when the
-       lookup ends at cycle 260.
-     - not yet run
+       (section 5.5). The stored-bitmap word of the tile is read when the
+       render starts, at the render barrier (finding R-4).
+     - Built. No scene has been traced through the evicted-tile path, and its
+       worst case of about 490 cycles to a reload is not measured.
    * - CR-5
      - Tiles 10 and 20 are resident and eligible, and tile 10 is started
        first. Section 4.3 has the list reader scan from tile 0 with no wait
@@ -328,7 +328,9 @@ that failed are listed in the table below.
      - The first tile is handed to the list reader on its own, and the scan of
        the other tiles starts after ``tail_flush_done`` and skips it (section
        5.5). The ``scan_cmd_t`` fields are given in section 4.3.
-     - not yet run
+     - Built. flush_start, overflow_heap_half and flush_first_tile pass their
+       image checks with the first tile started ahead (``make rates``, ``make
+       test-long``).
    * - CR-6
      - Tile 10's chunk c fills three clocks before the fence, and its write
        uses a sub-ID other than the flush ID, whose response memory returns
@@ -341,7 +343,8 @@ that failed are listed in the table below.
      - Every write of the list writer, table and chunk alike, uses one ID, so
        one response count covers every earlier list write of the tile (sections
        3.4 and 5.5).
-     - not yet run
+     - Built. The list-writer unit test checks that no list-writer write is
+       reordered (``make test``).
    * - CR-7
      - Section 5.5 counts a tile as started at its first clear write or
        reload read. By the section's own table the first chunk returns at
@@ -353,7 +356,8 @@ that failed are listed in the table below.
      - Section 5.5 states the reading as an interpretation of the requirement,
        and the flush-start measurement also reports the cycle of the first quad
        at the rasterizer (about 830 by the budget).
-     - not yet run
+     - The flush-start measurement reports both cycles (``make rates``). The
+       figures are in the README.
    * - CR-8
      - Pass k in context 0 bins tiles 0 to 99 at epoch e with no flush, is
        rendered and frees its pages. Pass k+2 in context 0 bins at epoch e
@@ -462,3 +466,144 @@ that failed are listed in the table below.
 
 Twenty-eight cases were worked through the changed chapters, and the
 thirteen that are not listed above held.
+
+4 Review of this release's changes
+==================================
+
+The changes of this release to the marker and fence rules (section 5.4), the
+list writer (section 3.4), the flush start (section 5.5), heap errors in every
+context state (section 5.7) and the vertex cap (section 5.2) were reviewed from
+the specification alone and without running anything. The cases that failed
+are listed in the table below. Thirty-nine cases were worked through, and the
+twenty-eight that are not listed held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - R-1
+     - Pass k binds in context 0 while pass k-1 renders in context 1. The
+       spare list page of the last triangle takes the free count below the
+       low watermark and the context waits for the older pass, while the
+       walker and list writer keep running. The marker reaches the list
+       writer and its flush ends, but an end-of-pass flush is honoured only
+       in ENDING, so the marker is consumed and the context waits for it
+       forever.
+     - high
+     - The RTL already leaves WAIT_OLDER for ENDING when the marker becomes
+       oldest, and an end-of-pass flush there queues the pass. A narrower
+       race was found and fixed: a marker taken in the clock the wait starts
+       now counts when the wait ends (section 5.6).
+     - wait_older_marker passes (``make test``). The one-clock race was shown
+       only by a testbench probe, and no committed test reaches it.
+   * - R-2
+     - Tile X is evicted and its table write waits behind earlier evictions.
+       Primitive N-1 touches X again, which refills from its victim entry,
+       and the fence chooses X first. If the chosen line is written before
+       the queued writes, memory applies the older eviction last, the list
+       reader reads the stale entry, and the skip scan does not visit X
+       again, so N-1 is never rendered in X.
+     - high
+     - The RTL already writes every eviction queued before the tail flush
+       ahead of the chosen line, through one in-order queue, and pulses
+       first_ready only after both write queues are empty. Sections 3.4 and
+       5.5 now state the order.
+     - The list-writer unit test phase with a queued eviction at the fence
+       (``make test``).
+   * - R-3
+     - A later flush has started a tile ahead, with its slot granted and its
+       first scan command sent, when a HEAP-class error arrives in FENCE. The
+       error table abandons a render only in PARTIAL, QUEUED and FINAL, so
+       the slot and the list reader keep a half-started render that meets the
+       next pass.
+     - high
+     - Not fixed. A HEAP-class error in FENCE with a tile started ahead is on
+       the known-issues list.
+     - No test.
+   * - R-4
+     - The stored-bitmap word of the last eligible evicted tile is read at
+       the fence, while the store and bitmap writes of the previous partial
+       render may still be outstanding. The word shows the tile unstored, the
+       tile is started ahead with the clear action, and what the previous
+       flush rendered into it is lost.
+     - high
+     - The RTL reads the chosen tile's bitmap word only when the render
+       starts, and a render starts only at the render barrier, after every
+       stored-bit and store write has its response. Section 5.5 now states
+       the rule and section 6.8 defines the barrier. A related RTL fault was
+       fixed: the choice of the tile started ahead was lost when the back end
+       was busy in the clock it was made, and it is now held until the render
+       starts.
+     - flush_start_drain passes (``make test-long``), with the back end busy
+       at the fence and the tile started ahead with its stored bit set.
+   * - R-5
+     - Section 5 does not say which bitmap words a later flush writes. A tile
+       chosen ahead whose word holds no scanned tile keeps its stored bit
+       only if that word is written, so an implementation that writes only
+       scanned words loses the tile at the final render.
+     - medium
+     - The RTL writes every bitmap word in every partial render. Section 5.5
+       now states which words each render reads and writes.
+     - No test reaches a tile started ahead whose word the scan never visits.
+   * - R-6
+     - With no eligible resident line the lookup ends at cycle 259, and the
+       split of the tile index into x and y takes 23 clocks, so the first
+       clear write comes at 282 to 292 and a reload at about 297, with no
+       margin against the 300 cycles.
+     - medium
+     - Not fixed. The worst case is on the known-issues list.
+     - Not measured. The measured flush starts are in the README (``make
+       rates``).
+   * - R-7
+     - The epoch change clears the last committed sequence number to zero, so
+       tiles evicted by triangle 0 before it commits count as eligible. A
+       fence at N of zero then starts such a tile ahead and stores it, and
+       the render-target byte count exceeds the model.
+     - medium
+     - The RTL already records no evicted tile until a primitive of the epoch
+       has committed. Section 3.4 now states the rule.
+     - The list-writer unit test phase with a wide first triangle (``make
+       test``).
+   * - R-8
+     - At HEAP_MIN the first triangle after a flush needs exactly the one
+       free page, but the list writer asks for its spare page at chunk 32,
+       gets a failure, and the pass aborts as too small although the triangle
+       fits.
+     - medium
+     - Not fixed. It is on the known-issues list.
+     - No test.
+   * - R-9
+     - A HEAP-class error during CLEAR. If the clean count becomes the tile
+       count without waiting for the clear responses, entries beyond the last
+       cleared one keep contents from before the reset.
+     - medium
+     - The clean count changes only when every clear write has an OKAY
+       response, and a pass aborted in CLEAR waits for the last response
+       (section 5.8). The RTL already did this.
+     - No test aborts a pass during CLEAR.
+   * - R-10
+     - A free request still waiting at the manager when a HEAP-class error
+       arrives has no defined outcome. Taken after the rebuild it pushes the
+       aborted context pages a second time, and never taken it leaves the
+       context waiting.
+     - medium
+     - Every free request, taken or not, ends with the rebuild, and the
+       rebuild empties every page log and count (section 5.7). The RTL
+       already did this.
+     - error_heap_final_free passes (``make test-long``). No test holds a
+       second free request at the error.
+   * - R-11
+     - A fence cancelled because the marker flush ended in the two clocks
+       before the pulse. The specification does not say whether it is logged
+       in FENCE_LOG and counted in FLUSHES, and a logged entry makes the
+       model add a partial render.
+     - low
+     - The RTL logs the fence when N is taken and counts FLUSHES when the
+       partial render starts, and a cancelled fence reaches neither. Section
+       5.4 and the register table now say so.
+     - No test reaches the cancel window.

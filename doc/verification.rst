@@ -371,7 +371,7 @@ SymbiYosys on the units that hold them, at 4 tiles, 8 primitives and 6
 pages. Each unit is wrapped in a harness (``formal/*/tpz_*_formal.sv``)
 that drives its inputs freely within the rules of its interfaces and keeps
 the shadow state that the properties need. ``make formal`` runs every proof
-task in parallel, each under a wall-clock limit of 450 s, and then runs the
+task in parallel, each under a wall-clock limit of 900 s, and then runs the
 same properties in simulation (section 8.9.3). A failed, timed-out or
 undecided task fails the target, and so does a failed simulation run.
 
