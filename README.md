@@ -94,7 +94,7 @@ Outside CI:
 Every figure below names the make target that measured it. Rates are in the
 event simulator with the memory model at a 200-cycle latency unless stated.
 
-| Measure | Target | Base | Wide | Target |
+| Measure | Target | Base | Wide | Make target |
 |---|---|---|---|---|
 | Back end, full-screen opaque pass, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 92.0% | `make rates` |
 | Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.8% | `make rates` |
@@ -103,14 +103,14 @@ event simulator with the memory model at a 200-cycle latency unless stated.
 | Binning, A B A B and A B C A B C one-tile patterns | 0.9 tri/clk | 1.000, 1.000 | 1.000, 1.000 | `make rates` |
 | Binning, scattered single-tile triangles (a limit of the design) | none | 0.228 | 0.228 | `make rates` |
 | Flush start, cycles from the fence to the first clear write or reload read | 300 | 44 to 293 in the 8 flushes of flush_start and overflow_heap_half, 48 on the first flush of flush_first_tile, 656 to 964 on its five later flushes | not measured | `make rates` |
-| Render-target bytes across flushes equal to the model | exact | every scene of `make test` and `make test-long` | every Wide scene run | `make test`, `make test-long` |
+| Render-target bytes across flushes equal to the model | exact | every scene of `make test` and `make test-long` | every Wide scene of those lists | `make test`, `make test-long` |
 | Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | 0 ps or more | +62 ps | +3 ps | `make synth` |
 | Synthesis, netlist worst slack without layout buffering | 0 ps or more | -193 ps | -1,044 ps | `make synth` |
 | Cells (SRAM macros in) | none | 788,034 | 1,229,168 | `make synth` |
 
 Coverage, proofs and mutants:
 
-| Measure | Target | Figure | Target |
+| Measure | Target | Figure | Make target |
 |---|---|---|---|
 | RTL lines, Base, after the exclusions of `dv/coverage/exclusions` | 90% | 98.7% (6064 of 6145) | `make coverage` |
 | RTL branches, Base, after the exclusions | 90% | 97.2% (2398 of 2467) | `make coverage` |
@@ -124,8 +124,6 @@ Coverage, proofs and mutants:
 
 The Murphi protocol models (`make model`) are described with their results
 in section 5 of the specification.
-
-
 
 ## Known issues
 
