@@ -148,6 +148,16 @@ module tpz_pass_formal
   logic                                     eop_done;
   logic                                     lw_idle;
   logic                                     res_start;
+  logic                                     res_none = 1'b0;
+  logic                                     alt_res_start;
+  logic                                     alt_res_none = 1'b0;
+
+  // Resident lookup answered with no line, so no tile is started ahead and
+  // every partial render begins with the table scan
+  always @(posedge clk) begin
+    res_none     <= rst_n && res_start;
+    alt_res_none <= rst_n && alt_res_start;
+  end
   logic                                     res_ready;
   logic        [NUM_CTX-1:0]                ctx_hold;
   logic        [NUM_CTX-1:0]                ctx_abort;
@@ -233,7 +243,12 @@ module tpz_pass_formal
       .res_valid_i        (1'b0),
       .res_ready_o        (res_ready),
       .res_i              ('0),
-      .res_done_i         (1'b0),
+      .res_done_i         (res_none),
+      .first_line_o       (),
+      .first_wait_o       (),
+      .first_ready_i      (1'b0),
+      .evicted_valid_i    (1'b0),
+      .evicted_tile_i     ('0),
       .heap_ready_i       (heap_ready),
       .ctx_hold_o         (ctx_hold),
       .ctx_abort_o        (ctx_abort),
@@ -966,11 +981,16 @@ module tpz_pass_formal
       .tail_flush_done_i  (tail_flush_done),
       .eop_done_i         (eop_done),
       .lw_idle_i          (lw_idle),
-      .res_start_o        (),
+      .res_start_o        (alt_res_start),
       .res_valid_i        (1'b0),
       .res_ready_o        (),
       .res_i              ('0),
-      .res_done_i         (1'b0),
+      .res_done_i         (alt_res_none),
+      .first_line_o       (),
+      .first_wait_o       (),
+      .first_ready_i      (1'b0),
+      .evicted_valid_i    (1'b0),
+      .evicted_tile_i     ('0),
       .heap_ready_i       (alt_heap_ready_in),
       .ctx_hold_o         (),
       .ctx_abort_o        (),
