@@ -539,7 +539,11 @@ The proofs leave the following out:
   Base build's one quad a clock.
 - The heap testbench never frees an aborted context that holds pages, so the
   abort case of page ownership is proved but not exercised in simulation.
-=======
+- The harness answers the list writer's resident lookup with no line and
+  gives no evicted tile, so every partial render in the proofs starts with
+  the table scan, and a tile started ahead of the scan (section 5.5) is
+  exercised in simulation only.
+
 8.10 Coverage
 =============
 

@@ -144,7 +144,7 @@ Failing tests, missed targets and features not built, one line each:
 - The scan keeps 16 table reads and vertex fetch 32 record reads in flight, which bounds sparse partial renders and 8x8 tiles on Wide (section 6.10, derived, not measured).
 - Coverage is measured on the Base build only, and 15 of the 64 test-plan cover points are not hit (`make coverage`): a fence with the marker oldest, a partial render with the heap empty, a resolve after a flush, heap too small, a 16384-pixel frame, 2 samples, 2 or 3 targets, every tile shape but 32x32, don't-care load and store, and a list-write bus error. The coverage scenes are Base scenes of `make test` and `make test-long`, not the range scenes.
 - Verilator counts no block that ends in `return`, so 343 lines and 95 branches are excluded from the coverage figures with that reason (`dv/coverage/exclusions`).
-- Every proof is bounded (depths in the table above). The exactly-once end-of-render checks are not reached within depth 31, and a pass reaches at most one flush within the depth, so repeated flushes are covered by simulation only.
+- Every proof is bounded (depths in the table above). The exactly-once end-of-render checks are not reached within depth 31, a pass reaches at most one flush within the depth, and the harness gives the sequencer no resident or evicted tile, so repeated flushes and a tile started ahead of the scan are covered by simulation only.
 - Mutant M13 (free-stack spill bookkeeping) survives the heap test's held-spill case, and no equivalence proof finished. M12 is waived as equivalent (`dv/mutants/accepted.tsv`).
 - The 16384x16384 range scene has no attachment, so only its completion, page return and byte count are checked (`make test-range`).
 
