@@ -86,7 +86,10 @@ synchronizer, so the core leaves reset on the second rising edge after
 (``page_rsp_valid_o``, ``quad_valid_o``, ``awvalid``, ``wvalid``, ``arvalid``)
 is low, so no transfer completes into logic in reset. The block has one
 clock domain, and a reset returns every register, queue, context and counter
-to its reset value. Memory keeps its contents across a reset, and section
+to its reset value. Every register of section 2.7 resets to zero, so the
+heap reads as not initialized (``HEAP_FREE`` 0, ``STATUS`` 0x80), both contexts
+are idle and unbound with epoch 0, the queue and fence log are empty, and no
+interrupt is enabled. Memory keeps its contents across a reset, and section
 5 gives the table clear that makes stale tile-table entries harmless.
 Transfers that were in flight on the AXI ports when the reset was asserted
 are abandoned, and the memory subsystem must be reset with the block.
@@ -115,6 +118,10 @@ a triangle must be in memory before the triangle is presented, in a vertex
 page granted for the same pass, and a triangle's page must have been granted
 no later than the page of any later triangle of the pass. The block never
 writes vertex pages.
+
+``tri_ready_o`` is low while no pass is binning, so a beat presented before
+the first pass is bound, or before the heap is initialized, waits on the
+port.
 
 2.4 Page port
 =============
