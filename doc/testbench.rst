@@ -25,16 +25,17 @@ The instances of ``tb_top`` are listed in the table below. Shared state (the
 plusargs, the memory image, the colour targets of each pass and the error
 count) is kept in the package ``tb_pkg``.
 
-=====================  ===============  ==================================================
-Instance               Module           Function
-=====================  ===============  ==================================================
-u_dut                  tpz_top_base     design under test, or ``tpz_top_wide``
-u_apb                  tb_apb_driver    runs ``apb.txt``, drives ``rst_ni``, APB checks
-u_geom                 tb_geom          runs ``geom.txt`` on the page port and triangle input
-u_shader               tb_shader        accepts quads and returns results
-u_mem                  tb_axi_mem       memory of the Base build's 128-bit port
-u_mem_hp, u_mem_rt     tb_axi_mem       memories of the Wide build's 128-bit and 256-bit ports
-=====================  ===============  ==================================================
+=====================  ================  ==================================================
+Instance               Module            Function
+=====================  ================  ==================================================
+u_dut                  tpz_top_base      design under test, or ``tpz_top_wide``
+u_apb                  tb_apb_driver     runs ``apb.txt``, drives ``rst_ni``, APB checks
+u_geom                 tb_geom           runs ``geom.txt`` on the page port and triangle input
+u_shader               tb_shader         accepts quads and returns results
+u_reset                tb_reset_monitor  traffic at each reset, ``reset_log.txt``
+u_mem                  tb_axi_mem        memory of the Base build's 128-bit port
+u_mem_hp, u_mem_rt     tb_axi_mem        memories of the Wide build's 128-bit and 256-bit ports
+=====================  ================  ==================================================
 
 The memory models of one build share a single sparse image, so both Wide
 ports see the same address space.
@@ -66,6 +67,9 @@ axi_error.txt   testbench   the failed burst (direction, ID, address, beats,
                             HEAP-class error, every later heap write
 geom_pages.txt  testbench   heap-error scenes only: page grants, ``ABORTED``
                             answers, record writes and accepted markers
+reset_log.txt   testbench   per reset, the ports with a transfer open or waiting
+                            when ``rst_ni`` fell, and per release, the inputs
+                            presented in the first clock out of reset
 ==============  ==========  =====================================================
 
 9.3 Plusargs
@@ -120,6 +124,8 @@ POLL addr value mask    APB reads 8 clocks apart until ``(data & mask) == value`
 WAIT_IRQ                wait until ``irq_o`` is high
 IDLE n                  wait n clocks
 RESET n                 ``rst_ni`` asserted in mid-clock for n rising edges and released as above
+RESET_ACCESS n          a read of ``STATUS`` started, and ``RESET n`` in the clock after its first
+                        access-phase edge, which fails if ``PREADY`` was already high
 END                     end of the test
 ======================  ==========================================================================
 

@@ -37,6 +37,7 @@ module tb_apb_driver
     OP_WAIT_IRQ,
     OP_IDLE,
     OP_RESET,
+    OP_RESET_ACCESS,
     OP_END
   } op_e;
 
@@ -93,9 +94,10 @@ module tb_apb_driver
       else if (words[0] == "POLL" && words.size() == 4) command.op = OP_POLL;
       else if (words[0] == "WAIT_IRQ" && words.size() == 1) command.op = OP_WAIT_IRQ;
       else if (words[0] == "END" && words.size() == 1) command.op = OP_END;
-      else if ((words[0] == "IDLE" || words[0] == "RESET") && words.size() == 2) begin
+      else if ((words[0] == "IDLE" || words[0] == "RESET" || words[0] == "RESET_ACCESS") &&
+               words.size() == 2) begin
         ok = parse_decimal(words[1], count) && count < (64'h1 << 31);
-        command.op = words[0] == "IDLE" ? OP_IDLE : OP_RESET;
+        command.op = words[0] == "IDLE" ? OP_IDLE : words[0] == "RESET" ? OP_RESET : OP_RESET_ACCESS;
         command.addr = 32'(count);
       end else ok = 1'b0;
       if (command.op inside {OP_WRITE, OP_READ, OP_POLL} &&
@@ -178,6 +180,29 @@ module tb_apb_driver
                "apb: REG_ID read %08h right after reset, expected %08h", data, TPZ_ID_VALUE));
   endtask
 
+  // A read of STATUS is started, and rst_no falls in the clock after its
+  // first access-phase edge, while the slave still holds PREADY low.
+  task automatic reset_in_access(longint cycles);
+    psel_o    = 1'b1;
+    penable_o = 1'b0;
+    pwrite_o  = 1'b0;
+    paddr_o   = REG_STATUS;
+    pwdata_o  = 32'h0;
+    pstrb_o   = 4'h0;
+    pprot_o   = 3'b000;
+    wait_cycles(1);
+    penable_o = 1'b1;
+    @(posedge clk_i);
+    if (pready_i === 1'b1) tb_error("apb: STATUS read completed before the reset meant to cut it");
+    $display("[%0d] apb: reset in an access phase for %0d cycles", cycle, cycles);
+    #1;
+    rst_no    = 1'b0;
+    psel_o    = 1'b0;
+    penable_o = 1'b0;
+    repeat (cycles > 1 ? cycles - 1 : 0) @(posedge clk_i);
+    leave_reset();
+  endtask
+
   task automatic run_program();
     logic [31:0] data;
     foreach (commands[i]) begin
@@ -221,6 +246,9 @@ module tb_apb_driver
           rst_no = 1'b0;
           repeat (command.addr > 1 ? command.addr - 1 : 0) @(posedge clk_i);
           leave_reset();
+        end
+        OP_RESET_ACCESS: begin
+          reset_in_access(command.addr);
         end
         OP_END: begin
           return;

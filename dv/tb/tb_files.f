@@ -6,3 +6,4 @@ ${TPZ_ROOT}/dv/tb/tb_shader.sv
 ${TPZ_ROOT}/dv/tb/tb_geom.sv
 ${TPZ_ROOT}/dv/tb/tb_apb_driver.sv
 ${TPZ_ROOT}/dv/tb/tb_rate_monitor.sv
+${TPZ_ROOT}/dv/tb/tb_reset_monitor.sv

@@ -285,6 +285,57 @@ module tb_top;
   `undef TB_RATE_BUS
 
   // ---------------------------------------------------------------------------
+  // Traffic at each reset
+  // ---------------------------------------------------------------------------
+  logic [1:0] quad_count;
+  logic [1:0] result_lasts;
+
+  always_comb begin
+    quad_count   = '0;
+    result_lasts = '0;
+    for (int lane = 0; lane < QUADS_PER_CLK; lane++) begin
+      quad_count += 2'(quad.valid[lane]);
+      result_lasts += 2'(result.valid[lane] && result.res[lane].last);
+    end
+  end
+
+`ifdef TPZ_WIDE
+  `define TB_RESET_PAIR(field) {axi_rt.field, axi_hp.field}
+`else
+  `define TB_RESET_PAIR(field) {1'b0, axi.field}
+`endif
+
+  tb_reset_monitor u_reset (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_psel_i      (apb_psel),
+      .apb_penable_i   (apb_penable),
+      .apb_pready_i    (apb_pready),
+      .tri_valid_i     (tri_valid),
+      .page_req_valid_i(page_req_valid),
+      .page_req_ready_i(page_req_ready),
+      .page_rsp_valid_i(page_rsp_valid),
+      .page_rsp_ready_i(page_rsp_ready),
+      .quad_valid_i    (quad_valid),
+      .quad_ready_i    (quad_ready),
+      .quad_count_i    (quad_count),
+      .result_valid_i  (result_valid),
+      .result_ready_i  (result_ready),
+      .result_last_i   (result_lasts),
+      .arvalid_i       (`TB_RESET_PAIR(arvalid)),
+      .arready_i       (`TB_RESET_PAIR(arready)),
+      .rvalid_i        (`TB_RESET_PAIR(rvalid)),
+      .rready_i        (`TB_RESET_PAIR(rready)),
+      .rlast_i         (`TB_RESET_PAIR(rlast)),
+      .awvalid_i       (`TB_RESET_PAIR(awvalid)),
+      .awready_i       (`TB_RESET_PAIR(awready)),
+      .bvalid_i        (`TB_RESET_PAIR(bvalid)),
+      .bready_i        (`TB_RESET_PAIR(bready))
+  );
+
+  `undef TB_RESET_PAIR
+
+  // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
   task automatic finish_test(string reason);
