@@ -71,6 +71,15 @@ error.
    shade_alpha      ``false`` forces the shader's alpha to 1.0 (default true)
    shade_discard    ``true`` enables shader discards (default false)
    fence_log_reads  reads of ``REG_FENCE_LOG`` at the end (default 16)
+   no_rt_traffic    ``true`` when the model moves no render-target byte in
+                    the whole scene, which the checker otherwise refuses
+   reset            a reset in mid-traffic: ``after_pass``, ``wait``
+                    (``done`` or ``submitted``), ``final_of`` (idle clocks
+                    count from that pass's final render), ``idle``,
+                    ``cycles``, ``in_access`` (reset inside an APB read),
+                    ``check_state`` (read the reset values of section 2.2),
+                    ``busy`` and ``first`` (ports that must carry traffic
+                    at the reset and in the first clock after it)
    surfaces         surfaces by name, see below
    passes           passes in submission order, see below
    ===============  ===========================================================
@@ -98,6 +107,9 @@ row's bytes rounded up to 64, plus ``pitch_pad``.
               pixel value repeated. Without it the surface is not written
               to memory and its bytes are undefined.
    pitch_pad  extra bytes per row, a multiple of 64 (default 0)
+   dump       ``false`` leaves the surface out of the dump and the image
+              check, for frames too large to dump. Such a surface has no
+              ``init`` and is never loaded or resolved.
    =========  ==============================================================
 
 Passes
@@ -258,6 +270,8 @@ The checks made for a scene are listed in the table below.
    render-target bytes read            ``REG_RT_RD`` equals the model's count
                                        for the logged fence points
    render-target bytes written         ``REG_RT_WR`` equals the model's count
+   render-target byte count compared   the model moves at least one byte, or
+                                       the scene sets ``no_rt_traffic``
    model image independent of fences   with fences logged, the model's image
                                        for them equals the unfenced image on
                                        every byte defined in both
@@ -274,6 +288,11 @@ The checks made for a scene are listed in the table below.
    aborted pass report                 ``STATUS`` shows the heap ready and not
                                        faulted, the error interrupt is raised
                                        and ``IRQ_STATUS[1]`` clears on write
+   reset traffic                       every port named in ``busy`` had a
+                                       transfer open or waiting when
+                                       ``rst_ni`` fell, and every port named
+                                       in ``first`` presented a transfer in
+                                       the first clock out of reset
    heap rebuild                        the first free-stack write after a
                                        HEAP-class error follows the marker of
                                        every aborted pass, and no record is

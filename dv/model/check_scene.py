@@ -188,11 +188,22 @@ def check_traffic(report, directory, scene, expected):
                  "design %d, model %d" % (read_bytes, counters.read_bytes))
     report.check(write_bytes == counters.write_bytes, "render-target bytes written",
                  "design %d, model %d" % (write_bytes, counters.write_bytes))
+    # Equal counts of zero would pass whatever the design moved, so a scene
+    # whose model moves no byte must declare it
+    moved = counters.read_bytes + counters.write_bytes
+    if scene.no_rt_traffic:
+        report.check(moved == 0, "no render-target traffic",
+                     "scene declares none, model moves %d bytes" % moved)
+    else:
+        report.check(moved > 0, "render-target byte count compared",
+                     "model moves no byte, and the scene does not declare no_rt_traffic")
     check_tiles(report, scene, fences, last)
     if fences:
         # The expected image was made without fences, so the two must agree
         differ = []
         for name, surface in scene.surfaces.items():
+            if not surface.dump:
+                continue
             words = memory.data[name].reshape(-1, 4).view("<u4")[:, 0].tolist()
             masks = memory.defined[name].reshape(-1, 4)
             for i, word in enumerate(words):
@@ -364,6 +375,38 @@ def check_rebuild(report, directory, scene, meta, injection):
                  "%d records written after the rebuild began at %d" % (len(late), start) if late else "")
 
 
+# -----------------------------------------------------------------------------
+# Reset in mid-traffic
+# -----------------------------------------------------------------------------
+def check_reset(report, directory, scene):
+    """Ports with a transfer open at the reset, and inputs presented in the first clock after it."""
+    reset = scene.reset
+    if not (reset.busy or reset.first):
+        return
+    records = read_records(os.path.join(directory, "reset_log.txt"))
+    if not report.check(records is not None, "reset log", "reset_log.txt missing"):
+        return
+    resets = [w for w in records if w[0] == "RESET" and len(w) == 2 + len(scene_mod.RESET_PORTS)]
+    firsts = [w for w in records if w[0] == "FIRST" and len(w) == 2 + len(scene_mod.FIRST_PORTS)]
+    bad = [w for w in records if w not in resets and w not in firsts]
+    if not report.check(not bad, "reset log", "cannot parse '%s'" % " ".join(bad[0]) if bad else ""):
+        return
+    if not report.check(len(resets) == 1 and len(firsts) == 2, "reset log",
+                        "%d resets and %d first clocks logged, expected 1 and 2" % (len(resets), len(firsts))):
+        return
+    # The second first clock is the one after the reset of the scene
+    busy = dict(zip(scene_mod.RESET_PORTS, resets[0][2:]))
+    first = dict(zip(scene_mod.FIRST_PORTS, firsts[1][2:]))
+    print("reset at %s: open %s, first clock at %s: %s" % (
+        resets[0][1], " ".join(p for p in scene_mod.RESET_PORTS if busy[p] == "1") or "none",
+        firsts[1][1], " ".join(p for p in scene_mod.FIRST_PORTS if first[p] == "1") or "none"))
+    for port in reset.busy:
+        report.check(busy[port] == "1", "reset with %s traffic open" % port, "nothing open on %s" % port)
+    for port in reset.first:
+        report.check(first[port] == "1", "%s access in the first clock after reset" % port,
+                     "no %s transfer presented" % port)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check a testbench run of a scene against the model.")
     parser.add_argument("directory")
@@ -379,12 +422,15 @@ def main():
     report = Report(meta["scene"])
     scene = scene_mod.load(os.path.join(directory, "scene.json"), meta["build"])
     for name, surface in scene.surfaces.items():
-        surface.base = meta["surfaces"][name]["base"]
+        if surface.dump:
+            surface.base = meta["surfaces"][name]["base"]
 
     expected = read_expected(directory)
     check_status(report, directory)
     check_memory(report, directory, meta, expected)
     check_traffic(report, directory, scene, expected)
+    if scene.reset:
+        check_reset(report, directory, scene)
     if scene.error:
         injection = check_error_capture(report, directory, scene, meta)
         if injection is not None and scene.error.traffic_class == TRAFFIC_HEAP:

@@ -20,7 +20,16 @@ TRAFFIC_HEAP = scene_mod.TRAFFIC_CLASSES["heap"]
 SURFACE_REGION = 0x20_0000_0000
 PAGE = 4096
 REG_IRQ_ENABLE = 0x014
+REG_SUBMIT_STATUS = 0x01C
+REG_CYCLES_LO = 0x100
+REG_CYCLES_HI = 0x104
+REG_TRIANGLES = 0x108
+REG_QUADS = 0x110
+CTX_STATE = 0x24
+CTX_STATE_BOUND = 1 << 16
+CTX_FINAL = 6
 STATUS_HEAP_FAULTED = 1 << 4
+STATUS_IDLE = 1 << 7
 
 
 def align(value, step=PAGE):
@@ -256,6 +265,25 @@ def aborted_report(program, scene, cfg):
     program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
 
 
+# Register values that interface section 2.2 implies after a reset: no pass
+# queued, bound or finished, the heap not ready, every counter, the fence log
+# and the error report empty, identities from zero, both contexts IDLE
+def reset_state(program):
+    program.read(REG_STATUS, STATUS_IDLE, 0xFF)
+    program.read(REG_IRQ_STATUS, 0, 0xF)
+    program.read(REG_SUBMIT_STATUS, 0, 0x00FF0100)
+    program.read(REG_ERR_INFO, 0, 1)
+    program.read(REG_DONE_PASS, 0, 0xFFFF0000)
+    program.read(REG_CYCLES_LO, 0, 0xFFFFF000)
+    program.read(REG_CYCLES_HI, 0, 0xFFFFFFFF)
+    for addr in (REG_TRIANGLES, REG_TILES, REG_QUADS, REG_RT_RD_LO, REG_RT_RD_HI, REG_RT_WR_LO,
+                 REG_RT_WR_HI, REG_FLUSHES):
+        program.read(addr, 0, 0xFFFFFFFF)
+    program.read(REG_FENCE_COUNT, 0, 0x1F)
+    for c in range(2):
+        program.read(REG_CTX_BASE + c * REG_CTX_STRIDE + CTX_STATE, 0, CTX_STATE_BOUND | 0xF)
+
+
 def apb_program(scene, cfg):
     program = Program()
     reset = scene.reset
@@ -265,9 +293,14 @@ def apb_program(scene, cfg):
             submit(program, scene, cfg, p)
         if reset.wait == "done":
             program.poll(REG_DONE_PASS, (reset.after_pass + 1) << 16, 0xFFFF0000)
+        if reset.final_of is not None:
+            final = int(reset.final_of)
+            program.poll(REG_CTX_BASE + (final % 2) * REG_CTX_STRIDE + CTX_STATE, CTX_FINAL, 0xF)
         if reset.idle:
             program.lines.append("IDLE %d" % reset.idle)
-        program.lines.append("RESET %d" % reset.cycles)
+        program.lines.append("%s %d" % ("RESET_ACCESS" if reset.in_access else "RESET", reset.cycles))
+        if reset.check_state:
+            reset_state(program)
 
     heap_setup(program, cfg)
     for p in scene.passes:
@@ -332,6 +365,8 @@ def generate(scene_path, build, out):
     init_lines, dump_lines, expect_lines = [], [], []
     initial = render.Memory(scene)
     for name, surface in scene.surfaces.items():
+        if not surface.dump:
+            continue
         if surface.init is not None:
             words = surface_words(initial.data[name])
             init_lines += ["%010x %08x" % (surface.base + 4 * i, w) for i, w in enumerate(words.tolist())]
@@ -364,7 +399,8 @@ def generate(scene_path, build, out):
         "build": build,
         "heap": {k: v for k, v in cfg.items() if k != "contexts"},
         "contexts": cfg["contexts"],
-        "surfaces": {name: {"base": s.base, "pitch": s.pitch, "size": s.size} for name, s in scene.surfaces.items()},
+        "surfaces": {name: {"base": s.base, "pitch": s.pitch, "size": s.size} for name, s in scene.surfaces.items()
+                     if s.dump},
         "tiles": [[p.tile_w, p.tile_h] for p in scene.passes],
         "unfenced_bytes": {"read": counters.read_bytes, "write": counters.write_bytes},
     }

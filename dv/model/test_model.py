@@ -433,13 +433,45 @@ def test_checker_catches_faults():
         write_outputs()
         result = run_checker()
         assert result.returncode == 0, result.stdout
-        assert "first_light: 6 passed, 0 failed" in result.stdout, result.stdout
+        assert "first_light: 7 passed, 0 failed" in result.stdout, result.stdout
         write_outputs(corrupt_byte=True)
         assert run_checker().returncode == 1
         write_outputs(extra_write=4)
         assert run_checker().returncode == 1
         os.remove(os.path.join(out, "tb_status.txt"))
         assert run_checker().returncode == 1
+
+
+def test_checker_refuses_empty_byte_count():
+    source = os.path.join(HERE, "..", "tests", "cases", "first_light.json")
+    with open(source) as handle:
+        spec = json.load(handle)
+    for target in spec["passes"][0]["targets"]:
+        target["store"] = "dontcare"
+    with tempfile.TemporaryDirectory() as out:
+        def check(declared):
+            spec["no_rt_traffic"] = declared
+            scene_path = os.path.join(out, "scene_in.json")
+            with open(scene_path, "w") as handle:
+                json.dump(spec, handle)
+            subprocess.run([sys.executable, os.path.join(HERE, "gen_scene.py"), scene_path, "--out", out],
+                           check=True, capture_output=True)
+            with open(os.path.join(out, "mem_out.txt"), "w") as handle:
+                handle.write("")
+            log = ["114 00000000", "118 00000000", "11c 00000000", "120 00000000", "12c 00000000"]
+            with open(os.path.join(out, "apb_log.txt"), "w") as handle:
+                handle.write("\n".join(log) + "\n")
+            with open(os.path.join(out, "tb_status.txt"), "w") as handle:
+                handle.write("PASS\n")
+            return subprocess.run([sys.executable, os.path.join(HERE, "check_scene.py"), out],
+                                  capture_output=True, text=True)
+
+        undeclared = check(False)
+        assert undeclared.returncode == 1 and "render-target byte count compared" in undeclared.stdout, \
+            undeclared.stdout
+        declared = check(True)
+        assert "FAIL no render-target traffic" not in declared.stdout, declared.stdout
+        assert "FAIL render-target byte count" not in declared.stdout, declared.stdout
 
 
 # -----------------------------------------------------------------------------

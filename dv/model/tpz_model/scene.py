@@ -76,7 +76,7 @@ def float_bits(value):
 # -----------------------------------------------------------------------------
 class Surface:
     def __init__(self, name, spec):
-        _known(spec, ("format", "width", "height", "samples", "init", "pitch_pad"), "surface " + name)
+        _known(spec, ("format", "width", "height", "samples", "init", "pitch_pad", "dump"), "surface " + name)
         self.name = name
         fmt_name = str(spec["format"]).lower()
         if fmt_name in COLOUR_FORMATS:
@@ -98,6 +98,9 @@ class Surface:
         self.pitch = -(-self.width * self.samples * self.bpp // 64) * 64 + pad
         self.size = self.pitch * self.height
         self.init = spec.get("init")
+        self.dump = bool(spec.get("dump", True))
+        if not self.dump and self.init is not None:
+            raise SceneError("surface %s: a surface that is not dumped has no init" % name)
         self.base = None
 
     def initial(self):
@@ -277,6 +280,11 @@ class Pass:
         for att in self.attachments():
             if att.surface.width < self.width or att.surface.height < self.height:
                 raise SceneError("%s: surface %s smaller than the frame" % (where, att.surface.name))
+        for att in self.attachments():
+            loads = [att.load] if att in self.targets else [att.depth_load, att.stencil_load]
+            if not att.surface.dump and (LOAD_LOAD in loads or att in self.targets and att.resolve):
+                raise SceneError("%s: surface %s is not dumped, so it cannot be loaded or resolved"
+                                 % (where, att.surface.name))
         if self.ds and (self.ds.depth_load == LOAD_DONTCARE and self.ds.has_depth and self.ds.depth_test
                         or self.ds.stencil_load == LOAD_DONTCARE and self.ds.has_stencil and self.ds.stencil_test):
             raise SceneError("%s: a test on a don't-care load has no defined result" % where)
@@ -361,7 +369,7 @@ class Scene:
     def __init__(self, spec, build):
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
-                      "fence_drain", "no_error"), "scene")
+                      "fence_drain", "no_error", "no_rt_traffic"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -385,6 +393,7 @@ class Scene:
             raise SceneError("a scene has an error or a reset, not both")
         self.fence_cover = list(spec.get("fence_cover", []))
         self.no_error = bool(spec.get("no_error", False))
+        self.no_rt_traffic = bool(spec.get("no_rt_traffic", False))
         drain = spec.get("fence_drain", {})
         _known(drain, ("every", "times"), "fence_drain")
         self.drain_every = int(drain.get("every", 0))
@@ -428,15 +437,40 @@ class BusError:
             raise SceneError("error: nth from 1, and a clean pass must follow the aborted ones")
 
 
+RESET_PORTS = ("apb", "tri", "page", "shader", "axi_read", "axi_write")
+FIRST_PORTS = ("apb", "tri", "page", "shader")
+
+
 class MidReset:
-    """A reset after pass after_pass is done, or idle clocks after it is submitted."""
+    """A reset after pass after_pass is done, or idle clocks after it is submitted.
+
+    With final_of the idle clocks count from the start of that pass's final
+    render instead.
+
+    With in_access the reset falls inside an APB read of STATUS. busy names
+    the ports that must have a transfer open at the reset, and first those
+    that must present a transfer in the first clock out of reset. With
+    check_state the program reads the reset values of the status, counter and
+    context registers before it initializes the heap again.
+    """
 
     def __init__(self, spec, passes):
-        _known(spec, ("after_pass", "wait", "idle", "cycles"), "reset")
+        _known(spec, ("after_pass", "wait", "idle", "cycles", "in_access", "check_state", "busy", "first",
+                      "final_of"), "reset")
         self.after_pass = int(spec["after_pass"])
         self.wait = str(spec.get("wait", "done")).lower()
         self.idle = int(spec.get("idle", 0))
         self.cycles = int(spec.get("cycles", 16))
+        self.in_access = bool(spec.get("in_access", False))
+        self.check_state = bool(spec.get("check_state", False))
+        self.busy = [str(v) for v in spec.get("busy", [])]
+        self.first = [str(v) for v in spec.get("first", [])]
+        self.final_of = spec.get("final_of")
+        if self.final_of is not None and not 0 <= int(self.final_of) <= self.after_pass:
+            raise SceneError("reset: final_of names a pass submitted before the reset")
+        unknown = set(self.busy) - set(RESET_PORTS) | set(self.first) - set(FIRST_PORTS)
+        if unknown:
+            raise SceneError("reset: unknown port(s) %s" % ", ".join(sorted(unknown)))
         if self.wait not in ("done", "submitted") or not 0 <= self.after_pass < passes:
             raise SceneError("reset: wait is done or submitted, after a pass of the scene")
         if self.wait == "submitted" and self.after_pass >= 4:
