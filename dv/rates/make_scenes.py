@@ -124,6 +124,7 @@ def scenes():
     return {
         "rate_backend": backend_scene("rate_backend", 50, 1920, 1080),
         "rate_backend_lat100": backend_scene("rate_backend_lat100", 100, 1920, 1080),
+        "rate_backend_short": backend_scene("rate_backend_short", 50, 512, 256),
         "rate_bin_mesh": binning_scene(
             "rate_bin_mesh", "One mesh of 4096 single-tile triangles over 128 tiles",
             512, 256, mesh(512, 256, 0.5)),

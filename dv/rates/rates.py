@@ -14,6 +14,7 @@ PEAK_PIXELS = {"base": 4, "wide": 8}
 SCENES = {
     "rate_backend":        ("render", 0.90, "shader latency 50"),
     "rate_backend_lat100": ("render", None, "shader latency 100, recorded only"),
+    "rate_backend_short":  ("render", 0.90, "shader latency 50, 512x256 frame"),
     "rate_bin_mesh":       ("bin",    0.90, "one mesh"),
     "rate_bin_overdraw":   ("bin",    0.90, "second mesh over the first"),
     "rate_bin_abab":       ("bin",    0.90, "A B A B"),
