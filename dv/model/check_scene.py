@@ -10,8 +10,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tpz_model import program, scene as scene_mod  # noqa: E402
-from tpz_model.regs import (ERR_BUS, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO, REG_ERR_INFO,  # noqa: E402
-                            REG_FENCE_COUNT, REG_FENCE_LOG, REG_FLUSHES, REG_RT_RD_HI,
+from tpz_model.regs import (ERR_BUS, REG_DEPTH_REJECTS, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,  # noqa: E402
+                            REG_ERR_INFO, REG_FENCE_COUNT, REG_FENCE_LOG, REG_FLUSHES, REG_RT_RD_HI,
                             REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO, REG_TILES)
 
 MAX_REPORTED = 8
@@ -159,6 +159,18 @@ def check_tiles(report, scene, fences, last):
                  "design %d, model %d (tiles %s)" % (last[REG_TILES], expected, shapes))
 
 
+def check_rejects(report, scene, last, counters):
+    """Quads rejected on the per-tile depth bounds, exactly as the model counts them."""
+    if not report.check(REG_DEPTH_REJECTS in last, "register log", "no read of DEPTH_REJECTS"):
+        return
+    seen = last[REG_DEPTH_REJECTS]
+    print("depth bounds: design rejected %d quads, model %d" % (seen, counters.depth_rejects))
+    report.check(seen == counters.depth_rejects, "quads rejected on the depth bounds",
+                 "design %d, model %d" % (seen, counters.depth_rejects))
+    if scene.depth_rejects == "nonzero":
+        report.check(counters.depth_rejects > 0, "scene rejects quads", "the model rejects none")
+
+
 def check_traffic(report, directory, scene, expected):
     try:
         last, fences = parse_log(directory)
@@ -198,6 +210,8 @@ def check_traffic(report, directory, scene, expected):
         report.check(moved > 0, "render-target byte count compared",
                      "model moves no byte, and the scene does not declare no_rt_traffic")
     check_tiles(report, scene, fences, last)
+    if scene.depth_rejects:
+        check_rejects(report, scene, last, counters)
     if fences:
         # The expected image was made without fences, so the two must agree
         differ = []

@@ -322,6 +322,8 @@ def apb_program(scene, cfg):
         program.read(addr)
     for _ in range(scene.fence_log_reads):
         program.read(REG_FENCE_LOG)
+    if scene.depth_rejects:
+        program.read(REG_DEPTH_REJECTS)
     if scene.error or scene.no_error:
         program.read(REG_ERR_INFO, 0, 1)
     program.lines.append("END")

@@ -396,6 +396,37 @@ def test_dontcare_load():
     assert counters.read_bytes == 0
 
 
+def test_depth_bounds_by_hand():
+    def bounds_scene(occluder, build):
+        spec = {
+            "name": "unit",
+            "depth_rejects": "exact",
+            "surfaces": {"c": {"format": "RGBA8", "width": 8, "height": 8},
+                         "z": {"format": "D32F", "width": 8, "height": 8}},
+            "passes": [{
+                "frame": [8, 8],
+                "targets": [{"surface": "c", "load": "clear", "store": "store"}],
+                "depth": {"surface": "z", "load": "clear", "clear": 1.0, "test": True, "func": "less"},
+                "triangles": occluder + [
+                    [[0, 0, 0.5], [2, 0, 0.5], [0, 2, 0.5]],          # behind, one quad
+                    [[4, 4, 0.125], [6, 4, 0.125], [4, 6, 0.125]],    # in front, kept
+                    [[4, 0, 0.3], [6, 0, 0.3], [4, 2, 0.3]],          # behind the tightened max
+                ],
+            }],
+        }
+        return scene_mod.Scene(spec, build)
+
+    # One triangle over the whole tile covers every quad group, so max tightens to 0.25
+    whole = [[[-1, -1, 0.25], [20, -1, 0.25], [-1, 20, 0.25]]]
+    # Two triangles split the diagonal groups, so the tile is only widened
+    halves = [[[0, 0, 0.25], [8, 0, 0.25], [0, 8, 0.25]], [[8, 0, 0.25], [8, 8, 0.25], [0, 8, 0.25]]]
+    for build in ("base", "wide"):
+        _, counters = render.run_scene(bounds_scene(whole, build))
+        assert counters.depth_rejects == 2, (build, counters.depth_rejects)
+        _, counters = render.run_scene(bounds_scene(halves, build))
+        assert counters.depth_rejects == 0, (build, counters.depth_rejects)
+
+
 def test_checker_catches_faults():
     scene_path = os.path.join(HERE, "..", "tests", "cases", "first_light.json")
     with tempfile.TemporaryDirectory() as out:

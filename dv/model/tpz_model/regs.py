@@ -41,6 +41,8 @@ globals().update({name: _VALUES[name] for name in NAMES})
 
 # Not in the package yet: the fence-log entry count follows the log register
 REG_FENCE_COUNT = _VALUES.get("REG_FENCE_COUNT", 0x12C)
+# The rejected-quad counter of the per-tile depth bounds, from the register map
+REG_DEPTH_REJECTS = _VALUES.get("REG_DEPTH_REJECTS", 0x130)
 TPZ_ID_VALUE = 0x54505A01
 STATUS_HEAP_READY = 1 << 3
 QUEUE_DEPTH = 4
@@ -48,5 +50,5 @@ CTRL_CLEAR_COUNTERS = 1 << 1
 IRQ_ERROR = 1 << 1
 ERR_BUS = 1
 
-__all__ = list(NAMES) + ["REG_FENCE_COUNT", "TPZ_ID_VALUE", "STATUS_HEAP_READY", "QUEUE_DEPTH",
+__all__ = list(NAMES) + ["REG_FENCE_COUNT", "REG_DEPTH_REJECTS", "TPZ_ID_VALUE", "STATUS_HEAP_READY", "QUEUE_DEPTH",
                          "CTRL_CLEAR_COUNTERS", "IRQ_ERROR", "ERR_BUS"]

@@ -3,10 +3,11 @@
 # =============================================================================
 import numpy as np
 
+from . import bounds
 from . import formats as fm
 from . import fp
 from . import shade
-from .scene import LOAD_CLEAR, LOAD_DONTCARE, LOAD_LOAD, STORE_RESOLVE, STORE_STORE
+from .scene import LOAD_CLEAR, LOAD_DONTCARE, LOAD_LOAD, STORE_DONTCARE, STORE_RESOLVE, STORE_STORE
 
 D24_DEPTH_BYTES = np.array([True, True, True, False])
 D24_STENCIL_BYTES = np.array([False, False, False, True])
@@ -27,6 +28,7 @@ class Counters:
         self.read_bytes = 0
         self.write_bytes = 0
         self.renders = 0
+        self.depth_rejects = 0
 
 
 def compare(func, new, stored):
@@ -373,12 +375,18 @@ class PassRenderer:
         p = self.p
         chosen = [i for i, tri in enumerate(p.triangles)
                   if self.bins[i] is not None and low <= tri.seq < high]
-        if final:
-            visit = range(p.tiles_x * p.tiles_y)
+        touched = set().union(*[self.bins[i] for i in chosen]) if chosen else set()
+        if not final:
+            visit = sorted(touched)
+        elif self._final_moves_nothing():
+            # A tile without primitives or a stored bit neither reads nor
+            # writes, so only the others are worked through
+            visit = sorted(touched | self.stored)
         else:
-            visit = sorted(set().union(*[self.bins[i] for i in chosen])) if chosen else []
+            visit = range(p.tiles_x * p.tiles_y)
         for tile in visit:
             self.load_tile(tile, tile in self.stored)
+        self._depth_bounds(visit, chosen)
         for i in chosen:
             self.draw(p.triangles[i])
         for tile in visit:
@@ -386,6 +394,37 @@ class PassRenderer:
             if not final:
                 self.stored.add(tile)
         self.counters.renders += 1
+
+    def _depth_bounds(self, visit, chosen):
+        """Quads rejected on the per-tile depth bounds, counted from the loaded tiles.
+
+        Only scenes that read the counter are counted, as the walk costs time.
+        """
+        p = self.p
+        if not getattr(self.scene, "depth_rejects", None):
+            return
+        flags = {i: bounds.rejecting(p, p.triangles[i]) for i in chosen}
+        if not any(flags.values()):
+            return
+        for tile in visit:
+            tile_bounds = bounds.TileBounds(self, tile)
+            reload = tile in self.stored
+            tile_bounds.load(not reload and p.ds.depth_load == LOAD_DONTCARE)
+            for i in chosen:
+                if tile in self.bins[i]:
+                    tile_bounds.primitive(p.triangles[i], flags[i])
+            self.counters.depth_rejects += tile_bounds.rejected
+
+    def _final_moves_nothing(self):
+        """No attachment loads from memory or writes at the final store."""
+        for att in self.p.attachments():
+            if att in self.p.targets:
+                if att.load == LOAD_LOAD or att.store != STORE_DONTCARE:
+                    return False
+            elif LOAD_LOAD in (att.depth_load, att.stencil_load) or \
+                    STORE_STORE in (att.depth_store, att.stencil_store):
+                return False
+        return True
 
     def run(self, fences, conservative=True):
         low = 0
@@ -409,7 +448,7 @@ class PassRenderer:
                 unwritten = np.full(att.bpp, att.stencil_store != STORE_STORE)
             else:
                 unwritten = np.full(att.bpp, att.depth_store != STORE_STORE)
-            if unwritten.any():
+            if unwritten.any() and att.surface.dump:
                 _, mem_defined = self._memory_view(att.surface, 0, 0, p.width, p.height, p.samples)
                 mem_defined[...] &= ~unwritten
 

@@ -369,7 +369,7 @@ class Scene:
     def __init__(self, spec, build):
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
-                      "fence_drain", "no_error", "no_rt_traffic"), "scene")
+                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -394,6 +394,9 @@ class Scene:
         self.fence_cover = list(spec.get("fence_cover", []))
         self.no_error = bool(spec.get("no_error", False))
         self.no_rt_traffic = bool(spec.get("no_rt_traffic", False))
+        self.depth_rejects = spec.get("depth_rejects")
+        if self.depth_rejects not in (None, "exact", "nonzero"):
+            raise SceneError("depth_rejects is exact or nonzero")
         drain = spec.get("fence_drain", {})
         _known(drain, ("every", "times"), "fence_drain")
         self.drain_every = int(drain.get("every", 0))
