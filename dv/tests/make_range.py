@@ -44,6 +44,22 @@ def sparse_triangles(width, height):
     return triangles
 
 
+def wide_bands(width, height):
+    """Small triangles at the corners and centre, then thin bands across the frame.
+
+    The first band spans the width, a small triangle in front of it and one
+    behind it follow, then two more bands across the width. Bands run along
+    rows, so that the model touches few pages of its frame-sized arrays.
+    """
+    triangles = sparse_triangles(width, height)[:5]
+    triangles.append([[0.5, 100.25, 0.5], [width - 0.5, 100.5, 0.5], [0.5, 102.75, 0.5]])
+    triangles.append([[40.5, 96.5, 0.25], [60, 98, 0.25], [44, 110.5, 0.25]])
+    triangles.append([[70.5, 96.5, 0.9], [90, 98, 0.9], [74, 110.5, 0.9]])
+    triangles.append([[0.5, 9000.25, 0.4], [width - 0.5, 9001.5, 0.4], [width - 0.5, 9003.75, 0.4]])
+    triangles.append([[0.5, 16000.25, 0.6], [width - 0.5, 16002.5, 0.6], [8000.5, 16003.75, 0.6]])
+    return triangles
+
+
 # -----------------------------------------------------------------------------
 # Attachments
 # -----------------------------------------------------------------------------
@@ -166,19 +182,34 @@ def scenes():
                         5, 16384, ("R32F",), None, seed=81, triangles=sparse_triangles(5, 16384),
                         plusargs=dict(fast, WATCHDOG=8000000)))
 
-    # 16384x16384 with no attachment, as every attachment would be 256 MB or more.
-    # A small pass in each context follows, the second in the context whose
-    # table the large pass used.
-    big = scene("range_frame_16384", "a 16384x16384 pass without attachments, then two small passes",
-                16384, 16384, (), None, seed=90, triangles=sparse_triangles(16384, 16384),
+    # 16384x16384 with a colour target and D24S8 under don't-care loads and
+    # stores: a stored attachment would be 1 GB, and a cleared one costs a
+    # tile-buffer clear in each of the 262,144 tiles. A heap just above the
+    # minimum, with the low watermark 12 pages below the top, fences the pass
+    # in or after its first full-width band, so partial renders store full
+    # samples of the tiles touched before each fence and the final render
+    # reloads them, which the byte count checks. The attachments are left
+    # undefined and are not dumped. A small pass in each context follows, the
+    # second in the context whose table the large pass used.
+    big = scene("range_frame_16384", "a 16384x16384 pass with a colour target and D24S8 that fences, "
+                "then two small passes", 16384, 16384, (), None, seed=90, triangles=wide_bands(16384, 16384),
                 plusargs={"MEM_LAT": 40, "SHADER_MAX": 60, "WATCHDOG": 40000000})
-    big["surfaces"] = {"after0": {"format": "RGBA8", "width": 40, "height": 24, "init": {"seed": 91}},
+    big["surfaces"] = {"big_colour": {"format": "RGBA8", "width": 16384, "height": 16384, "dump": False},
+                       "big_depth": {"format": "D24S8", "width": 16384, "height": 16384, "dump": False},
+                       "after0": {"format": "RGBA8", "width": 40, "height": 24, "init": {"seed": 91}},
                        "after1": {"format": "R32F", "width": 40, "height": 24, "init": {"seed": 92}}}
+    big["passes"][0]["targets"] = [{"surface": "big_colour", "load": "dontcare", "store": "dontcare"}]
+    big["passes"][0]["depth"] = {"surface": "big_depth", "load": "dontcare", "stencil_load": "dontcare",
+                                 "store": "dontcare", "stencil_store": "dontcare"}
     for name in ("after0", "after1"):
         big["passes"].append({"frame": [40, 24],
                               "targets": [{"surface": name, "load": "load", "store": "store"}],
                               "triangles": frame_triangles(40, 24)})
-    big["heap"] = {"pages": "min+16"}
+    minimum = -(-16384 * 16384 // (32 * 32 * 64)) + 2 * 1 + 3
+    big["heap"] = {"pages": minimum + 24, "vertex_cap": 1, "low_mark": minimum + 12,
+                   "resume_mark": minimum + 16}
+    big["fence_cover"] = ["any", "multi_tile"]
+    big["no_error"] = True
     result.append(big)
     return result
 
