@@ -293,6 +293,8 @@ def apb_program(scene, cfg):
             submit(program, scene, cfg, p)
         if reset.wait == "done":
             program.poll(REG_DONE_PASS, (reset.after_pass + 1) << 16, 0xFFFF0000)
+        if reset.wait == "flush":
+            program.poll(REG_FLUSHES, 1, 0xFFFFFFFF)
         if reset.final_of is not None:
             final = int(reset.final_of)
             program.poll(REG_CTX_BASE + (final % 2) * REG_CTX_STRIDE + CTX_STATE, CTX_FINAL, 0xF)

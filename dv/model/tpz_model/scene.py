@@ -448,7 +448,8 @@ class MidReset:
     """A reset after pass after_pass is done, or idle clocks after it is submitted.
 
     With final_of the idle clocks count from the start of that pass's final
-    render instead.
+    render instead, and with wait flush from the start of the first partial
+    render.
 
     With in_access the reset falls inside an APB read of STATUS. busy names
     the ports that must have a transfer open at the reset, and first those
@@ -474,9 +475,9 @@ class MidReset:
         unknown = set(self.busy) - set(RESET_PORTS) | set(self.first) - set(FIRST_PORTS)
         if unknown:
             raise SceneError("reset: unknown port(s) %s" % ", ".join(sorted(unknown)))
-        if self.wait not in ("done", "submitted") or not 0 <= self.after_pass < passes:
-            raise SceneError("reset: wait is done or submitted, after a pass of the scene")
-        if self.wait == "submitted" and self.after_pass >= 4:
+        if self.wait not in ("done", "submitted", "flush") or not 0 <= self.after_pass < passes:
+            raise SceneError("reset: wait is done, submitted or flush, after a pass of the scene")
+        if self.wait != "done" and self.after_pass >= 4:
             raise SceneError("reset: at most four passes can be in flight at the reset")
         if self.cycles < 1:
             raise SceneError("reset: at least one cycle")
