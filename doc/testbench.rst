@@ -319,3 +319,9 @@ The testbench does not check the following, and the items are open:
   in the four-state event simulator.
 * Results for pixels outside ``pix_mask`` are returned like the others, and
   no test returns beats of one quad on different lanes.
+* No result is presented in the first clock after a reset, because no quad
+  is then in flight and a result for a tag not in flight is a protocol
+  violation. On the shader ports that clock carries ``quad_ready_i`` alone.
+* The triangle input carries a beat in the first clock after a reset only
+  when the scene's first pass is empty, because every triangle needs a page
+  granted after the reset. ``reset_every_port`` is written that way.
