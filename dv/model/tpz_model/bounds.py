@@ -76,7 +76,7 @@ class TileBounds:
         if action_undefined:
             return
         x0, y0, x1, y1 = self.rect
-        data, defined = self.r.buffers[-1]
+        data = self.r.buffers[-1][0]
         region = data[y0:y1, x0:x1]
         values = depth_values(self.fmt, fm.to_word(region))
         if np.isnan(values).any():
