@@ -202,7 +202,7 @@ def descriptor(program, p):
         program.write(base + RT_RESOLVE_PITCH, resolve.pitch if resolve else 0)
 
 
-def heap_setup(program, cfg):
+def heap_setup(program, cfg, wait_ready=True):
     program.read(REG_ID, TPZ_ID_VALUE, 0xFFFFFFFF)
 
     program.write64(REG_HEAP_BASE_LO, REG_HEAP_BASE_HI, cfg["heap_base"])
@@ -218,7 +218,8 @@ def heap_setup(program, cfg):
         program.write64(base + CTX_LIST_LOG_LO, base + CTX_LIST_LOG_HI, ctx["list_log"])
         program.write64(base + CTX_VERTEX_LOG_LO, base + CTX_VERTEX_LOG_HI, ctx["vertex_log"])
     program.write(REG_CTRL, 1)
-    program.poll(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY)
+    if wait_ready:
+        program.poll(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY)
 
 
 def submit(program, scene, cfg, p):
@@ -288,9 +289,9 @@ def apb_program(scene, cfg):
     program = Program()
     reset = scene.reset
     if reset:
-        heap_setup(program, cfg)
-        for p in scene.passes[:reset.after_pass + 1]:
-            submit(program, scene, cfg, p)
+        heap_setup(program, cfg, wait_ready=reset.wait != "init")
+        for index in reset.submitted:
+            submit(program, scene, cfg, scene.passes[index])
         if reset.wait == "done":
             program.poll(REG_DONE_PASS, (reset.after_pass + 1) << 16, 0xFFFF0000)
         if reset.wait == "flush":

@@ -28,7 +28,7 @@ def run(scene, fences_by_pass=None, conservative=True):
     # Before the reset
     reset = scene.reset
     if reset:
-        before = scene.passes[:reset.after_pass + 1]
+        before = [scene.passes[i] for i in reset.submitted]
         for render_pass in before:
             if reset.wait == "done":
                 render.PassRenderer(scene, render_pass, memory, discarded).run([], conservative)

@@ -449,7 +449,8 @@ class MidReset:
 
     With final_of the idle clocks count from the start of that pass's final
     render instead, and with wait flush from the start of the first partial
-    render.
+    render. With wait init the reset falls during heap initialization, before
+    any pass is submitted.
 
     With in_access the reset falls inside an APB read of STATUS. busy names
     the ports that must have a transfer open at the reset, and first those
@@ -459,9 +460,13 @@ class MidReset:
     """
 
     def __init__(self, spec, passes):
+        spec = dict(spec)
+        if spec.get("wait") == "init":
+            spec.setdefault("after_pass", 0)
         _known(spec, ("after_pass", "wait", "idle", "cycles", "in_access", "check_state", "busy", "first",
                       "final_of"), "reset")
         self.after_pass = int(spec["after_pass"])
+        self.submitted = [] if str(spec.get("wait", "done")).lower() == "init" else list(range(self.after_pass + 1))
         self.wait = str(spec.get("wait", "done")).lower()
         self.idle = int(spec.get("idle", 0))
         self.cycles = int(spec.get("cycles", 16))
@@ -475,8 +480,8 @@ class MidReset:
         unknown = set(self.busy) - set(RESET_PORTS) | set(self.first) - set(FIRST_PORTS)
         if unknown:
             raise SceneError("reset: unknown port(s) %s" % ", ".join(sorted(unknown)))
-        if self.wait not in ("done", "submitted", "flush") or not 0 <= self.after_pass < passes:
-            raise SceneError("reset: wait is done, submitted or flush, after a pass of the scene")
+        if self.wait not in ("done", "submitted", "flush", "init") or not 0 <= self.after_pass < passes:
+            raise SceneError("reset: wait is done, submitted, flush or init, after a pass of the scene")
         if self.wait != "done" and self.after_pass >= 4:
             raise SceneError("reset: at most four passes can be in flight at the reset")
         if self.cycles < 1:
