@@ -82,9 +82,10 @@ error.
                     initialization before any submission), ``final_of`` (idle
                     clocks count from that pass's final render), ``idle``,
                     ``cycles``, ``in_access`` (reset inside an APB read),
-                    ``check_state`` (read the reset values of section 2.2),
-                    ``busy`` and ``first`` (ports that must carry traffic
-                    at the reset and in the first clock after it)
+                    ``check_state`` (read the reset values of section 2.2,
+                    and with ``zero`` every register of section 2.7 as
+                    zero), ``busy`` and ``first`` (ports that must carry
+                    traffic at the reset and in the first clock after it)
    surfaces         surfaces by name, see below
    passes           passes in submission order, see below
    ===============  ===========================================================

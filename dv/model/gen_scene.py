@@ -285,6 +285,30 @@ def reset_state(program):
         program.read(REG_CTX_BASE + c * REG_CTX_STRIDE + CTX_STATE, 0, CTX_STATE_BOUND | 0xF)
 
 
+# Every register of the register map resets to zero (interface section 2.2):
+# the heap and context registers, the interrupt enables, the error report and
+# the descriptor staging registers of every target of the build
+RESET_ZERO = (0x014, 0x01C, 0x020, 0x024, 0x028, 0x02C, 0x040, 0x044, 0x048, 0x04C, 0x050, 0x054,
+              0x058, 0x05C, 0x060, 0x064, 0x068)
+CTX_REGS = (0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24)
+DESC_REGS = (0x400, 0x404, 0x408, 0x40C, 0x410, 0x414, 0x418, 0x41C, 0x420, 0x424, 0x440, 0x444,
+             0x448, 0x44C, 0x450, 0x454, 0x458, 0x45C, 0x460, 0x464)
+TARGET_REGS = (0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24)
+
+
+def reset_zero(program, build):
+    for addr in RESET_ZERO:
+        program.read(addr, 0, 0xFFFFFFFF)
+    for c in range(2):
+        for offset in CTX_REGS:
+            program.read(REG_CTX_BASE + c * REG_CTX_STRIDE + offset, 0, 0xFFFFFFFF)
+    for addr in DESC_REGS:
+        program.read(addr, 0, 0xFFFFFFFF)
+    for target in range(scene_mod.BUILDS[build]["max_targets"]):
+        for offset in TARGET_REGS:
+            program.read(DESC_RT_BASE + target * DESC_RT_STRIDE + offset, 0, 0xFFFFFFFF)
+
+
 def apb_program(scene, cfg):
     program = Program()
     reset = scene.reset
@@ -304,6 +328,8 @@ def apb_program(scene, cfg):
         program.lines.append("%s %d" % ("RESET_ACCESS" if reset.in_access else "RESET", reset.cycles))
         if reset.check_state:
             reset_state(program)
+        if reset.check_state == "zero":
+            reset_zero(program, scene.build)
 
     heap_setup(program, cfg)
     for p in scene.passes:

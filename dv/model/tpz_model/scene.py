@@ -471,7 +471,9 @@ class MidReset:
         self.idle = int(spec.get("idle", 0))
         self.cycles = int(spec.get("cycles", 16))
         self.in_access = bool(spec.get("in_access", False))
-        self.check_state = bool(spec.get("check_state", False))
+        self.check_state = spec.get("check_state", False)
+        if self.check_state not in (False, True, "zero"):
+            raise SceneError("reset: check_state is true, false or zero")
         self.busy = [str(v) for v in spec.get("busy", [])]
         self.first = [str(v) for v in spec.get("first", [])]
         self.final_of = spec.get("final_of")
