@@ -397,7 +397,7 @@ def test_dontcare_load():
 
 
 def test_depth_bounds_by_hand():
-    def bounds_scene(occluder, build):
+    def bounds_scene(triangles, build):
         spec = {
             "name": "unit",
             "depth_rejects": "exact",
@@ -407,24 +407,30 @@ def test_depth_bounds_by_hand():
                 "frame": [8, 8],
                 "targets": [{"surface": "c", "load": "clear", "store": "store"}],
                 "depth": {"surface": "z", "load": "clear", "clear": 1.0, "test": True, "func": "less"},
-                "triangles": occluder + [
-                    [[0, 0, 0.5], [2, 0, 0.5], [0, 2, 0.5]],          # behind, one quad
-                    [[4, 4, 0.125], [6, 4, 0.125], [4, 6, 0.125]],    # in front, kept
-                    [[4, 0, 0.3], [6, 0, 0.3], [4, 2, 0.3]],          # behind the tightened max
-                ],
+                "triangles": triangles,
             }],
         }
         return scene_mod.Scene(spec, build)
 
-    # One triangle over the whole tile covers every quad group, so max tightens to 0.25
-    whole = [[[-1, -1, 0.25], [20, -1, 0.25], [-1, 20, 0.25]]]
+    def layer(z):
+        return [[-1, -1, z], [20, -1, z], [-1, 20, z]]
+
+    probes = [
+        [[0, 0, 0.5], [2, 0, 0.5], [0, 2, 0.5]],          # behind, one quad
+        [[4, 4, 0.125], [6, 4, 0.125], [4, 6, 0.125]],    # in front, kept
+        [[4, 0, 0.3], [6, 0, 0.3], [4, 2, 0.3]],          # behind the tightened max
+    ]
     # Two triangles split the diagonal groups, so the tile is only widened
     halves = [[[0, 0, 0.25], [8, 0, 0.25], [0, 8, 0.25]], [[8, 0, 0.25], [8, 8, 0.25], [0, 8, 0.25]]]
+    # The rejected left half leaves the candidate and the covered set alone,
+    # so the layer at 0.3 tightens max and the layer at 0.4 is rejected
+    left_half = [[4, -20, 0.7], [4, 40, 0.7], [-30, 10, 0.7]]
+    cases = [([layer(0.25)] + probes, 2), (halves + probes, 0),
+             ([layer(0.5), left_half, layer(0.3), layer(0.4)], 8 + 16)]
     for build in ("base", "wide"):
-        _, counters = render.run_scene(bounds_scene(whole, build))
-        assert counters.depth_rejects == 2, (build, counters.depth_rejects)
-        _, counters = render.run_scene(bounds_scene(halves, build))
-        assert counters.depth_rejects == 0, (build, counters.depth_rejects)
+        for triangles, expected in cases:
+            _, counters = render.run_scene(bounds_scene(triangles, build))
+            assert counters.depth_rejects == expected, (build, expected, counters.depth_rejects)
 
 
 def test_checker_catches_faults():

@@ -128,8 +128,8 @@ class TileBounds:
         z = depth_values(self.fmt, fm.depth_from_f32(self.fmt, tri.depth(big_x, big_y)))
 
         # Quads of the group: columns 0-1 and 2-3
-        quad_of = (np.arange(gw) // 2)[None, :].repeat(gh, axis=0)
-        quads = sorted(set(quad_of[covered.any(axis=2)].tolist()))
+        quad_of = (np.arange(gw) // 2)[None, :, None].repeat(gh, axis=0).repeat(p.samples, axis=2)
+        quads = sorted(set(quad_of[covered].tolist()))
         quad_ok = {q: False for q in quads}
 
         for sample in range(p.samples):
@@ -141,19 +141,23 @@ class TileBounds:
                 failing = fails_on_bounds(self.func, row_z, self.low, self.high)
             else:
                 failing = np.zeros(row_z.shape, bool)
-            for q in set(quad_of[row][~failing].tolist()):
+            for q in set(quad_of[:, :, sample][row][~failing].tolist()):
                 quad_ok[q] = True
             self._widen(row_z)
-            self._candidate(row_z)
 
-        if rejecting:
-            self.rejected += sum(1 for q in quads if not quad_ok[q])
+        rejected = [q for q in quads if rejecting and not quad_ok[q]]
+        self.rejected += len(rejected)
 
-        # Group fully covered inside the frame
-        if self._tightening() and covered[in_frame].all():
-            self.covered_groups.add((gx, gy))
-            if len(self.covered_groups) == self.groups_total:
-                self._tighten()
+        # After the last row, the quads that were kept raise the candidate with
+        # every covered sample, and the group joins only if none was rejected
+        if self._tightening():
+            for q in quads:
+                if q not in rejected:
+                    self._candidate(z[covered & (quad_of == q)])
+            if not rejected and covered[in_frame].all():
+                self.covered_groups.add((gx, gy))
+                if len(self.covered_groups) == self.groups_total:
+                    self._tighten()
 
     # -------------------------------------------------------------------------
     # Updates
