@@ -71,6 +71,21 @@ error.
    shade_alpha      ``false`` forces the shader's alpha to 1.0 (default true)
    shade_discard    ``true`` enables shader discards (default false)
    fence_log_reads  reads of ``REG_FENCE_LOG`` at the end (default 16)
+   depth_rejects    ``exact`` compares ``DEPTH_REJECTS`` with the model's
+                    count, and ``nonzero`` also requires that count to be
+                    above zero
+   no_rt_traffic    ``true`` when the model moves no render-target byte in
+                    the whole scene, which the checker otherwise refuses
+   reset            a reset in mid-traffic: ``after_pass``, ``wait``
+                    (``done``, ``submitted``, ``flush`` for the start
+                    of the first partial render, or ``init`` for heap
+                    initialization before any submission), ``final_of`` (idle
+                    clocks count from that pass's final render), ``idle``,
+                    ``cycles``, ``in_access`` (reset inside an APB read),
+                    ``check_state`` (read the reset values of section 2.2,
+                    and with ``zero`` every register of section 2.7 as
+                    zero), ``busy`` and ``first`` (ports that must carry
+                    traffic at the reset and in the first clock after it)
    surfaces         surfaces by name, see below
    passes           passes in submission order, see below
    ===============  ===========================================================
@@ -98,6 +113,9 @@ row's bytes rounded up to 64, plus ``pitch_pad``.
               pixel value repeated. Without it the surface is not written
               to memory and its bytes are undefined.
    pitch_pad  extra bytes per row, a multiple of 64 (default 0)
+   dump       ``false`` leaves the surface out of the dump and the image
+              check, for frames too large to dump. Such a surface has no
+              ``init`` and is never loaded or resolved.
    =========  ==============================================================
 
 Passes
@@ -224,10 +242,23 @@ order, sample by sample, which is the order that the ordering buffer and the
 depth unit must reproduce.
 
 The model does not model the heap, the tile lists, the page logs, the
-interrupt, bus errors, aborts, resets, per-tile depth bounds or any timing.
+interrupt, bus errors, aborts, resets or any timing.
 The tile shape is taken as the largest shape whose tile
 fits one bank at four bytes per sample word (eight for RGBA16F), for every
 attachment.
+
+Depth bounds
+------------
+
+For a scene that sets ``depth_rejects``, the model also walks every visited
+tile of every render in the order of the per-tile depth bounds of section
+6.4: primitives in sequence order, quad groups (2x2 pixels in the Base
+build, 4x2 in the Wide build) in raster order over the primitive's box
+clipped to the tile, frame and scissor, and rows by sample index. It keeps
+the bounds from the tile's load, widens and tightens them, and counts the
+quads whose covered samples all fail on them. Rejection never changes an
+image, so the images are rendered as before, and the count is compared with
+``DEPTH_REJECTS``. Other scenes skip the walk, because it is slow.
 
 Expected images
 ---------------
@@ -258,6 +289,8 @@ The checks made for a scene are listed in the table below.
    render-target bytes read            ``REG_RT_RD`` equals the model's count
                                        for the logged fence points
    render-target bytes written         ``REG_RT_WR`` equals the model's count
+   render-target byte count compared   the model moves at least one byte, or
+                                       the scene sets ``no_rt_traffic``
    model image independent of fences   with fences logged, the model's image
                                        for them equals the unfenced image on
                                        every byte defined in both
@@ -274,6 +307,14 @@ The checks made for a scene are listed in the table below.
    aborted pass report                 ``STATUS`` shows the heap ready and not
                                        faulted, the error interrupt is raised
                                        and ``IRQ_STATUS[1]`` clears on write
+   quads rejected on the depth bounds  ``DEPTH_REJECTS`` equals the model's
+                                       count, for scenes with
+                                       ``depth_rejects``
+   reset traffic                       every port named in ``busy`` had a
+                                       transfer open or waiting when
+                                       ``rst_ni`` fell, and every port named
+                                       in ``first`` presented a transfer in
+                                       the first clock out of reset
    heap rebuild                        the first free-stack write after a
                                        HEAP-class error follows the marker of
                                        every aborted pass, and no record is
@@ -314,10 +355,26 @@ The feature scenes are listed in the table below.
                         can reach, 1 to 8 samples, 0 to 8 targets, every
                         colour and depth format, 1x1, 16384x16384 and frames
                         that are not a multiple of the tile
+   bounds_*             per-tile depth bounds: a near occluder, every depth
+                        function, D16, D24S8 and D32F cleared, reloaded after
+                        a fence and loaded, a stencil test that must not
+                        reject, fences in an occluded pass, and layers in
+                        which a rejected half must not tighten the bounds
+   reset_every_port     a reset inside an APB read while one pass renders and
+                        the next bins, then the reset values and the program
+                        again
+   reset_mid_*          the same after a reset inside heap initialization
+                        and inside the first partial render
    ===================  =======================================================
 
 The ``range_*`` scenes are generated by ``dv/tests/make_range.py`` and listed
-in ``dv/tests/range.list`` (``make test-range``). The Base build has no 8x8
+in ``dv/tests/range.list`` (``make test-range``), and the ``bounds_*`` scenes
+by ``dv/tests/make_bounds.py``. The 16384x16384 scene carries a colour target
+and D24S8 under don't-care loads and stores, because a stored attachment
+would be 1 GB and a cleared one costs a tile-buffer clear in every one of
+its 262,144 tiles. Its surfaces are not dumped, and its heap fences the pass,
+so the byte count checks the partial stores and the reloads of the touched
+tiles against the model. The Base build has no 8x8
 tile, because its most demanding legal pass (4x, four RGBA16F targets and
 depth) still fits 16x8. The overflow, fence, error, ordering and reset scenes
 are described in the passes and render chapters next to the rules that they
@@ -334,8 +391,10 @@ conversion, the reciprocal seed, normalized and binary16 conversions, the
 fill rule on both windings, shared edges, culling and facing, binning on
 8-pixel tiles, the depth plane of a known ramp, blend factors and
 operations, stencil operations, resolve, the shading function, the byte
-count with and without fences, and the checker's failure on a corrupted
-image, a wrong byte count and a missing status file. It runs with
+count with and without fences, the rejected-quad count of the depth bounds
+on one tile with and without tightening, and the checker's failure on a
+corrupted image, a wrong byte count, a missing status file and a byte count
+that the model leaves at zero. It runs with
 ``python3 dv/model/test_model.py`` and ends with a ``N passed, M failed``
 line.
 
@@ -355,8 +414,10 @@ The limitations of the model and the flow are listed in the table below.
                                               between reads
    frames near 16384x16384                    the model holds whole-frame buffers
                                               and the expected image is written
-                                              word by word, so such scenes need a
-                                              reduced dump
+                                              word by word, so a stored
+                                              attachment of such a frame cannot
+                                              be checked, and only surfaces that
+                                              are not dumped are used there
    no heap-size fractions                     ``pages`` is a count, and fractions of
                                               an unlimited heap must be given as
                                               counts

@@ -20,7 +20,16 @@ TRAFFIC_HEAP = scene_mod.TRAFFIC_CLASSES["heap"]
 SURFACE_REGION = 0x20_0000_0000
 PAGE = 4096
 REG_IRQ_ENABLE = 0x014
+REG_SUBMIT_STATUS = 0x01C
+REG_CYCLES_LO = 0x100
+REG_CYCLES_HI = 0x104
+REG_TRIANGLES = 0x108
+REG_QUADS = 0x110
+CTX_STATE = 0x24
+CTX_STATE_BOUND = 1 << 16
+CTX_FINAL = 6
 STATUS_HEAP_FAULTED = 1 << 4
+STATUS_IDLE = 1 << 7
 
 
 def align(value, step=PAGE):
@@ -193,7 +202,7 @@ def descriptor(program, p):
         program.write(base + RT_RESOLVE_PITCH, resolve.pitch if resolve else 0)
 
 
-def heap_setup(program, cfg):
+def heap_setup(program, cfg, wait_ready=True):
     program.read(REG_ID, TPZ_ID_VALUE, 0xFFFFFFFF)
 
     program.write64(REG_HEAP_BASE_LO, REG_HEAP_BASE_HI, cfg["heap_base"])
@@ -209,7 +218,8 @@ def heap_setup(program, cfg):
         program.write64(base + CTX_LIST_LOG_LO, base + CTX_LIST_LOG_HI, ctx["list_log"])
         program.write64(base + CTX_VERTEX_LOG_LO, base + CTX_VERTEX_LOG_HI, ctx["vertex_log"])
     program.write(REG_CTRL, 1)
-    program.poll(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY)
+    if wait_ready:
+        program.poll(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY)
 
 
 def submit(program, scene, cfg, p):
@@ -256,18 +266,70 @@ def aborted_report(program, scene, cfg):
     program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
 
 
+# Register values that interface section 2.2 implies after a reset: no pass
+# queued, bound or finished, the heap not ready, every counter, the fence log
+# and the error report empty, identities from zero, both contexts IDLE
+def reset_state(program):
+    program.read(REG_STATUS, STATUS_IDLE, 0xFF)
+    program.read(REG_IRQ_STATUS, 0, 0xF)
+    program.read(REG_SUBMIT_STATUS, 0, 0x00FF0100)
+    program.read(REG_ERR_INFO, 0, 1)
+    program.read(REG_DONE_PASS, 0, 0xFFFF0000)
+    program.read(REG_CYCLES_LO, 0, 0xFFFFF000)
+    program.read(REG_CYCLES_HI, 0, 0xFFFFFFFF)
+    for addr in (REG_TRIANGLES, REG_TILES, REG_QUADS, REG_RT_RD_LO, REG_RT_RD_HI, REG_RT_WR_LO,
+                 REG_RT_WR_HI, REG_FLUSHES):
+        program.read(addr, 0, 0xFFFFFFFF)
+    program.read(REG_FENCE_COUNT, 0, 0x1F)
+    for c in range(2):
+        program.read(REG_CTX_BASE + c * REG_CTX_STRIDE + CTX_STATE, 0, CTX_STATE_BOUND | 0xF)
+
+
+# Every register of the register map resets to zero (interface section 2.2):
+# the heap and context registers, the interrupt enables, the error report and
+# the descriptor staging registers of every target of the build
+RESET_ZERO = (0x014, 0x01C, 0x020, 0x024, 0x028, 0x02C, 0x040, 0x044, 0x048, 0x04C, 0x050, 0x054,
+              0x058, 0x05C, 0x060, 0x064, 0x068)
+CTX_REGS = (0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24)
+DESC_REGS = (0x400, 0x404, 0x408, 0x40C, 0x410, 0x414, 0x418, 0x41C, 0x420, 0x424, 0x440, 0x444,
+             0x448, 0x44C, 0x450, 0x454, 0x458, 0x45C, 0x460, 0x464)
+TARGET_REGS = (0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24)
+
+
+def reset_zero(program, build):
+    for addr in RESET_ZERO:
+        program.read(addr, 0, 0xFFFFFFFF)
+    for c in range(2):
+        for offset in CTX_REGS:
+            program.read(REG_CTX_BASE + c * REG_CTX_STRIDE + offset, 0, 0xFFFFFFFF)
+    for addr in DESC_REGS:
+        program.read(addr, 0, 0xFFFFFFFF)
+    for target in range(scene_mod.BUILDS[build]["max_targets"]):
+        for offset in TARGET_REGS:
+            program.read(DESC_RT_BASE + target * DESC_RT_STRIDE + offset, 0, 0xFFFFFFFF)
+
+
 def apb_program(scene, cfg):
     program = Program()
     reset = scene.reset
     if reset:
-        heap_setup(program, cfg)
-        for p in scene.passes[:reset.after_pass + 1]:
-            submit(program, scene, cfg, p)
+        heap_setup(program, cfg, wait_ready=reset.wait != "init")
+        for index in reset.submitted:
+            submit(program, scene, cfg, scene.passes[index])
         if reset.wait == "done":
             program.poll(REG_DONE_PASS, (reset.after_pass + 1) << 16, 0xFFFF0000)
+        if reset.wait == "flush":
+            program.poll(REG_FLUSHES, 1, 0xFFFFFFFF)
+        if reset.final_of is not None:
+            final = int(reset.final_of)
+            program.poll(REG_CTX_BASE + (final % 2) * REG_CTX_STRIDE + CTX_STATE, CTX_FINAL, 0xF)
         if reset.idle:
             program.lines.append("IDLE %d" % reset.idle)
-        program.lines.append("RESET %d" % reset.cycles)
+        program.lines.append("%s %d" % ("RESET_ACCESS" if reset.in_access else "RESET", reset.cycles))
+        if reset.check_state:
+            reset_state(program)
+        if reset.check_state == "zero":
+            reset_zero(program, scene.build)
 
     heap_setup(program, cfg)
     for p in scene.passes:
@@ -289,6 +351,8 @@ def apb_program(scene, cfg):
         program.read(addr)
     for _ in range(scene.fence_log_reads):
         program.read(REG_FENCE_LOG)
+    if scene.depth_rejects:
+        program.read(REG_DEPTH_REJECTS)
     if scene.error or scene.no_error:
         program.read(REG_ERR_INFO, 0, 1)
     program.lines.append("END")
@@ -332,6 +396,8 @@ def generate(scene_path, build, out):
     init_lines, dump_lines, expect_lines = [], [], []
     initial = render.Memory(scene)
     for name, surface in scene.surfaces.items():
+        if not surface.dump:
+            continue
         if surface.init is not None:
             words = surface_words(initial.data[name])
             init_lines += ["%010x %08x" % (surface.base + 4 * i, w) for i, w in enumerate(words.tolist())]
@@ -364,7 +430,8 @@ def generate(scene_path, build, out):
         "build": build,
         "heap": {k: v for k, v in cfg.items() if k != "contexts"},
         "contexts": cfg["contexts"],
-        "surfaces": {name: {"base": s.base, "pitch": s.pitch, "size": s.size} for name, s in scene.surfaces.items()},
+        "surfaces": {name: {"base": s.base, "pitch": s.pitch, "size": s.size} for name, s in scene.surfaces.items()
+                     if s.dump},
         "tiles": [[p.tile_w, p.tile_h] for p in scene.passes],
         "unfenced_bytes": {"read": counters.read_bytes, "write": counters.write_bytes},
     }

@@ -396,6 +396,43 @@ def test_dontcare_load():
     assert counters.read_bytes == 0
 
 
+def test_depth_bounds_by_hand():
+    def bounds_scene(triangles, build):
+        spec = {
+            "name": "unit",
+            "depth_rejects": "exact",
+            "surfaces": {"c": {"format": "RGBA8", "width": 8, "height": 8},
+                         "z": {"format": "D32F", "width": 8, "height": 8}},
+            "passes": [{
+                "frame": [8, 8],
+                "targets": [{"surface": "c", "load": "clear", "store": "store"}],
+                "depth": {"surface": "z", "load": "clear", "clear": 1.0, "test": True, "func": "less"},
+                "triangles": triangles,
+            }],
+        }
+        return scene_mod.Scene(spec, build)
+
+    def layer(z):
+        return [[-1, -1, z], [20, -1, z], [-1, 20, z]]
+
+    probes = [
+        [[0, 0, 0.5], [2, 0, 0.5], [0, 2, 0.5]],          # behind, one quad
+        [[4, 4, 0.125], [6, 4, 0.125], [4, 6, 0.125]],    # in front, kept
+        [[4, 0, 0.3], [6, 0, 0.3], [4, 2, 0.3]],          # behind the tightened max
+    ]
+    # Two triangles split the diagonal groups, so the tile is only widened
+    halves = [[[0, 0, 0.25], [8, 0, 0.25], [0, 8, 0.25]], [[8, 0, 0.25], [8, 8, 0.25], [0, 8, 0.25]]]
+    # The rejected left half leaves the candidate and the covered set alone,
+    # so the layer at 0.3 tightens max and the layer at 0.4 is rejected
+    left_half = [[4, -20, 0.7], [4, 40, 0.7], [-30, 10, 0.7]]
+    cases = [([layer(0.25)] + probes, 2), (halves + probes, 0),
+             ([layer(0.5), left_half, layer(0.3), layer(0.4)], 8 + 16)]
+    for build in ("base", "wide"):
+        for triangles, expected in cases:
+            _, counters = render.run_scene(bounds_scene(triangles, build))
+            assert counters.depth_rejects == expected, (build, expected, counters.depth_rejects)
+
+
 def test_checker_catches_faults():
     scene_path = os.path.join(HERE, "..", "tests", "cases", "first_light.json")
     with tempfile.TemporaryDirectory() as out:
@@ -433,13 +470,45 @@ def test_checker_catches_faults():
         write_outputs()
         result = run_checker()
         assert result.returncode == 0, result.stdout
-        assert "first_light: 6 passed, 0 failed" in result.stdout, result.stdout
+        assert "first_light: 7 passed, 0 failed" in result.stdout, result.stdout
         write_outputs(corrupt_byte=True)
         assert run_checker().returncode == 1
         write_outputs(extra_write=4)
         assert run_checker().returncode == 1
         os.remove(os.path.join(out, "tb_status.txt"))
         assert run_checker().returncode == 1
+
+
+def test_checker_refuses_empty_byte_count():
+    source = os.path.join(HERE, "..", "tests", "cases", "first_light.json")
+    with open(source) as handle:
+        spec = json.load(handle)
+    for target in spec["passes"][0]["targets"]:
+        target["store"] = "dontcare"
+    with tempfile.TemporaryDirectory() as out:
+        def check(declared):
+            spec["no_rt_traffic"] = declared
+            scene_path = os.path.join(out, "scene_in.json")
+            with open(scene_path, "w") as handle:
+                json.dump(spec, handle)
+            subprocess.run([sys.executable, os.path.join(HERE, "gen_scene.py"), scene_path, "--out", out],
+                           check=True, capture_output=True)
+            with open(os.path.join(out, "mem_out.txt"), "w") as handle:
+                handle.write("")
+            log = ["114 00000000", "118 00000000", "11c 00000000", "120 00000000", "12c 00000000"]
+            with open(os.path.join(out, "apb_log.txt"), "w") as handle:
+                handle.write("\n".join(log) + "\n")
+            with open(os.path.join(out, "tb_status.txt"), "w") as handle:
+                handle.write("PASS\n")
+            return subprocess.run([sys.executable, os.path.join(HERE, "check_scene.py"), out],
+                                  capture_output=True, text=True)
+
+        undeclared = check(False)
+        assert undeclared.returncode == 1 and "render-target byte count compared" in undeclared.stdout, \
+            undeclared.stdout
+        declared = check(True)
+        assert "FAIL no render-target traffic" not in declared.stdout, declared.stdout
+        assert "FAIL render-target byte count" not in declared.stdout, declared.stdout
 
 
 # -----------------------------------------------------------------------------
