@@ -130,6 +130,151 @@ R2 test, R3 write), and a read takes the newest of the three rows ahead of it
 that wrote the same row. Early depth holds a quad while an older quad at the
 same position is still in this pipeline.
 
+Per-tile depth bounds
+---------------------
+
+Every tile in flight keeps a minimum ``min`` and a maximum ``max`` of the
+depth held by its depth attachment, over every sample inside the frame. In
+early mode a quad whose covered samples all fail the depth function against
+these bounds is rejected before its depth is read. The bounds are held in the
+stored format of section 7.5 and are compared with the comparisons of the
+per-sample test, so D16 and D24 values compare as unsigned integers and D32F
+values as binary32 numbers, with subnormals taken as zero and ``-0`` equal to
+``+0``. The bounds are either known or unknown, and a tile with unknown bounds
+rejects nothing.
+
+The bounds are set by the tile's load job. When the job is accepted the
+bounds become unknown. Every depth value that the job then writes into the
+slot, from a clear or from memory, widens them, and the first one makes them
+known with ``min = max`` equal to that value. The depth value is bits 15:0 of
+D16, bits 23:0 of D24S8 and bits 31:0 of D32F, and only writes of the depth
+part count. The bounds after the load are therefore those listed in the table
+below.
+
+=====================================  =========================================================
+Depth load of the tile                 Bounds after the load
+=====================================  =========================================================
+clear                                  ``min = max =`` the clear depth in the stored format
+load, or reload after a partial        lowest and highest loaded sample inside the frame
+render
+don't-care, or a format without depth  unknown until the next load of the slot
+=====================================  =========================================================
+
+A D32F NaN that is loaded or cleared makes the bounds unknown until the next
+load of the slot.
+
+The bounds are checked and updated in the order of the test, one row at a
+time. A row is one sample index of every pixel of a quad group, where a quad
+group is one quad in the Base build and the aligned 4x2 block of two quads in
+the Wide build. In early mode the rows of a tile arrive by primitive in list
+order, within a primitive by quad group in the walk order of section 6.3, and
+within a quad group by increasing sample index. In late mode they arrive in
+retire order, and the samples of a pixel discarded by the shader count as not
+covered. Each row is checked against the bounds left by every earlier row of
+its tile, and the row then updates them.
+
+Rejection
+~~~~~~~~~
+
+A covered sample with new depth ``z`` fails on the bounds under the rule of
+its depth function listed in the table below. The comparisons are those of
+the depth test (section 7.5), so a NaN ``z`` fails every ordered comparison.
+Under each rule the sample would fail the depth test against every stored
+value from ``min`` to ``max``.
+
+==============  ============================================
+Function        The sample fails on the bounds when
+==============  ============================================
+CMP_LESS        ``z < max`` fails
+CMP_LEQUAL      ``z <= max`` fails
+CMP_GREATER     ``z > min`` fails
+CMP_GEQUAL      ``z >= min`` fails
+CMP_EQUAL       ``z >= min`` fails or ``z <= max`` fails
+CMP_NOTEQUAL    ``min = max`` and ``z = min``
+CMP_NEVER       never, the bounds decide nothing
+CMP_ALWAYS      never, the bounds decide nothing
+==============  ============================================
+
+A quad is rejected on the bounds when every covered sample of it fails on the
+bounds and every condition below holds:
+
+- the pass is in early mode;
+- the bounds of its tile are known;
+- the depth test is performed (``depth_test`` is set and the format holds
+  depth) and the function is neither CMP_NEVER nor CMP_ALWAYS;
+- the stencil test is not performed, or the quad's face has ``fail_op`` and
+  ``zfail_op`` both SOP_KEEP, or the face's ``write_mask`` is zero.
+
+A rejected quad loses its coverage, is not shaded and is counted in
+``DEPTH_REJECTS``. The per-sample test would have failed every one of its
+samples and written neither depth nor stencil, so rejection never changes the
+image. Under the same conditions a row in which every covered sample fails
+on the bounds is neither read nor written, whether or not its quads are
+rejected. A row that holds a sample that does not fail is read and tested as
+usual, and in the Wide build a rejected quad in such a row is still counted.
+In late mode the bounds are kept but nothing is rejected.
+
+Widening
+~~~~~~~~
+
+When depth writes are on (``depth_test`` and ``depth_write`` set and the
+format holds depth), every covered sample of the row widens the bounds with
+its new depth ``z`` on the sides listed in the table below. A side is widened
+by ``min = z`` when ``z < min`` and by ``max = z`` when ``z > max``. A sample
+that fails on the bounds cannot move the side that its function widens, so
+the bounds contain every value that a depth write can leave in the tile.
+
+===========================  ====================
+Function                     Sides widened
+===========================  ====================
+CMP_LESS, CMP_LEQUAL         ``min``
+CMP_GREATER, CMP_GEQUAL      ``max``
+CMP_NOTEQUAL, CMP_ALWAYS     ``min`` and ``max``
+CMP_EQUAL, CMP_NEVER         none
+===========================  ====================
+
+A D32F NaN ``z`` at a covered sample while depth writes are on makes the
+bounds unknown until the next load of the slot.
+
+Tightening
+~~~~~~~~~~
+
+Widening alone never lowers ``max`` under CMP_LESS, so a near occluder drawn
+over a cleared tile would reject nothing. The bounds are therefore tightened
+when every quad group of the tile has been covered. Tightening applies when
+depth writes are on, the stencil test is not performed and the function is
+one of CMP_LESS, CMP_LEQUAL (tightening ``max``), CMP_GREATER and CMP_GEQUAL
+(tightening ``min``). Under these functions a covered sample holds at most
+(at least) its own ``z`` after its test, whether it passed or not, and later
+writes only lower (raise) it.
+
+Each tile keeps a set of covered quad groups and a candidate ``c``, which are
+both empty when the load job is accepted. Under the functions above:
+
+- every covered sample of every row raises ``c`` to its ``z`` when ``z > c``
+  (CMP_LESS, CMP_LEQUAL) or lowers it when ``z < c`` (CMP_GREATER,
+  CMP_GEQUAL), and an empty ``c`` takes the first ``z``;
+- a quad group joins the set after the last row of a test of it in which
+  every sample of every pixel of the group inside the frame was covered,
+  whatever the outcome of the test, and after that row has updated ``c``;
+- when that makes the set hold every quad group of the tile with a pixel
+  inside the frame, ``max`` becomes ``c`` if ``c < max`` (or ``min``
+  becomes ``c`` if ``c > min``), and the set and ``c`` are emptied.
+
+A tile whose in-frame part is ``w`` by ``h`` pixels has ``ceil(w/2) *
+ceil(h/2)`` quad groups in the Base build and ``ceil(w/4) * ceil(h/2)`` in
+the Wide build. A group that a scissor keeps from being covered, or that is
+covered only in parts by different primitives, never joins the set, so the
+bounds of its tile are then only widened.
+
+Counter
+~~~~~~~
+
+``DEPTH_REJECTS`` counts the quads rejected on the bounds. The rules above
+fix, for a given pass, the bounds against which every row is checked, so the
+count is exact and does not depend on memory or shader timing. It is cleared
+with the other counters by ``CTRL[1]``.
+
 6.5 Ordering Buffer
 ===================
 
@@ -292,8 +437,6 @@ longer than four render times, so the walk waits for a loaded slot.
 The RTL of this release differs from this chapter in the points listed
 below.
 
-- The per-tile minimum and maximum depth is not kept, so no quad is rejected
-  by it.
 - The scan keeps 16 table reads in flight, which allows about 0.08 tiles per
   clock at a 200-cycle latency. Tiles that render in fewer than about 12
   clocks (8x8 tiles in the Wide build) are then bounded by the scan. This

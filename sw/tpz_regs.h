@@ -46,6 +46,7 @@
 #define TPZ_FLUSHES           0x124u
 #define TPZ_FENCE_LOG         0x128u
 #define TPZ_FENCE_COUNT       0x12Cu
+#define TPZ_DEPTH_REJECTS     0x130u
 
 /* Context blocks */
 #define TPZ_CTX(c)            (0x080u + 0x040u * (uint32_t)(c))
