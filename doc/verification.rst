@@ -716,6 +716,8 @@ table below.
    ``cp_load_clear, _load, _dontcare``       each colour load action on a target in use
    ``cp_store_store, _resolve, _dontcare``   each colour store action on a target in use
    ``cp_depth_early, _late``                 each depth mode with a depth attachment
+   ``cp_depth_bounds_reject``                a quad rejected on the per-tile depth bounds
+   ``cp_depth_bounds_kept``                  a quad checked on known depth bounds and kept
    ``cp_bus_error_list_write to _rt_store``  a bus error in each of the seven traffic classes
    ========================================  ====================================================
 

@@ -56,6 +56,7 @@ ${TPZ_ROOT}/rtl/render/tpz_conv_to_f32.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth_eval.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth_rmw.sv
+${TPZ_ROOT}/rtl/render/tpz_depth_bounds.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth_test.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_addr.sv

@@ -57,6 +57,8 @@ module tb_cover_plan
   input logic                              st_valid,
   input logic                              st_ready,
   input tile_job_t                         st_job,
+  input logic [1:0]                        depth_rejects,
+  input logic [1:0]                        depth_kept,
 
   // Shader port
   input logic                              quad_valid,
@@ -328,6 +330,8 @@ module tb_cover_plan
                               && bind_desc.ds.mode == DEPTH_EARLY)
   `COVER_PLAN(cp_depth_late,  bind_now && bind_desc.ds.fmt != DS_NONE
                               && bind_desc.ds.mode == DEPTH_LATE)
+  `COVER_PLAN(cp_depth_bounds_reject, depth_rejects != '0)
+  `COVER_PLAN(cp_depth_bounds_kept,   depth_kept != '0)
 
   // ---------------------------------------------------------------------------
   // Bus errors, one per traffic class
@@ -390,6 +394,8 @@ bind tpz_core tb_cover_plan #(
   .st_valid       (st_valid),
   .st_ready       (st_ready),
   .st_job         (st_job),
+  .depth_rejects  (depth_rejects),
+  .depth_kept     (depth_kept),
   .quad_valid     (quad_valid_o),
   .quad_ready     (quad_ready_i),
   .quad           (quad_o),

@@ -614,6 +614,7 @@ package tpz_pkg;
     logic                   triangle;
     logic                   tile;
     logic [1:0]             quads;
+    logic [1:0]             depth_rejects;
     logic [6:0]             rt_read_bytes;
     logic [6:0]             rt_write_bytes;
     logic                   flush;
@@ -682,6 +683,7 @@ package tpz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FLUSHES        = 12'h124;
   localparam logic [APB_ADDR_W-1:0] REG_FENCE_LOG      = 12'h128;
   localparam logic [APB_ADDR_W-1:0] REG_FENCE_COUNT    = 12'h12C;
+  localparam logic [APB_ADDR_W-1:0] REG_DEPTH_REJECTS  = 12'h130;
 
   // Descriptor staging
   localparam logic [APB_ADDR_W-1:0] DESC_FRAME         = 12'h400;

@@ -526,6 +526,7 @@ module tpz_regs
   logic [63:0] rt_read_q;
   logic [63:0] rt_write_q;
   logic [31:0] flushes_q;
+  logic [31:0] depth_rejects_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -536,6 +537,7 @@ module tpz_regs
       rt_read_q   <= '0;
       rt_write_q  <= '0;
       flushes_q   <= '0;
+      depth_rejects_q <= '0;
     end else if (counters_clear) begin
       cycles_q    <= '0;
       triangles_q <= '0;
@@ -544,6 +546,7 @@ module tpz_regs
       rt_read_q   <= '0;
       rt_write_q  <= '0;
       flushes_q   <= '0;
+      depth_rejects_q <= '0;
     end else begin
       cycles_q    <= cycles_q + 1'b1;
       triangles_q <= triangles_q + 32'(perf_i.triangle);
@@ -552,6 +555,7 @@ module tpz_regs
       rt_read_q   <= rt_read_q + 64'(perf_i.rt_read_bytes);
       rt_write_q  <= rt_write_q + 64'(perf_i.rt_write_bytes);
       flushes_q   <= flushes_q + 32'(perf_i.flush);
+      depth_rejects_q <= depth_rejects_q + 32'(perf_i.depth_rejects);
     end
   end
 
@@ -639,6 +643,7 @@ module tpz_regs
       REG_FLUSHES:       rd_word = flushes_q;
       REG_FENCE_LOG:     rd_word = fence_out_valid ? fence_out : '0;
       REG_FENCE_COUNT:   rd_word = 32'(fence_count);
+      REG_DEPTH_REJECTS: rd_word = depth_rejects_q;
       default: begin
         rd_hit = stage_hit;
         rd_word = stage_word;

@@ -25,9 +25,13 @@ module tpz_depth
     output logic                       blend_valid_o,
     input  logic                       blend_ready_i,
     output retire_beat_t               blend_o,
-    // Load jobs seen by load/store, for the per-tile depth range
+    // Load jobs and their tile-buffer writes, for the per-tile depth bounds
     input  logic                       job_valid_i,
     input  tile_job_t                  job_i,
+    input  logic                       load_wr_valid_i,
+    input  tb_wr_t                     load_wr_i,
+    output logic         [        1:0] rejects_o,
+    output logic         [        1:0] kept_o,
     // Tile buffer
     output logic                       tb_rd_valid_o,
     output tb_rd_t                     tb_rd_o,
@@ -66,7 +70,7 @@ module tpz_depth
     for (int p = 0; p < 4; p++) begin
       result[p] = discard[p] ? '0 : cov[p];
     end
-    return result;
+    drop_discarded = result;
   endfunction
 
   // ===========================================================================
@@ -122,6 +126,17 @@ module tpz_depth
     end
     // A quad group is one quad in Base and an aligned 4x2 block in Wide
     test_in_group = DS_GROUP_W'(in_pos >> (DS_HALVES - 1));
+
+    // An empty half takes the position of its pair, for the frame check
+    if (DS_HALVES == 2) begin
+      if (late_mode ? !retire_i.valid[0] : !quad_i.valid[0]) begin
+        test_in_half[0].x = test_in_half[DS_HALVES-1].x - FRAME_W'(2);
+        test_in_half[0].y = test_in_half[DS_HALVES-1].y;
+      end else if (late_mode ? !retire_i.valid[DS_HALVES-1] : !quad_i.valid[DS_HALVES-1]) begin
+        test_in_half[DS_HALVES-1].x = test_in_half[0].x + FRAME_W'(2);
+        test_in_half[DS_HALVES-1].y = test_in_half[0].y;
+      end
+    end
   end
 
   // ===========================================================================
@@ -139,6 +154,10 @@ module tpz_depth
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ds_i          (desc_i.ds),
+      .early_i       (!late_mode),
+      .width_i       (desc_i.width),
+      .height_i      (desc_i.height),
+      .part_i        (part_i),
       .samples_log2_i(desc_i.samples_log2),
       .sample_pos_i  (desc_i.sample_pos),
       .slot_slices_i (part_i.slot_slices),
@@ -151,6 +170,12 @@ module tpz_depth
       .in_group_i    (test_in_group),
       .in_half_i     (test_in_half),
       .in_cov_i      (test_in_cov),
+      .job_valid_i   (job_valid_i),
+      .job_i         (job_i),
+      .load_wr_valid_i(load_wr_valid_i),
+      .load_wr_i     (load_wr_i),
+      .rejects_o     (rejects_o),
+      .kept_o        (kept_o),
       .out_valid_o   (test_out_valid),
       .out_ready_i   (test_out_ready),
       .out_payload_o (test_out_payload),
@@ -284,9 +309,8 @@ module tpz_depth
   assign quad_ready_o   = active_q && (late_mode ? issue_take : test_in_ready);
   assign retire_ready_o = active_q && (late_mode ? test_in_ready : blend_take);
 
-  // The per-tile depth range is not kept, so load jobs are not needed
-  logic unused_inputs;
-  assign unused_inputs = ^{job_valid_i, job_i, desc_i, part_i};
+  logic unused_desc;
+  assign unused_desc = ^{desc_i, part_i};
 
   // ===========================================================================
   // Checks

@@ -32,12 +32,15 @@ package tpz_depth_pkg;
   } ds_half_t;
 
   typedef struct packed {
-    logic                           last;
-    logic [DS_SAMPLE_W-1:0] sample;
-    logic [SLICE_IDX_W-1:0]         slice;
-    logic [SLICE_ADDR_W-1:0]        addr;
-    logic [LANES-1:0]               active;
-    logic [DS_HALVES-1:0]           back_face;
+    logic                    last;
+    logic [DS_SAMPLE_W-1:0]  sample;
+    logic [SLOT_W-1:0]       slot;
+    logic [DS_GROUP_W-1:0]   group;
+    logic [SLICE_IDX_W-1:0]  slice;
+    logic [SLICE_ADDR_W-1:0] addr;
+    logic [LANES-1:0]        active;
+    logic [LANES-1:0]        in_frame;
+    logic [DS_HALVES-1:0]    back_face;
   } ds_row_ctrl_t;
 
   typedef struct packed {
@@ -48,15 +51,124 @@ package tpz_depth_pkg;
   // Per-sample coverage of one beat after the test
   typedef logic [DS_HALVES-1:0][3:0][MAX_SAMPLES-1:0] ds_cov_t;
 
+  // Quad groups of a tile and the per-tile depth bounds
+  localparam int unsigned DS_GROUPS = 1 << DS_GROUP_W;
+  localparam int unsigned DS_GROUP_CNT_W = DS_GROUP_W + 1;
+
+  // Result of one depth comparison
+  typedef struct packed {
+    logic unordered;
+    logic less;
+    logic equal;
+  } ds_order_t;
+
   // ---------------------------------------------------------------------------
   // Format helpers
   // ---------------------------------------------------------------------------
   function automatic logic ds_has_depth(ds_fmt_e fmt);
-    return fmt inside {DS_D16, DS_D24S8, DS_D32F};
+    logic result;
+    result = fmt inside {DS_D16, DS_D24S8, DS_D32F};
+    ds_has_depth = result;
   endfunction
 
   function automatic logic ds_has_stencil(ds_fmt_e fmt);
-    return fmt inside {DS_D24S8, DS_S8};
+    logic result;
+    result = fmt inside {DS_D24S8, DS_S8};
+    ds_has_stencil = result;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Depth comparison in the stored format
+  // ---------------------------------------------------------------------------
+  // Callers take one field of a comparison, and D16 and D24 values use only
+  // their low bits, so some bits of these functions' variables go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Binary32 order with subnormals as zero and -0 equal to +0
+  function automatic ds_order_t ds_float_order(logic [31:0] a, logic [31:0] b);
+    ds_order_t   result;
+    logic [30:0] a_mag;
+    logic [30:0] b_mag;
+    logic        a_neg;
+    logic        b_neg;
+    a_mag = (a[30:23] == '0) ? '0 : a[30:0];
+    b_mag = (b[30:23] == '0) ? '0 : b[30:0];
+    a_neg = a[31] && (a_mag != '0);
+    b_neg = b[31] && (b_mag != '0);
+    result.unordered = fp_is_nan(a[30:0]) || fp_is_nan(b[30:0]);
+    result.equal = (a_neg == b_neg) && (a_mag == b_mag);
+    if (a_neg != b_neg) begin
+      result.less = a_neg;
+    end else if (a_neg) begin
+      result.less = a_mag > b_mag;
+    end else begin
+      result.less = a_mag < b_mag;
+    end
+    ds_float_order = result;
+  endfunction
+
+  // Order of two depth values, a on the left as in the test
+  function automatic ds_order_t ds_depth_order(ds_fmt_e fmt, logic [31:0] a, logic [31:0] b);
+    ds_order_t result;
+    unique case (fmt)
+      DS_D16: begin
+        result.unordered = 1'b0;
+        result.less      = a[15:0] < b[15:0];
+        result.equal     = a[15:0] == b[15:0];
+      end
+      DS_D24S8: begin
+        result.unordered = 1'b0;
+        result.less      = a[23:0] < b[23:0];
+        result.equal     = a[23:0] == b[23:0];
+      end
+      default: begin
+        result = ds_float_order(a, b);
+      end
+    endcase
+    ds_depth_order = result;
+  endfunction
+
+  function automatic logic ds_compare(cmp_func_e func, ds_order_t order);
+    logic result;
+    unique case (func)
+      CMP_NEVER:    result = 1'b0;
+      CMP_LESS:     result = order.less;
+      CMP_EQUAL:    result = order.equal;
+      CMP_LEQUAL:   result = order.less || order.equal;
+      CMP_GREATER:  result = !order.less && !order.equal;
+      CMP_NOTEQUAL: result = !order.equal;
+      CMP_GEQUAL:   result = !order.less;
+      default:      result = 1'b1;
+    endcase
+    if (order.unordered) begin
+      result = func inside {CMP_NOTEQUAL, CMP_ALWAYS};
+    end
+    ds_compare = result;
+  endfunction
+
+  // Lowest and highest of a set of depth values
+  typedef struct packed {
+    logic        any;
+    logic [31:0] low;
+    logic [31:0] high;
+  } ds_range_t;
+
+  function automatic ds_range_t ds_range_merge(ds_fmt_e fmt, ds_range_t a, ds_range_t b);
+    ds_range_t result;
+    ds_order_t low_order;
+    ds_order_t high_order;
+    low_order  = ds_depth_order(fmt, b.low, a.low);
+    high_order = ds_depth_order(fmt, a.high, b.high);
+    result.any  = a.any || b.any;
+    result.low  = (!a.any || (b.any && low_order.less)) ? b.low : a.low;
+    result.high = (!a.any || (b.any && high_order.less)) ? b.high : a.high;
+    ds_range_merge = result;
+  endfunction
+
+  function automatic logic ds_is_nan(ds_fmt_e fmt, logic [31:0] value);
+    logic result;
+    result = (fmt == DS_D32F) && fp_is_nan(value[30:0]);
+    ds_is_nan = result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

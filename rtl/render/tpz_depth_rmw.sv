@@ -14,6 +14,7 @@ module tpz_depth_rmw
     input  logic                                 row_valid_i,
     input  ds_row_ctrl_t                         row_i,
     input  logic         [      LANES-1:0][31:0] value_i,
+    input  logic                                 row_skip_i,
     // Tile buffer
     output logic                                 tb_rd_valid_o,
     output tb_rd_t                               tb_rd_o,
@@ -39,6 +40,7 @@ module tpz_depth_rmw
   // R0 issues the read, R1 waits, R2 tests, R3 writes
   // ---------------------------------------------------------------------------
   logic r0_valid_q, r1_valid_q, r2_valid_q, r3_valid_q;
+  logic r0_skip_q, r1_skip_q, r2_skip_q;
   ds_row_ctrl_t r0_ctrl_q, r1_ctrl_q, r2_ctrl_q, r3_ctrl_q;
   row_data_t r0_value_q, r1_value_q, r2_value_q;
   logic [LANES-1:0] r3_pass_q;
@@ -54,6 +56,9 @@ module tpz_depth_rmw
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r0_valid_q <= 1'b0;
+      r0_skip_q  <= 1'b0;
+      r1_skip_q  <= 1'b0;
+      r2_skip_q  <= 1'b0;
       r1_valid_q <= 1'b0;
       r2_valid_q <= 1'b0;
       r3_valid_q <= 1'b0;
@@ -62,6 +67,9 @@ module tpz_depth_rmw
       r5_write_q <= 1'b0;
     end else begin
       r0_valid_q <= row_valid_i;
+      r0_skip_q  <= row_valid_i && row_skip_i;
+      r1_skip_q  <= r0_skip_q;
+      r2_skip_q  <= r1_skip_q;
       r1_valid_q <= r0_valid_q;
       r2_valid_q <= r1_valid_q;
       r3_valid_q <= r2_valid_q;
@@ -80,7 +88,8 @@ module tpz_depth_rmw
     r2_value_q <= r1_value_q;
   end
 
-  assign tb_rd_valid_o = r0_valid_q && (|r0_ctrl_q.active);
+  // A row rejected on the depth bounds is neither read nor written
+  assign tb_rd_valid_o = r0_valid_q && (|r0_ctrl_q.active) && !r0_skip_q;
   assign tb_rd_o.slice = r0_ctrl_q.slice;
   assign tb_rd_o.addr  = r0_ctrl_q.addr;
 
@@ -111,53 +120,20 @@ module tpz_depth_rmw
   // ---------------------------------------------------------------------------
   // Tests and stencil operations
   // ---------------------------------------------------------------------------
-  function automatic logic compare(cmp_func_e func, logic less, logic equal, logic unordered);
-    if (unordered) begin
-      return func inside {CMP_NOTEQUAL, CMP_ALWAYS};
-    end
-    unique case (func)
-      CMP_NEVER:    return 1'b0;
-      CMP_LESS:     return less;
-      CMP_EQUAL:    return equal;
-      CMP_LEQUAL:   return less || equal;
-      CMP_GREATER:  return !less && !equal;
-      CMP_NOTEQUAL: return !equal;
-      CMP_GEQUAL:   return !less;
-      default:      return 1'b1;
-    endcase
-  endfunction
-
-  // Binary32 order with subnormals as zero and -0 equal to +0
-  function automatic logic [1:0] float_order(logic [31:0] a, logic [31:0] b);
-    logic [30:0] a_mag, b_mag;
-    logic a_neg, b_neg, less, equal;
-    a_mag = (a[30:23] == '0) ? '0 : a[30:0];
-    b_mag = (b[30:23] == '0) ? '0 : b[30:0];
-    a_neg = a[31] && (a_mag != '0);
-    b_neg = b[31] && (b_mag != '0);
-    equal = (a_neg == b_neg) && (a_mag == b_mag);
-    if (a_neg != b_neg) begin
-      less = a_neg;
-    end else if (a_neg) begin
-      less = a_mag > b_mag;
-    end else begin
-      less = a_mag < b_mag;
-    end
-    return {less, equal};
-  endfunction
-
   function automatic logic [7:0] stencil_op(stencil_op_e op, logic [7:0] value,
                                             logic [7:0] ref_value);
+    logic [7:0] result;
     unique case (op)
-      SOP_KEEP:      return value;
-      SOP_ZERO:      return 8'h00;
-      SOP_REPLACE:   return ref_value;
-      SOP_INCR_SAT:  return (value == 8'hff) ? 8'hff : value + 8'd1;
-      SOP_DECR_SAT:  return (value == 8'h00) ? 8'h00 : value - 8'd1;
-      SOP_INVERT:    return ~value;
-      SOP_INCR_WRAP: return value + 8'd1;
-      default:       return value - 8'd1;
+      SOP_KEEP:      result = value;
+      SOP_ZERO:      result = 8'h00;
+      SOP_REPLACE:   result = ref_value;
+      SOP_INCR_SAT:  result = (value == 8'hff) ? 8'hff : value + 8'd1;
+      SOP_DECR_SAT:  result = (value == 8'h00) ? 8'h00 : value - 8'd1;
+      SOP_INVERT:    result = ~value;
+      SOP_INCR_WRAP: result = value + 8'd1;
+      default:       result = value - 8'd1;
     endcase
+    stencil_op = result;
   endfunction
 
   logic has_depth, has_stencil, depth_on, stencil_on, depth_writes;
@@ -177,8 +153,8 @@ module tpz_depth_rmw
       logic          [31:0] stencil_mask;
       logic          [ 7:0] stencil;
       logic          [ 7:0] stencil_new;
-      logic          [ 1:0] order;
-      logic                 unordered;
+      ds_order_t            order;
+      ds_order_t            stencil_order;
       logic                 stencil_pass;
       logic                 depth_pass;
       logic                 active;
@@ -189,44 +165,35 @@ module tpz_depth_rmw
       active = r2_ctrl_q.active[lane];
 
       // Stored fields by format
+      order = ds_depth_order(ds_i.fmt, value, word);
       unique case (ds_i.fmt)
         DS_D16: begin
-          order        = {value[15:0] < word[15:0], value[15:0] == word[15:0]};
-          unordered    = 1'b0;
           depth_mask   = 32'h0000_ffff;
           stencil      = 8'h00;
           stencil_mask = 32'h0;
         end
         DS_D24S8: begin
-          order        = {value[23:0] < word[23:0], value[23:0] == word[23:0]};
-          unordered    = 1'b0;
           depth_mask   = 32'h00ff_ffff;
           stencil      = word[31:24];
           stencil_mask = {face.write_mask, 24'h0};
         end
         DS_D32F: begin
-          order        = float_order(value, word);
-          unordered    = tpz_fp_pkg::fp_is_nan(value[30:0]) || tpz_fp_pkg::fp_is_nan(word[30:0]);
           depth_mask   = 32'hffff_ffff;
           stencil      = 8'h00;
           stencil_mask = 32'h0;
         end
         default: begin
-          order        = 2'b00;
-          unordered    = 1'b0;
           depth_mask   = 32'h0;
           stencil      = word[7:0];
           stencil_mask = {24'h0, face.write_mask};
         end
       endcase
 
-      stencil_pass = !stencil_on || compare(
-        face.func,
-        (face.ref_value & face.read_mask) < (stencil & face.read_mask),
-        (face.ref_value & face.read_mask) == (stencil & face.read_mask),
-        1'b0
-      );
-      depth_pass = !depth_on || compare(ds_i.depth_func, order[1], order[0], unordered);
+      stencil_order.unordered = 1'b0;
+      stencil_order.less  = (face.ref_value & face.read_mask) < (stencil & face.read_mask);
+      stencil_order.equal = (face.ref_value & face.read_mask) == (stencil & face.read_mask);
+      stencil_pass = !stencil_on || ds_compare(face.func, stencil_order);
+      depth_pass = !depth_on || ds_compare(ds_i.depth_func, order);
 
       if (!stencil_pass) begin
         stencil_new = stencil_op(face.fail_op, stencil, face.ref_value);
@@ -236,9 +203,9 @@ module tpz_depth_rmw
         stencil_new = stencil_op(face.zpass_op, stencil, face.ref_value);
       end
 
-      pass[lane] = active && stencil_pass && depth_pass;
+      pass[lane] = active && stencil_pass && depth_pass && !r2_skip_q;
       write_mask[lane] = ((pass[lane] && depth_writes) ? depth_mask : 32'h0)
-                       | ((active && stencil_on) ? stencil_mask : 32'h0);
+                       | ((active && stencil_on && !r2_skip_q) ? stencil_mask : 32'h0);
       new_data[lane]   = (word & ~write_mask[lane])
                        | (value & depth_mask & write_mask[lane])
                        | ({4{stencil_new}} & stencil_mask & write_mask[lane]);
@@ -279,7 +246,9 @@ module tpz_depth_rmw
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_rmw_write_valid_row, tb_wr_valid_o |-> r3_valid_q)
-  `TPZ_ASSERT_KNOWN(a_rmw_read_data_known, tb_rd_data_i, r2_valid_q && (|r2_ctrl_q.active))
+  `TPZ_ASSERT_KNOWN(a_rmw_read_data_known, tb_rd_data_i,
+                    r2_valid_q && (|r2_ctrl_q.active) && !r2_skip_q)
+  `TPZ_ASSERT(a_rmw_skip_no_write, r2_skip_q |-> write_mask == '0)
   `TPZ_ASSERT_KNOWN(a_rmw_write_known, tb_wr_o, tb_wr_valid_o)
 
 endmodule

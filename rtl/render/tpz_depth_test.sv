@@ -12,6 +12,10 @@ module tpz_depth_test
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  ds_desc_t                      ds_i,
+    input  logic                          early_i,
+    input  logic        [      FRAME_W-1:0] width_i,
+    input  logic        [      FRAME_W-1:0] height_i,
+    input  partition_t                    part_i,
     input  logic        [            1:0] samples_log2_i,
     input  sample_pos_t [            7:0] sample_pos_i,
     input  logic        [SLICE_CNT_W-1:0] slot_slices_i,
@@ -25,6 +29,13 @@ module tpz_depth_test
     input  logic        [ DS_GROUP_W-1:0] in_group_i,
     input  ds_half_t    [  DS_HALVES-1:0] in_half_i,
     input  ds_cov_t                       in_cov_i,
+    // Load jobs and their tile-buffer writes, for the depth bounds
+    input  logic                          job_valid_i,
+    input  tile_job_t                     job_i,
+    input  logic                          load_wr_valid_i,
+    input  tb_wr_t                        load_wr_i,
+    output logic        [            1:0] rejects_o,
+    output logic        [            1:0] kept_o,
     // Beats in the same order, with the coverage that passed
     output logic                          out_valid_o,
     input  logic                          out_ready_i,
@@ -40,8 +51,8 @@ module tpz_depth_test
 );
 
   // Deep enough to keep one row per clock through the test latency
-  localparam int unsigned PAYLOAD_DEPTH = 48;
-  localparam int unsigned RESULT_DEPTH = 40;
+  localparam int unsigned PAYLOAD_DEPTH = 52;
+  localparam int unsigned RESULT_DEPTH = 44;
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
 
   logic active_q;
@@ -145,13 +156,17 @@ module tpz_depth_test
     row_d.half = seq_half_q;
     row_d.ctrl.last = seq_last;
     row_d.ctrl.sample = seq_sample_q;
+    row_d.ctrl.slot = seq_slot_q;
+    row_d.ctrl.group = seq_group_q;
     row_d.ctrl.slice     = slot_base + SLICE_IDX_W'(att_base_i)
                          + SLICE_IDX_W'(row_index >> SLICE_ADDR_W);
     row_d.ctrl.addr = row_index[SLICE_ADDR_W-1:0];
     for (int h = 0; h < DS_HALVES; h++) begin
       row_d.ctrl.back_face[h] = seq_half_q[h].back_face;
       for (int p = 0; p < 4; p++) begin
-        row_d.ctrl.active[4*h+p] = seq_cov_q[h][p][seq_sample_q];
+        row_d.ctrl.active[4*h+p]   = seq_cov_q[h][p][seq_sample_q];
+        row_d.ctrl.in_frame[4*h+p] = (seq_half_q[h].x + FRAME_W'(p % 2) < width_i)
+                                  && (seq_half_q[h].y + FRAME_W'(p / 2) < height_i);
       end
     end
   end
@@ -213,13 +228,45 @@ module tpz_depth_test
   logic [DS_SAMPLE_W-1:0] result_sample;
   logic [      LANES-1:0] result_pass;
 
+  // ===========================================================================
+  // Per-tile depth bounds
+  // ===========================================================================
+  logic                         checked_valid;
+  ds_row_ctrl_t                 checked;
+  logic         [LANES-1:0][31:0] checked_value;
+  logic                         checked_skip;
+
+  tpz_depth_bounds u_bounds (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ds_i           (ds_i),
+      .early_i        (early_i),
+      .width_i        (width_i),
+      .height_i       (height_i),
+      .part_i         (part_i),
+      .job_valid_i    (job_valid_i),
+      .job_i          (job_i),
+      .load_wr_valid_i(load_wr_valid_i),
+      .load_wr_i      (load_wr_i),
+      .row_valid_i    (ctrl_valid),
+      .row_i          (ctrl),
+      .value_i        (value),
+      .row_valid_o    (checked_valid),
+      .row_o          (checked),
+      .value_o        (checked_value),
+      .row_skip_o     (checked_skip),
+      .rejects_o      (rejects_o),
+      .kept_o         (kept_o)
+  );
+
   tpz_depth_rmw u_rmw (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ds_i           (ds_i),
-      .row_valid_i    (ctrl_valid),
-      .row_i          (ctrl),
-      .value_i        (value),
+      .row_valid_i    (checked_valid),
+      .row_i          (checked),
+      .value_i        (checked_value),
+      .row_skip_i     (checked_skip),
       .tb_rd_valid_o  (tb_rd_valid_o),
       .tb_rd_o        (tb_rd_o),
       .tb_rd_data_i   (tb_rd_data_i),

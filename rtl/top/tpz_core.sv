@@ -234,16 +234,23 @@ module tpz_core
 
   // Counter events
   logic                               tile_done;
+  logic [1:0]                         depth_rejects;
+  logic [1:0]                         depth_kept;
   logic                               flush_event;
   logic                               fence_event;
   logic [PASS_ID_W-1:0]               fence_pass;
   logic [SEQ_W-1:0]                   fence_seq;
+
+  // Quads kept on the depth bounds are seen by the test-plan cover points only
+  logic unused_depth_kept;
+  assign unused_depth_kept = ^depth_kept;
 
   always_comb begin
     perf                = '0;
     perf.triangle       = tri_accepted;
     perf.tile           = tile_done;
     perf.quads          = 2'(quad_valid_o && quad_ready_i ? $countones(quad_o.valid) : 0);
+    perf.depth_rejects  = depth_rejects;
     perf.rt_read_bytes  = rt_rd_bytes;
     perf.rt_write_bytes = rt_wr_bytes;
     perf.flush          = flush_event;
@@ -591,6 +598,10 @@ module tpz_core
     .blend_o        (blend_in),
     .job_valid_i    (ld_valid && ld_ready),
     .job_i          (ld_job),
+    .load_wr_valid_i(ls_wr_valid),
+    .load_wr_i      (ls_wr),
+    .rejects_o      (depth_rejects),
+    .kept_o         (depth_kept),
     .tb_rd_valid_o  (ds_rd_valid),
     .tb_rd_o        (ds_rd),
     .tb_rd_data_i   (ds_rd_data),

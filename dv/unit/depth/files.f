@@ -10,6 +10,7 @@ ${TPZ_ROOT}/rtl/render/tpz_raster_fifo.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth_pkg.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth_eval.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth_rmw.sv
+${TPZ_ROOT}/rtl/render/tpz_depth_bounds.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth_test.sv
 ${TPZ_ROOT}/rtl/render/tpz_depth.sv
 ${TPZ_ROOT}/dv/unit/fp/tb_fp_model_pkg.sv

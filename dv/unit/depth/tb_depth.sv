@@ -30,6 +30,13 @@ module tb_depth;
   tb_wr_t                    wr;
   logic        [SLICE_W-1:0] rd_data;
 
+  logic                      job_valid;
+  tile_job_t                 job;
+  logic                      load_wr_valid;
+  tb_wr_t                    load_wr;
+  logic        [        1:0] rejects;
+  logic        [        1:0] kept;
+
   int unsigned               passed;
   int unsigned               failed;
   int unsigned               cycles;
@@ -53,8 +60,12 @@ module tb_depth;
       .blend_valid_o (blend_valid),
       .blend_ready_i (blend_ready),
       .blend_o       (blend),
-      .job_valid_i   (1'b0),
-      .job_i         ('0),
+      .job_valid_i   (job_valid),
+      .job_i         (job),
+      .load_wr_valid_i(load_wr_valid),
+      .load_wr_i     (load_wr),
+      .rejects_o     (rejects),
+      .kept_o        (kept),
       .tb_rd_valid_o (rd_valid),
       .tb_rd_o       (rd),
       .tb_rd_data_i  (rd_data),
@@ -520,6 +531,384 @@ module tb_depth;
   endtask
 
   // ===========================================================================
+  // Per-tile depth bounds, modelled from the specification
+  // ===========================================================================
+  typedef struct {
+    bit        known;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit        cand_valid;
+    bit [31:0] cand;
+    bit        covered[256];
+    int        count;
+    int        target;
+  } tile_bounds_t;
+
+  tile_bounds_t bounds      [4];
+  int unsigned  rejects_seen;
+  int unsigned  rejects_expected;
+
+  always @(posedge clk) begin
+    if (rst_n) rejects_seen += rejects;
+  end
+
+  // -1 below, 0 equal, 1 above, 2 unordered, in the stored format
+  function automatic int depth_cmp(bit [31:0] a, bit [31:0] b);
+    real ra, rb;
+    case (desc.ds.fmt)
+      DS_D16:   return (a[15:0] < b[15:0]) ? -1 : (a[15:0] == b[15:0]) ? 0 : 1;
+      DS_D24S8: return (a[23:0] < b[23:0]) ? -1 : (a[23:0] == b[23:0]) ? 0 : 1;
+      default: begin
+        if (is_nan(a) || is_nan(b)) return 2;
+        ra = to_real(a);
+        rb = to_real(b);
+        return (ra < rb) ? -1 : (ra == rb) ? 0 : 1;
+      end
+    endcase
+  endfunction
+
+  function automatic bit func_passes(cmp_func_e func, int order);
+    if (order == 2) return func == CMP_NOTEQUAL || func == CMP_ALWAYS;
+    case (func)
+      CMP_NEVER:    return 0;
+      CMP_LESS:     return order < 0;
+      CMP_EQUAL:    return order == 0;
+      CMP_LEQUAL:   return order <= 0;
+      CMP_GREATER:  return order > 0;
+      CMP_NOTEQUAL: return order != 0;
+      CMP_GEQUAL:   return order >= 0;
+      default:      return 1;
+    endcase
+  endfunction
+
+  function automatic bit fails_on_bounds(bit [31:0] z, tile_bounds_t b);
+    cmp_func_e func;
+    func = desc.ds.depth_func;
+    case (func)
+      CMP_LESS, CMP_LEQUAL:    return !func_passes(func, depth_cmp(z, b.high));
+      CMP_GREATER, CMP_GEQUAL: return !func_passes(func, depth_cmp(z, b.low));
+      CMP_EQUAL:
+      return !func_passes(CMP_GEQUAL, depth_cmp(z, b.low))
+          || !func_passes(CMP_LEQUAL, depth_cmp(z, b.high));
+      CMP_NOTEQUAL: return depth_cmp(b.low, b.high) == 0 && depth_cmp(z, b.low) == 0;
+      default:      return 0;
+    endcase
+  endfunction
+
+  function automatic bit reject_allowed(bit back_face);
+    stencil_face_t face;
+    bit            keeps;
+    face  = back_face ? desc.ds.back : desc.ds.front;
+    keeps = !(desc.ds.stencil_test && has_stencil(desc.ds.fmt)) || face.write_mask == 0
+        || (face.fail_op == SOP_KEEP && face.zfail_op == SOP_KEEP);
+    return desc.ds.mode == DEPTH_EARLY && desc.ds.depth_test && has_depth(desc.ds.fmt)
+        && !(desc.ds.depth_func inside {CMP_NEVER, CMP_ALWAYS}) && keeps;
+  endfunction
+
+  // A value written by a load job
+  function automatic void bounds_load(int slot, bit [31:0] value);
+    if (desc.ds.fmt == DS_D32F && is_nan(value)) begin
+      bounds[slot].known = 0;
+      bounds[slot].target = -1;
+    end else if (bounds[slot].target < 0) begin
+      // poisoned until the next load job
+    end else if (!bounds[slot].known) begin
+      bounds[slot].known = 1;
+      bounds[slot].low   = value;
+      bounds[slot].high  = value;
+    end else begin
+      if (depth_cmp(value, bounds[slot].low) < 0) bounds[slot].low = value;
+      if (depth_cmp(value, bounds[slot].high) > 0) bounds[slot].high = value;
+    end
+  endfunction
+
+  // Rows of one test beat in order; returns the quads rejected
+  function automatic int bounds_beat(int slot, int group, beat_cov_t cov,
+                                     depth_plane_t plane[HALVES], bit back_face[HALVES],
+                                     int qx[HALVES], int qy[HALVES]);
+    bit quad_fails[HALVES], quad_covered[HALVES], full, writes, track, track_high;
+    int rejected;
+    cmp_func_e func;
+    func       = desc.ds.depth_func;
+    writes     = desc.ds.depth_test && has_depth(desc.ds.fmt) && desc.ds.depth_write;
+    track      = writes && !(desc.ds.stencil_test && has_stencil(desc.ds.fmt))
+        && (func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL});
+    track_high = func inside {CMP_LESS, CMP_LEQUAL};
+    full       = 1;
+    for (int h = 0; h < HALVES; h++) begin
+      quad_fails[h]   = 1;
+      quad_covered[h] = 0;
+    end
+    for (int s = 0; s < samples; s++) begin
+      bit known, poison;
+      known  = bounds[slot].known;
+      poison = 0;
+      for (int h = 0; h < HALVES; h++) begin
+        for (int p = 0; p < 4; p++) begin
+          bit [31:0] z;
+          int px, py;
+          px = qx[h] + p % 2;
+          py = qy[h] + p / 2;
+          if (!cov[h][p][s]) begin
+            if (px < int'(desc.width) && py < int'(desc.height)) full = 0;
+            continue;
+          end
+          z = model_depth(plane[h], px, py, s);
+          quad_covered[h] = 1;
+          if (!(known && reject_allowed(back_face[h]) && fails_on_bounds(z, bounds[slot]))) begin
+            quad_fails[h] = 0;
+          end
+        end
+      end
+      if (!known) continue;
+      // Updates after the whole row was checked
+      for (int h = 0; h < HALVES; h++) begin
+        for (int p = 0; p < 4; p++) begin
+          bit [31:0] z;
+          if (!cov[h][p][s]) continue;
+          z = model_depth(plane[h], qx[h] + p % 2, qy[h] + p / 2, s);
+          if (desc.ds.fmt == DS_D32F && is_nan(z)) begin
+            poison |= writes;
+            continue;
+          end
+          if (writes && (func inside {CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS})
+              && depth_cmp(z, bounds[slot].low) < 0) begin
+            bounds[slot].low = z;
+          end
+          if (writes && (func inside {CMP_GREATER, CMP_GEQUAL, CMP_NOTEQUAL, CMP_ALWAYS})
+              && depth_cmp(z, bounds[slot].high) > 0) begin
+            bounds[slot].high = z;
+          end
+          if (track) begin
+            if (!bounds[slot].cand_valid
+                || (track_high ? depth_cmp(z, bounds[slot].cand) > 0
+                               : depth_cmp(z, bounds[slot].cand) < 0)) begin
+              bounds[slot].cand = z;
+            end
+            bounds[slot].cand_valid = 1;
+          end
+        end
+      end
+      if (s == samples - 1 && track && full && !bounds[slot].covered[group]) begin
+        bounds[slot].covered[group] = 1;
+        bounds[slot].count++;
+        if (bounds[slot].count == bounds[slot].target) begin
+          if (track_high && depth_cmp(bounds[slot].cand, bounds[slot].high) < 0) begin
+            bounds[slot].high = bounds[slot].cand;
+          end
+          if (!track_high && depth_cmp(bounds[slot].cand, bounds[slot].low) > 0) begin
+            bounds[slot].low = bounds[slot].cand;
+          end
+          foreach (bounds[slot].covered[g]) bounds[slot].covered[g] = 0;
+          bounds[slot].count      = 0;
+          bounds[slot].cand_valid = 0;
+        end
+      end
+      if (poison) begin
+        bounds[slot].known  = 0;
+        bounds[slot].target = -1;
+      end
+    end
+    rejected = 0;
+    for (int h = 0; h < HALVES; h++) rejected += (quad_fails[h] && quad_covered[h]);
+    return rejected;
+  endfunction
+
+  // Load job of one tile: a clear value, or loaded values from a range
+  task automatic load_tile(int slot, int tile_x, int tile_y, bit clear, bit [31:0] value,
+                           bit [31:0] spread);
+    int tile_px, tile_py, w, h;
+    tile_px = tile_x * TILE_W;
+    tile_py = tile_y * TILE_H;
+    w = int'(desc.width) - tile_px;
+    h = int'(desc.height) - tile_py;
+    w = (w > TILE_W) ? TILE_W : w;
+    h = (h > TILE_H) ? TILE_H : h;
+    @(posedge clk);
+    job_valid   <= 1'b1;
+    job         <= '0;
+    job.slot    <= 2'(slot);
+    job.tile_x  <= TILE_COORD_W'(tile_x);
+    job.tile_y  <= TILE_COORD_W'(tile_y);
+    bounds[slot].known      = 0;
+    bounds[slot].cand_valid = 0;
+    bounds[slot].count      = 0;
+    bounds[slot].target     = ((w + 2 * HALVES - 1) / (2 * HALVES)) * ((h + 1) / 2);
+    foreach (bounds[slot].covered[g]) bounds[slot].covered[g] = 0;
+    @(posedge clk);
+    job_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    for (int group = 0; group < (TILE_W * TILE_H) / (4 * HALVES); group++) begin
+      for (int s = 0; s < samples; s++) begin
+        int slice, addr;
+        tb_wr_t write;
+        model_row(slot, group, s, slice, addr);
+        write       = '0;
+        write.slice = SLICE_IDX_W'(slice);
+        write.addr  = SLICE_ADDR_W'(addr);
+        for (int half = 0; half < HALVES; half++) begin
+          for (int p = 0; p < 4; p++) begin
+            int quad_index, px, py, lane;
+            bit [31:0] depth, mask, word;
+            quad_index = (HALVES == 2) ? 2 * group + half : group;
+            px = 2 * (quad_index % (TILE_W / 2)) + p % 2;
+            py = 2 * (quad_index / (TILE_W / 2)) + p / 2;
+            lane = 4 * half + p;
+            if (!clear && (px >= w || py >= h)) continue;
+            depth = clear ? value : value + 32'($urandom_range(0, spread));
+            if (!clear && desc.ds.fmt == DS_D32F && $urandom_range(0, 9) == 0) begin
+              depth = {1'b0, 8'd0, 23'($urandom())};  // subnormal, taken as zero
+            end
+            mask = (desc.ds.fmt == DS_D16) ? 32'h0000_ffff :
+                   (desc.ds.fmt == DS_D24S8) ? 32'h00ff_ffff : 32'hffff_ffff;
+            word = (model_mem[slice][addr][lane] & ~mask) | (depth & mask);
+            write.data[32*lane+:32] = word;
+            write.mask[32*lane+:32] = (desc.ds.fmt == DS_D32F) ? 32'hffff_ffff : mask;
+            model_mem[slice][addr][lane] = word;
+            tile_mem[slice][addr][32*lane+:32] = word;
+            bounds_load(slot, depth & mask);
+          end
+        end
+        load_wr_valid <= 1'b1;
+        load_wr       <= write;
+        @(posedge clk);
+      end
+    end
+    load_wr_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Every slot back to unknown bounds, as a don't-care load leaves them
+  task automatic forget_bounds();
+    for (int slot = 0; slot < 4; slot++) begin
+      @(posedge clk);
+      job_valid <= 1'b1;
+      job       <= '0;
+      job.slot  <= 2'(slot);
+      bounds[slot].known = 0;
+    end
+    @(posedge clk);
+    job_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // One early beat with a given depth and coverage, checked by both models
+  task automatic bounds_quad(int slot, int group, int tile_px, int tile_py, bit [31:0] z0,
+                             bit [31:0] slope, bit full);
+    quad_beat_t beat, tested;
+    beat_cov_t cov, result;
+    depth_plane_t plane    [HALVES];
+    bit           back_face[HALVES];
+    int qx[HALVES], qy[HALVES];
+    bit any;
+    beat = '0;
+    cov  = full ? '1 : random_cov();
+    for (int h = 0; h < HALVES; h++) begin
+      int quad_index;
+      quad_index = (HALVES == 2) ? 2 * group + h : group;
+      qx[h] = tile_px + 2 * (quad_index % (TILE_W / 2));
+      qy[h] = tile_py + 2 * (quad_index / (TILE_W / 2));
+      plane[h] = '{z0: z0, dzdx: slope, dzdy: 32'h0, x0: COORD_W'(256 * qx[h]),
+                   y0: COORD_W'(256 * qy[h])};
+      back_face[h] = $urandom_range(0, 1);
+      for (int p = 0; p < 4; p++) begin
+        for (int s = samples; s < MAX_SAMPLES; s++) cov[h][p][s] = 1'b0;
+        if (qx[h] + p % 2 >= int'(desc.width) || qy[h] + p / 2 >= int'(desc.height)) begin
+          cov[h][p] = '0;
+        end
+      end
+      beat.valid[h] = (cov[h] != '0);
+      beat.quad[h].slot      = 2'(slot);
+      beat.quad[h].x         = FRAME_W'(qx[h]);
+      beat.quad[h].y         = FRAME_W'(qy[h]);
+      beat.quad[h].pos       = QUAD_POS_W'(quad_index);
+      beat.quad[h].back_face = back_face[h];
+      beat.quad[h].cov       = cov[h];
+      beat.quad[h].seq       = SEQ_W'($urandom());
+      beat.quad[h].plane     = plane[h];
+    end
+    if (beat.valid == '0) return;
+    quad_send_q.push_back(beat);
+    rejects_expected += bounds_beat(slot, group, cov, plane, back_face, qx, qy);
+    tested = beat;
+    result = model_beat(slot, group, cov, plane, back_face, qx, qy);
+    any = 0;
+    for (int h = 0; h < HALVES; h++) begin
+      tested.quad[h].cov = result[h];
+      tested.valid[h] = beat.valid[h] && (result[h] != '0);
+      any |= tested.valid[h];
+    end
+    if (any) issue_expect_q.push_back(tested);
+  endtask
+
+  // Load, a near layer over every group, then layers behind and in front
+  task automatic bounds_phase(ds_fmt_e fmt, cmp_func_e func, bit clear, bit at_edge, bit stencil,
+                              output int unsigned seen);
+    bit [31:0] load_value, near_z, far_z, front_z, spread;
+    bit greater;
+    int slot;
+    int unsigned start;
+    configure(fmt, 0, $urandom_range(0, (MAX_SAMPLES_LOG > 2) ? 2 : MAX_SAMPLES_LOG));
+    desc.ds.depth_test   = 1'b1;
+    desc.ds.depth_write  = ($urandom_range(0, 4) != 0);
+    desc.ds.depth_func   = func;
+    desc.ds.stencil_test = stencil;
+    if (stencil) begin
+      desc.ds.front.func     = CMP_ALWAYS;
+      desc.ds.back.func      = CMP_ALWAYS;
+      desc.ds.front.zfail_op = SOP_INCR_SAT;
+      desc.ds.back.zfail_op  = SOP_INCR_SAT;
+      desc.ds.front.write_mask = 8'hff;
+      desc.ds.back.write_mask  = 8'hff;
+    end
+    desc.width  = FRAME_W'(at_edge ? 32 + 13 : 64);
+    desc.height = FRAME_W'(at_edge ? 16 + 11 : 48);
+    part.num_slots = 3'd4;
+    part.att_slices[MAX_TARGETS] = SLICE_CNT_W'(2);
+    ready_percent = $urandom_range(50, 100);
+    valid_percent = $urandom_range(60, 100);
+    fill_memory();
+    // Depth as binary32 planes, stored after the format's conversion
+    greater = func inside {CMP_GREATER, CMP_GEQUAL};
+    near_z  = greater ? 32'h3f60_0000 : 32'h3e80_0000;  // 0.875 or 0.25
+    far_z   = greater ? 32'h3e00_0000 : 32'h3f40_0000;  // 0.125 or 0.75
+    front_z = greater ? 32'h3f70_0000 : 32'h3d80_0000;  // 0.9375 or 0.0625
+    slot = $urandom_range(0, 3);
+    start = rejects_seen;
+    rejects_expected = 0;
+    case (fmt)
+      DS_D16:   begin load_value = 32'hff00;      spread = 32'h00ff;   end
+      DS_D24S8: begin load_value = 32'hff_0000;   spread = 32'h00_ffff; end
+      default:  begin load_value = 32'h3f7f_0000; spread = 32'h0000_ffff; end
+    endcase
+    if (greater) load_value = (fmt == DS_D32F) ? 32'h3c00_0000 : 32'h10;
+    if (clear && fmt == DS_D32F) load_value = greater ? 32'h0 : 32'h3f80_0000;
+    load_tile(slot, 2, 1, clear, load_value, spread);
+    for (int group = 0; group < (TILE_W * TILE_H) / (4 * HALVES); group++) begin
+      bounds_quad(slot, group, 32, 16, near_z, 32'h0, 1'b1);
+    end
+    repeat (60) begin
+      int pick;
+      pick = $urandom_range(0, 9);
+      bounds_quad(slot, $urandom_range(0, (TILE_W * TILE_H) / (4 * HALVES) - 1), 32, 16,
+                  (pick == 0) ? front_z : (pick == 1) ? near_z : far_z,
+                  (pick == 2) ? 32'h3a00_0000 : 32'h0, $urandom_range(0, 1));
+    end
+    tile_end_beat(slot, 0);
+    wait_drained();
+    compare_memory();
+    seen = rejects_seen - start;
+    if (seen == rejects_expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL bounds phase %s %s: %0d quads rejected, %0d expected", fmt.name(),
+               func.name(), seen, rejects_expected);
+    end
+    forget_bounds();
+  endtask
+
+  // ===========================================================================
   // Configuration
   // ===========================================================================
   ds_fmt_e     formats     [5] = '{DS_D16, DS_D24S8, DS_D32F, DS_S8, DS_NONE};
@@ -600,7 +989,9 @@ module tb_depth;
       issue_expect_q.delete();
       blend_expect_q.delete();
     end
-    repeat (8) @(posedge clk);
+    // Quads that lose every sample leave no beat to wait for, but their
+    // stencil writes land up to the test latency after the last beat out
+    repeat (80) @(posedge clk);
   endtask
 
   task automatic compare_memory();
@@ -628,6 +1019,10 @@ module tb_depth;
   // ===========================================================================
   initial begin
     int phases;
+    job_valid     = 1'b0;
+    job           = '0;
+    load_wr_valid = 1'b0;
+    load_wr       = '0;
     passed        = 0;
     failed        = 0;
     phase_index   = 0;
@@ -802,6 +1197,36 @@ module tb_depth;
     wait_drained();
     compare_memory();
 
+    // Per-tile depth bounds: every format and function, clear and load,
+    // edge tiles and a stencil operation on depth failure
+    begin
+      ds_fmt_e     depth_formats[3];
+      int unsigned seen, occluded;
+      depth_formats = '{DS_D16, DS_D24S8, DS_D32F};
+      occluded = 0;
+      for (int f = 0; f < 3; f++) begin
+        for (int func = 0; func < 8; func++) begin
+          bounds_phase(depth_formats[f], cmp_func_e'(func), func % 2, (func / 2) % 2, 1'b0, seen);
+          if (func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL}) occluded += seen;
+          if (func inside {CMP_NEVER, CMP_ALWAYS} && seen != 0) begin
+            failed++;
+            $display("FAIL bounds rejected quads under %s", cmp_func_e'(func));
+          end
+        end
+        if (depth_formats[f] != DS_D24S8) continue;
+        bounds_phase(depth_formats[f], CMP_LESS, 1'b1, 1'b0, 1'b1, seen);
+        if (seen != 0) begin
+          failed++;
+          $display("FAIL bounds rejected quads whose depth failure writes stencil");
+        end
+      end
+      if (occluded == 0) begin
+        failed++;
+        $display("FAIL no quad rejected behind the near layers");
+      end
+      $display("tb_depth: %0d quads rejected on the depth bounds", occluded);
+    end
+
     // Rate: tested early quads with no backpressure, one sample per pixel
     begin
       int unsigned start_cycle, quads;
@@ -818,8 +1243,8 @@ module tb_depth;
       wait_drained();
       compare_memory();
       $display("tb_depth: %0d tested beats in %0d clocks, including the pipeline fill", quads,
-               cycles - start_cycle - 8);
-      if (cycles - start_cycle - 8 > quads + 60) begin
+               cycles - start_cycle - 80);
+      if (cycles - start_cycle - 80 > quads + 60) begin
         failed++;
         $display("FAIL tested beats below one per clock");
       end

@@ -213,7 +213,7 @@ module tb_regs;
       add_reg(base + CTX_STATE, ACC_RO);
     end
 
-    for (logic [APB_ADDR_W-1:0] a = REG_CYCLES_LO; a <= REG_FENCE_COUNT; a += 4)
+    for (logic [APB_ADDR_W-1:0] a = REG_CYCLES_LO; a <= REG_DEPTH_REJECTS; a += 4)
       add_reg(a, ACC_RO);
 
     add_reg(DESC_FRAME, ACC_RW, 32'h7FFF_7FFF);
@@ -278,6 +278,7 @@ module tb_regs;
   logic [63:0]          rt_read_m;
   logic [63:0]          rt_write_m;
   logic [31:0]          flushes_m;
+  logic [31:0]          depth_rejects_m;
   logic [31:0]          fence_log_m [$];
   int unsigned          heap_init_expected;
   logic [CTX_W+EPOCH_W-1:0] epoch_expected[$];
@@ -322,6 +323,7 @@ module tb_regs;
     rt_read_m    = '0;
     rt_write_m   = '0;
     flushes_m    = '0;
+    depth_rejects_m = '0;
     fence_log_m.delete();
   endfunction
 
@@ -418,6 +420,7 @@ module tb_regs;
           REG_RT_WR_LO:    value = rt_write_m[31:0];
           REG_RT_WR_HI:    value = rt_write_m[63:32];
           REG_FLUSHES:     value = flushes_m;
+          REG_DEPTH_REJECTS: value = depth_rejects_m;
           REG_FENCE_LOG:   mask = '0;
           REG_FENCE_COUNT: begin
             value = 32'(fence_log_m.size());
@@ -1486,6 +1489,7 @@ module tb_regs;
       event_now.triangle       = 1'($urandom());
       event_now.tile           = 1'($urandom());
       event_now.quads          = 2'($urandom());
+      event_now.depth_rejects  = 2'($urandom_range(0, 2));
       event_now.rt_read_bytes  = 7'($urandom());
       event_now.rt_write_bytes = 7'($urandom());
       event_now.flush          = $urandom_range(0, 9) == 0;
@@ -1499,6 +1503,7 @@ module tb_regs;
       rt_read_m   += event_now.rt_read_bytes;
       rt_write_m  += event_now.rt_write_bytes;
       flushes_m   += event_now.flush;
+      depth_rejects_m += event_now.depth_rejects;
       if (event_now.fence && fence_log_m.size() < FENCE_DEPTH)
         fence_log_m.push_back({event_now.fence_pass, event_now.fence_seq});
     end
@@ -1525,7 +1530,7 @@ module tb_regs;
     drive_perf(400, 3);
     settle();
     foreach (regs[i])
-      if (regs[i].addr >= REG_TRIANGLES && regs[i].addr <= REG_FENCE_COUNT &&
+      if (regs[i].addr >= REG_TRIANGLES && regs[i].addr <= REG_DEPTH_REJECTS &&
           regs[i].addr != REG_FENCE_LOG)
         check_reg(regs[i].addr, "after events");
 
@@ -1555,7 +1560,7 @@ module tb_regs;
     clear_counters_model();
     settle();
     foreach (regs[i])
-      if (regs[i].addr >= REG_TRIANGLES && regs[i].addr <= REG_FENCE_COUNT &&
+      if (regs[i].addr >= REG_TRIANGLES && regs[i].addr <= REG_DEPTH_REJECTS &&
           regs[i].addr != REG_FENCE_LOG)
         check_reg(regs[i].addr, "after clear");
     read_reg(REG_CYCLES_LO, first);

@@ -1,0 +1,538 @@
+// =============================================================================
+// tpz_depth_bounds.sv : per-tile depth bounds and quad rejection
+// =============================================================================
+`include "tpz_assert.svh"
+
+module tpz_depth_bounds
+  import tpz_pkg::*;
+  import tpz_depth_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  ds_desc_t                             ds_i,
+    input  logic                                 early_i,
+    input  logic         [    FRAME_W-1:0]       width_i,
+    input  logic         [    FRAME_W-1:0]       height_i,
+    input  partition_t                           part_i,
+    // Load jobs and their tile-buffer writes
+    input  logic                                 job_valid_i,
+    input  tile_job_t                            job_i,
+    input  logic                                 load_wr_valid_i,
+    input  tb_wr_t                               load_wr_i,
+    // Rows in test order with their new depth
+    input  logic                                 row_valid_i,
+    input  ds_row_ctrl_t                         row_i,
+    input  logic         [      LANES-1:0][31:0] value_i,
+    // The same rows two clocks later
+    output logic                                 row_valid_o,
+    output ds_row_ctrl_t                         row_o,
+    output logic         [      LANES-1:0][31:0] value_o,
+    output logic                                 row_skip_o,
+    output logic         [              1:0]     rejects_o,
+    output logic         [              1:0]     kept_o
+);
+
+  typedef logic [LANES-1:0][31:0] row_data_t;
+
+  // ===========================================================================
+  // Pass settings
+  // ===========================================================================
+  logic depth_on;
+  logic depth_writes;
+  logic stencil_on;
+  logic func_decides;
+  logic widen_low;
+  logic widen_high;
+  logic track_on;
+  logic track_high;
+  logic [DS_HALVES-1:0] stencil_keeps;
+
+  always_comb begin
+    depth_on     = ds_i.depth_test && ds_has_depth(ds_i.fmt);
+    depth_writes = depth_on && ds_i.depth_write;
+    stencil_on   = ds_i.stencil_test && ds_has_stencil(ds_i.fmt);
+    func_decides = !(ds_i.depth_func inside {CMP_NEVER, CMP_ALWAYS});
+    widen_low    = depth_writes
+                && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
+    widen_high   = depth_writes
+                && (ds_i.depth_func inside {CMP_GREATER, CMP_GEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
+    track_on     = depth_writes && !stencil_on
+                && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL});
+    track_high   = ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL};
+  end
+
+  // ===========================================================================
+  // Bounds per slot
+  // ===========================================================================
+  logic      [NUM_SLOTS-1:0]                     known_q;
+  logic      [NUM_SLOTS-1:0]                     poisoned_q;
+  logic      [NUM_SLOTS-1:0][               31:0] low_q;
+  logic      [NUM_SLOTS-1:0][               31:0] high_q;
+  logic      [NUM_SLOTS-1:0]                     cand_valid_q;
+  logic      [NUM_SLOTS-1:0][               31:0] cand_q;
+  logic      [NUM_SLOTS-1:0][      DS_GROUPS-1:0] covered_q;
+  logic      [NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] count_q;
+  logic      [NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] target_q;
+
+  // ===========================================================================
+  // Load jobs: empty bounds and the quad groups inside the frame
+  // ===========================================================================
+  logic                                           job_valid_q;
+  tile_job_t                                      job_q;
+  logic                      [DS_GROUP_CNT_W-1:0] job_target;
+
+  always_comb begin
+    logic [          2:0] size_log2;
+    logic [    FRAME_W:0] x0;
+    logic [    FRAME_W:0] y0;
+    logic [    FRAME_W:0] right;
+    logic [    FRAME_W:0] bottom;
+    logic [          5:0] width_px;
+    logic [          5:0] height_px;
+    logic [          4:0] groups_x;
+    logic [          4:0] groups_y;
+    size_log2 = part_i.tile_w[5] ? 3'd5 : (part_i.tile_w[4] ? 3'd4 : 3'd3);
+    x0        = (FRAME_W + 1)'(job_q.tile_x) << size_log2;
+    right     = (FRAME_W + 1)'(width_i) - x0;
+    width_px  = (right >= (FRAME_W + 1)'(part_i.tile_w)) ? part_i.tile_w : 6'(right);
+    size_log2 = part_i.tile_h[5] ? 3'd5 : (part_i.tile_h[4] ? 3'd4 : 3'd3);
+    y0        = (FRAME_W + 1)'(job_q.tile_y) << size_log2;
+    bottom    = (FRAME_W + 1)'(height_i) - y0;
+    height_px = (bottom >= (FRAME_W + 1)'(part_i.tile_h)) ? part_i.tile_h : 6'(bottom);
+    groups_x  = 5'((7'(width_px) + 7'(2 * DS_HALVES - 1)) >> DS_HALVES);
+    groups_y  = 5'((7'(height_px) + 7'd1) >> 1);
+    job_target = DS_GROUP_CNT_W'(groups_x * groups_y);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      job_q       <= '0;
+    end else begin
+      job_valid_q <= job_valid_i;
+      if (job_valid_i) begin
+        job_q <= job_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Load writes: lowest and highest depth written per row
+  // ===========================================================================
+  logic                               load_valid_q;
+  logic      [SLOT_W-1:0]             load_slot_q;
+  logic      [ LANES-1:0]             load_lanes_q;
+  row_data_t                          load_data_q;
+  logic                               merge_valid_q;
+  logic      [SLOT_W-1:0]             merge_slot_q;
+  ds_range_t                          merge_range_q;
+  logic                               merge_nan_q;
+
+  logic                               load_hit;
+  logic      [SLOT_W-1:0]             load_slot;
+
+  // Slot whose depth slices hold the written row
+  always_comb begin
+    logic [SLICE_IDX_W:0] first;
+    logic [SLICE_IDX_W:0] last;
+    load_hit  = 1'b0;
+    load_slot = '0;
+    for (int index = 0; index < NUM_SLOTS; index++) begin
+      first = (SLICE_IDX_W + 1)'(index[0] ? SLICES_PER_BANK : 0)
+            + (index[1] ? (SLICE_IDX_W + 1)'(part_i.slot_slices) : '0)
+            + (SLICE_IDX_W + 1)'(part_i.att_base[MAX_TARGETS]);
+      last  = first + (SLICE_IDX_W + 1)'(part_i.att_slices[MAX_TARGETS]);
+      if ((index < int'(part_i.num_slots))
+          && ((SLICE_IDX_W + 1)'(load_wr_i.slice) >= first)
+          && ((SLICE_IDX_W + 1)'(load_wr_i.slice) < last)) begin
+        load_hit  = 1'b1;
+        load_slot = SLOT_W'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q  <= 1'b0;
+      merge_valid_q <= 1'b0;
+    end else begin
+      load_valid_q  <= load_wr_valid_i && load_hit && ds_has_depth(ds_i.fmt);
+      merge_valid_q <= load_valid_q && (load_lanes_q != '0);
+    end
+  end
+
+  // Bit 0 of a lane's mask is set only by writes of the depth part
+  always_ff @(posedge clk_i) begin
+    load_slot_q <= load_slot;
+    load_data_q <= load_wr_i.data;
+    for (int lane = 0; lane < LANES; lane++) begin
+      load_lanes_q[lane] <= load_wr_i.mask[32*lane];
+    end
+  end
+
+  ds_range_t load_range;
+  logic      load_nan;
+
+  always_comb begin
+    ds_range_t [LANES-1:0] leaf;
+    load_nan = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      leaf[lane].any  = load_lanes_q[lane] && !ds_is_nan(ds_i.fmt, load_data_q[lane]);
+      leaf[lane].low  = load_data_q[lane];
+      leaf[lane].high = load_data_q[lane];
+      load_nan |= load_lanes_q[lane] && ds_is_nan(ds_i.fmt, load_data_q[lane]);
+    end
+    for (int step = 1; step < LANES; step *= 2) begin
+      for (int lane = 0; lane + step < LANES; lane += 2 * step) begin
+        leaf[lane] = ds_range_merge(ds_i.fmt, leaf[lane], leaf[lane+step]);
+      end
+    end
+    load_range = leaf[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    merge_slot_q  <= load_slot_q;
+    merge_range_q <= load_range;
+    merge_nan_q   <= load_nan;
+  end
+
+  // Known bounds of the slot widened by the merged row
+  ds_range_t merged;
+
+  always_comb begin
+    ds_range_t held;
+    held.any  = 1'b1;
+    held.low  = low_q[merge_slot_q];
+    held.high = high_q[merge_slot_q];
+    merged    = ds_range_merge(ds_i.fmt, held, merge_range_q);
+  end
+
+  // ===========================================================================
+  // Rows: lowest and highest new depth over the covered lanes
+  // ===========================================================================
+  logic                                  check_valid_q;
+  ds_row_ctrl_t                          check_q;
+  row_data_t                             check_value_q;
+  ds_range_t                             check_range_q;
+  logic                                  check_nan_q;
+
+  ds_range_t                             row_range;
+  logic                                  row_nan;
+
+  always_comb begin
+    ds_range_t [LANES-1:0] leaf;
+    row_nan = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      leaf[lane].any  = row_i.active[lane] && !ds_is_nan(ds_i.fmt, value_i[lane]);
+      leaf[lane].low  = value_i[lane];
+      leaf[lane].high = value_i[lane];
+      row_nan |= row_i.active[lane] && ds_is_nan(ds_i.fmt, value_i[lane]);
+    end
+    for (int step = 1; step < LANES; step *= 2) begin
+      for (int lane = 0; lane + step < LANES; lane += 2 * step) begin
+        leaf[lane] = ds_range_merge(ds_i.fmt, leaf[lane], leaf[lane+step]);
+      end
+    end
+    row_range = leaf[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= row_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_q       <= row_i;
+    check_value_q <= value_i;
+    check_range_q <= row_range;
+    check_nan_q   <= row_nan;
+  end
+
+  // ===========================================================================
+  // Check against the bounds of the row's tile
+  // ===========================================================================
+  // Each comparison below uses one or two of its three fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [SLOT_W-1:0]       slot;
+  logic                         known;
+  logic      [        31:0]     low;
+  logic      [        31:0]     high;
+  logic                         low_is_high;
+  logic                         high_below_low;
+  logic      [   LANES-1:0]     lane_fails;
+  logic      [DS_HALVES-1:0]    reject_enable;
+  logic                         row_skip;
+
+  always_comb begin
+    ds_order_t order;
+    slot  = check_q.slot;
+    known = known_q[slot];
+    low   = low_q[slot];
+    high  = high_q[slot];
+    order = ds_depth_order(ds_i.fmt, low, high);
+    low_is_high = order.equal;
+    order = ds_depth_order(ds_i.fmt, high, low);
+    high_below_low = order.less;
+
+    for (int h = 0; h < DS_HALVES; h++) begin
+      stencil_face_t face;
+      face = check_q.back_face[h] ? ds_i.back : ds_i.front;
+      stencil_keeps[h] = !stencil_on || (face.write_mask == '0)
+                      || ((face.fail_op == SOP_KEEP) && (face.zfail_op == SOP_KEEP));
+      reject_enable[h] = early_i && known && depth_on && func_decides && stencil_keeps[h];
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      ds_order_t to_low;
+      ds_order_t to_high;
+      logic      fails;
+      to_low  = ds_depth_order(ds_i.fmt, check_value_q[lane], low);
+      to_high = ds_depth_order(ds_i.fmt, check_value_q[lane], high);
+      unique case (ds_i.depth_func)
+        CMP_LESS, CMP_LEQUAL:     fails = !ds_compare(ds_i.depth_func, to_high);
+        CMP_GREATER, CMP_GEQUAL:  fails = !ds_compare(ds_i.depth_func, to_low);
+        CMP_EQUAL:                fails = !ds_compare(CMP_GEQUAL, to_low)
+                                       || !ds_compare(CMP_LEQUAL, to_high);
+        CMP_NOTEQUAL:             fails = low_is_high && !ds_compare(CMP_NOTEQUAL, to_low);
+        default:                  fails = 1'b0;
+      endcase
+      lane_fails[lane] = fails && reject_enable[lane/4];
+    end
+
+    row_skip = (check_q.active != '0) && ((lane_fails | ~check_q.active) == '1);
+  end
+
+  // Quads whose every covered sample failed, over the rows of one test
+  logic [DS_HALVES-1:0] quad_fails_d;
+  logic [DS_HALVES-1:0] quad_fails_q;
+  logic [DS_HALVES-1:0] quad_covered_d;
+  logic [DS_HALVES-1:0] quad_covered_q;
+  logic [DS_HALVES-1:0] quad_rejected;
+  logic [DS_HALVES-1:0] quad_kept;
+  logic                 group_full_d;
+  logic                 group_full_q;
+  logic                 first_row;
+
+  always_comb begin
+    first_row = (check_q.sample == '0);
+    group_full_d = (first_row ? 1'b1 : group_full_q)
+                && ((check_q.active | ~check_q.in_frame) == '1);
+    for (int h = 0; h < DS_HALVES; h++) begin
+      quad_fails_d[h]   = (first_row ? 1'b1 : quad_fails_q[h])
+                       && ((lane_fails[4*h+:4] | ~check_q.active[4*h+:4]) == '1);
+      quad_covered_d[h] = (first_row ? 1'b0 : quad_covered_q[h])
+                       || (check_q.active[4*h+:4] != '0);
+      quad_rejected[h]  = check_q.last && quad_fails_d[h] && quad_covered_d[h];
+      quad_kept[h]      = check_q.last && reject_enable[h] && !quad_fails_d[h]
+                       && quad_covered_d[h];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quad_fails_q   <= '0;
+      quad_covered_q <= '0;
+      group_full_q   <= 1'b0;
+    end else if (check_valid_q) begin
+      quad_fails_q   <= quad_fails_d;
+      quad_covered_q <= quad_covered_d;
+      group_full_q   <= group_full_d;
+    end
+  end
+
+  // ===========================================================================
+  // Update by the row: widening, tightening and NaN
+  // ===========================================================================
+  logic [        31:0] row_low;
+  logic [        31:0] row_high;
+  logic [        31:0] cand_d;
+  logic                joins;
+  logic                completes;
+  logic [        31:0] tight;
+
+  always_comb begin
+    ds_order_t order;
+    logic [31:0] row_value;
+
+    row_low = low;
+    order = ds_depth_order(ds_i.fmt, check_range_q.low, low);
+    if (widen_low && check_range_q.any && order.less) begin
+      row_low = check_range_q.low;
+    end
+
+    row_high = high;
+    order = ds_depth_order(ds_i.fmt, high, check_range_q.high);
+    if (widen_high && check_range_q.any && order.less) begin
+      row_high = check_range_q.high;
+    end
+
+    // Candidate: highest new depth under LESS, lowest under GREATER
+    row_value = track_high ? check_range_q.high : check_range_q.low;
+    cand_d = cand_q[slot];
+    if (track_high) begin
+      order = ds_depth_order(ds_i.fmt, cand_q[slot], row_value);
+    end else begin
+      order = ds_depth_order(ds_i.fmt, row_value, cand_q[slot]);
+    end
+    if (check_range_q.any && (!cand_valid_q[slot] || order.less)) begin
+      cand_d = row_value;
+    end
+
+    joins     = track_on && check_q.last && group_full_d && !covered_q[slot][check_q.group];
+    completes = joins && ((count_q[slot] + 1'b1) == target_q[slot]);
+
+    tight = track_high ? row_high : row_low;
+    if (track_high) begin
+      order = ds_depth_order(ds_i.fmt, cand_d, row_high);
+    end else begin
+      order = ds_depth_order(ds_i.fmt, row_low, cand_d);
+    end
+    if (order.less) begin
+      tight = cand_d;
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Bound registers
+  // ===========================================================================
+  logic row_update;
+  logic load_update;
+
+  assign row_update  = check_valid_q && known;
+  assign load_update = merge_valid_q && !poisoned_q[merge_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q      <= '0;
+      poisoned_q   <= '0;
+      low_q        <= '0;
+      high_q       <= '0;
+      cand_valid_q <= '0;
+      cand_q       <= '0;
+      covered_q    <= '0;
+      count_q      <= '0;
+      target_q     <= '0;
+    end else begin
+      // Rows of a tile in test order
+      if (row_update) begin
+        low_q[slot]  <= row_low;
+        high_q[slot] <= row_high;
+        if (depth_writes && check_nan_q) begin
+          known_q[slot]    <= 1'b0;
+          poisoned_q[slot] <= 1'b1;
+        end
+        if (track_on) begin
+          cand_q[slot]       <= cand_d;
+          cand_valid_q[slot] <= cand_valid_q[slot] || check_range_q.any;
+        end
+        if (completes) begin
+          if (track_high) begin
+            high_q[slot] <= tight;
+          end else begin
+            low_q[slot] <= tight;
+          end
+          covered_q[slot]    <= '0;
+          count_q[slot]      <= '0;
+          cand_valid_q[slot] <= 1'b0;
+        end else if (joins) begin
+          covered_q[slot][check_q.group] <= 1'b1;
+          count_q[slot]                  <= count_q[slot] + 1'b1;
+        end
+      end
+
+      // Depth values written by a load job
+      if (load_update) begin
+        if (merge_nan_q) begin
+          known_q[merge_slot_q]    <= 1'b0;
+          poisoned_q[merge_slot_q] <= 1'b1;
+        end else if (!known_q[merge_slot_q]) begin
+          known_q[merge_slot_q] <= 1'b1;
+          low_q[merge_slot_q]   <= merge_range_q.low;
+          high_q[merge_slot_q]  <= merge_range_q.high;
+        end else begin
+          low_q[merge_slot_q]  <= merged.low;
+          high_q[merge_slot_q] <= merged.high;
+        end
+      end
+
+      // A new load job starts its tile with unknown bounds
+      if (job_valid_i) begin
+        known_q[job_i.slot]      <= 1'b0;
+        poisoned_q[job_i.slot]   <= 1'b0;
+        cand_valid_q[job_i.slot] <= 1'b0;
+        covered_q[job_i.slot]    <= '0;
+        count_q[job_i.slot]      <= '0;
+      end
+      if (job_valid_q) begin
+        target_q[job_q.slot] <= job_target;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output rows
+  // ===========================================================================
+  logic         out_valid_q;
+  ds_row_ctrl_t out_q;
+  row_data_t    out_value_q;
+  logic         out_skip_q;
+  logic [1:0]   rejects_q;
+  logic [1:0]   kept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_skip_q  <= 1'b0;
+      rejects_q   <= '0;
+      kept_q      <= '0;
+    end else begin
+      out_valid_q <= check_valid_q;
+      out_skip_q  <= check_valid_q && row_skip;
+      rejects_q   <= check_valid_q ? 2'($countones(quad_rejected)) : 2'd0;
+      kept_q      <= check_valid_q ? 2'($countones(quad_kept)) : 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_q       <= check_q;
+    out_value_q <= check_value_q;
+  end
+
+  assign row_valid_o = out_valid_q;
+  assign row_o       = out_q;
+  assign value_o     = out_value_q;
+  assign row_skip_o  = out_skip_q;
+  assign rejects_o   = rejects_q;
+  assign kept_o      = kept_q;
+
+  // Only the depth, stencil and frame fields of the descriptor are read
+  logic unused_inputs;
+  assign unused_inputs = ^{ds_i, part_i, load_wr_i.addr, job_q, merged.any};
+
+  // ===========================================================================
+  // Checks and cover points
+  // ===========================================================================
+  // A tile's rows and its load writes never meet, and a job never starts on a
+  // tile whose rows are still in this stage
+  `TPZ_ASSERT(a_bounds_load_or_rows,
+              row_update && load_update |-> slot != merge_slot_q)
+  `TPZ_ASSERT(a_bounds_job_or_load,
+              job_valid_i && load_update |-> job_i.slot != merge_slot_q)
+  `TPZ_ASSERT(a_bounds_job_or_rows,
+              job_valid_i && check_valid_q |-> job_i.slot != slot)
+  `TPZ_ASSERT(a_bounds_count_range,
+              row_update && track_on |-> (count_q[slot] < target_q[slot]) || (target_q[slot] == '0))
+  `TPZ_ASSERT(a_bounds_known_ordered, row_update |-> !high_below_low)
+  `TPZ_ASSERT(a_bounds_skip_rejects_only_early, out_skip_q |-> early_i)
+  `TPZ_ASSERT_KNOWN(a_bounds_out_known, out_skip_q, out_valid_q)
+
+  `TPZ_COVER(c_bounds_quad_rejected, check_valid_q && (quad_rejected != '0))
+  `TPZ_COVER(c_bounds_quad_kept, check_valid_q && (quad_kept != '0))
+  `TPZ_COVER(c_bounds_tightened, row_update && completes)
+
+endmodule
