@@ -607,3 +607,66 @@ twenty-eight that are not listed held.
        partial render starts, and a cancelled fence reaches neither. Section
        5.4 and the register table now say so.
      - No test reaches the cancel window.
+
+5 Review of the per-tile depth bounds
+=====================================
+
+The per-tile depth bounds of section 6.4 were reviewed from their
+specification alone. No case was found in which rejection changes the image.
+The findings concern the exactness of ``DEPTH_REJECTS`` and are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - D-1
+     - An 8x8 tile is cleared to 1.0 under CMP_LESS. A full layer at 0.5
+       tightens ``max`` to 0.5, the left half at 0.7 is rejected, and full
+       layers at 0.3 and 0.4 follow. Whether the rejected quads raise the
+       candidate and join the set was not stated, and the two readings give
+       8 or 24 rejected quads.
+     - low
+     - A rejected quad leaves the candidate and the set unchanged, and a
+       group joins only from a test without a rejected quad. The RTL and
+       section 6.4 now follow this rule, which tightens more.
+     - The tightening phase of the depth unit test, in both builds and each
+       depth format, checks 24 (Base) and 48 (Wide) rejections against the
+       rule and the model (``make test``).
+   * - D-2
+     - A tile drawn in two renders because a fence fell between its
+       primitives is reloaded, which restarts its bounds, so the count
+       depends on the fence points, and those depend on memory timing. A
+       pass aborted by an error counts up to the abort.
+     - low
+     - Section 6.4 states that the count is exact given the fence points,
+       that a test must take them from ``FENCE_LOG`` before the log fills,
+       and that the count of an aborted pass is not defined.
+     - No top-level test compares the count across a flush yet.
+   * - D-3
+     - At the frame edge, lanes outside the frame could carry stale data
+       from the staging RAM into the bounds at a load. A D24S8 pass with a
+       don't-care depth load and a stencil load writes whole words, which
+       read as known depth.
+     - low
+     - Only depth-part writes to samples inside the frame widen the bounds,
+       and a don't-care depth part leaves them unknown. The RTL takes a lane
+       only when its write mask covers the depth part. A load writes no lane
+       outside the frame, and a clear writes the clear value there.
+     - The edge-tile phases of the depth unit test load only in-frame lanes
+       (``make test``). No test has a don't-care depth load with a stencil
+       load.
+   * - D-4
+     - ``DEPTH_REJECTS`` had no rule for overflow, or for a clear in the
+       clock of a rejection.
+     - low
+     - The counter wraps modulo 2^32, and a clear in the clock of a
+       rejection leaves zero, as for the other counters.
+     - The register unit test checks the counter with the others after
+       events and after a clear (``make test``). No test clears it in the
+       clock of a rejection.

@@ -275,7 +275,8 @@ Offset   Name               Access  Contents
                                     A fence is logged when N is taken, and a cancelled
                                     fence is never logged (section 5.4).
 0x12C    FENCE_COUNT        RO      [4:0] fences in the log, at most 16
-0x130    DEPTH_REJECTS      RO      quads rejected on the per-tile depth bounds (section 6.4)
+0x130    DEPTH_REJECTS      RO      quads rejected on the per-tile depth bounds, wrapping
+                                    (section 6.4)
 0x400    descriptor         RW      staging registers, section 2.8
 =======  =================  ======  ==========================================================
 

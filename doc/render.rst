@@ -144,12 +144,13 @@ values as binary32 numbers, with subnormals taken as zero and ``-0`` equal to
 rejects nothing.
 
 The bounds are set by the tile's load job. When the job is accepted the
-bounds become unknown. Every depth value that the job then writes into the
-slot, from a clear or from memory, widens them, and the first one makes them
-known with ``min = max`` equal to that value. The depth value is bits 15:0 of
-D16, bits 23:0 of D24S8 and bits 31:0 of D32F, and only writes of the depth
-part count. The bounds after the load are therefore those listed in the table
-below.
+bounds become unknown. Every depth value that the job then writes into a
+sample inside the frame, from a clear or from memory, widens them, and the
+first one makes them known with ``min = max`` equal to that value. The depth
+value is bits 15:0 of D16, bits 23:0 of D24S8 and bits 31:0 of D32F. Only
+writes of the depth part count, so a depth part under a don't-care load leaves
+the bounds unknown whatever the job writes into the stencil part. The bounds
+after the load are therefore those listed in the table below.
 
 =====================================  =========================================================
 Depth load of the tile                 Bounds after the load
@@ -251,15 +252,21 @@ writes only lower (raise) it.
 Each tile keeps a set of covered quad groups and a candidate ``c``, which are
 both empty when the load job is accepted. Under the functions above:
 
-- every covered sample of every row raises ``c`` to its ``z`` when ``z > c``
-  (CMP_LESS, CMP_LEQUAL) or lowers it when ``z < c`` (CMP_GREATER,
-  CMP_GEQUAL), and an empty ``c`` takes the first ``z``;
-- a quad group joins the set after the last row of a test of it in which
-  every sample of every pixel of the group inside the frame was covered,
-  whatever the outcome of the test, and after that row has updated ``c``;
+- after the last row of a test, every covered sample of each of its quads
+  that is not rejected raises ``c`` to its ``z`` when ``z > c`` (CMP_LESS,
+  CMP_LEQUAL) or lowers it when ``z < c`` (CMP_GREATER, CMP_GEQUAL), and an
+  empty ``c`` takes the first ``z``;
+- the quad group then joins the set when no quad of the test was rejected
+  and every sample of every pixel of the group inside the frame was covered,
+  whatever the outcome of the per-sample test;
 - when that makes the set hold every quad group of the tile with a pixel
   inside the frame, ``max`` becomes ``c`` if ``c < max`` (or ``min``
   becomes ``c`` if ``c > min``), and the set and ``c`` are emptied.
+
+A rejected quad leaves ``c`` and the set unchanged, because the values under
+it are bounded by ``max`` (``min``) and not by its own depth. A quad that is
+not rejected counts with every covered sample, including the samples of rows
+that were skipped.
 
 A tile whose in-frame part is ``w`` by ``h`` pixels has ``ceil(w/2) *
 ceil(h/2)`` quad groups in the Base build and ``ceil(w/4) * ceil(h/2)`` in
@@ -270,10 +277,16 @@ bounds of its tile are then only widened.
 Counter
 ~~~~~~~
 
-``DEPTH_REJECTS`` counts the quads rejected on the bounds. The rules above
-fix, for a given pass, the bounds against which every row is checked, so the
-count is exact and does not depend on memory or shader timing. It is cleared
-with the other counters by ``CTRL[1]``.
+``DEPTH_REJECTS`` counts the quads rejected on the bounds, modulo 2^32. The
+rules above fix the bounds against which every row is checked, given the
+renders in which each tile is drawn. The count is therefore exact for a pass
+whose fence points are known, and it does not depend on memory or shader
+timing otherwise. Because every render reloads its tiles, the fence points
+change the count, so a test that compares it with a model must take every
+fence of the pass from ``FENCE_LOG`` and read the log before it fills. The
+count of a pass that is aborted by an error is not defined. ``CTRL[1]``
+clears the counter with the others, and a clear in the clock of a rejection
+leaves zero.
 
 6.5 Ordering Buffer
 ===================

@@ -214,11 +214,14 @@ module tpz_depth_bounds
   ds_row_ctrl_t                          check_q;
   row_data_t                             check_value_q;
   ds_range_t                             check_range_q;
+  ds_range_t    [DS_HALVES-1:0]          check_half_q;
   logic                                  check_nan_q;
 
   ds_range_t                             row_range;
+  ds_range_t    [DS_HALVES-1:0]          half_range;
   logic                                  row_nan;
 
+  // Per quad, then over the row
   always_comb begin
     ds_range_t [LANES-1:0] leaf;
     row_nan = 1'b0;
@@ -228,12 +231,18 @@ module tpz_depth_bounds
       leaf[lane].high = value_i[lane];
       row_nan |= row_i.active[lane] && ds_is_nan(ds_i.fmt, value_i[lane]);
     end
-    for (int step = 1; step < LANES; step *= 2) begin
+    for (int step = 1; step < 4; step *= 2) begin
       for (int lane = 0; lane + step < LANES; lane += 2 * step) begin
         leaf[lane] = ds_range_merge(ds_i.fmt, leaf[lane], leaf[lane+step]);
       end
     end
-    row_range = leaf[0];
+    for (int h = 0; h < DS_HALVES; h++) begin
+      half_range[h] = leaf[4*h];
+    end
+    row_range = half_range[0];
+    for (int h = 1; h < DS_HALVES; h++) begin
+      row_range = ds_range_merge(ds_i.fmt, row_range, half_range[h]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,6 +257,7 @@ module tpz_depth_bounds
     check_q       <= row_i;
     check_value_q <= value_i;
     check_range_q <= row_range;
+    check_half_q  <= half_range;
     check_nan_q   <= row_nan;
   end
 
@@ -315,6 +325,8 @@ module tpz_depth_bounds
   logic                 group_full_d;
   logic                 group_full_q;
   logic                 first_row;
+  ds_range_t [DS_HALVES-1:0] visit_range_d;
+  ds_range_t [DS_HALVES-1:0] visit_range_q;
 
   always_comb begin
     first_row = (check_q.sample == '0);
@@ -326,6 +338,8 @@ module tpz_depth_bounds
       quad_covered_d[h] = (first_row ? 1'b0 : quad_covered_q[h])
                        || (check_q.active[4*h+:4] != '0);
       quad_rejected[h]  = check_q.last && quad_fails_d[h] && quad_covered_d[h];
+      visit_range_d[h]  = first_row ? check_half_q[h]
+                                    : ds_range_merge(ds_i.fmt, visit_range_q[h], check_half_q[h]);
       quad_kept[h]      = check_q.last && reject_enable[h] && !quad_fails_d[h]
                        && quad_covered_d[h];
     end
@@ -343,6 +357,12 @@ module tpz_depth_bounds
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (check_valid_q) begin
+      visit_range_q <= visit_range_d;
+    end
+  end
+
   // ===========================================================================
   // Update by the row: widening, tightening and NaN
   // ===========================================================================
@@ -352,6 +372,7 @@ module tpz_depth_bounds
   logic                joins;
   logic                completes;
   logic [        31:0] tight;
+  ds_range_t           kept_range;
 
   always_comb begin
     ds_order_t order;
@@ -369,19 +390,29 @@ module tpz_depth_bounds
       row_high = check_range_q.high;
     end
 
-    // Candidate: highest new depth under LESS, lowest under GREATER
-    row_value = track_high ? check_range_q.high : check_range_q.low;
+    // Candidate at the end of a test: highest new depth of its quads that
+    // were not rejected under LESS, lowest under GREATER
+    kept_range.any  = 1'b0;
+    kept_range.low  = '0;
+    kept_range.high = '0;
+    for (int h = 0; h < DS_HALVES; h++) begin
+      if (!quad_rejected[h]) begin
+        kept_range = ds_range_merge(ds_i.fmt, kept_range, visit_range_d[h]);
+      end
+    end
+    row_value = track_high ? kept_range.high : kept_range.low;
     cand_d = cand_q[slot];
     if (track_high) begin
       order = ds_depth_order(ds_i.fmt, cand_q[slot], row_value);
     end else begin
       order = ds_depth_order(ds_i.fmt, row_value, cand_q[slot]);
     end
-    if (check_range_q.any && (!cand_valid_q[slot] || order.less)) begin
+    if (check_q.last && kept_range.any && (!cand_valid_q[slot] || order.less)) begin
       cand_d = row_value;
     end
 
-    joins     = track_on && check_q.last && group_full_d && !covered_q[slot][check_q.group];
+    joins     = track_on && check_q.last && group_full_d && (quad_rejected == '0)
+             && !covered_q[slot][check_q.group];
     completes = joins && ((count_q[slot] + 1'b1) == target_q[slot]);
 
     tight = track_high ? row_high : row_low;
@@ -426,9 +457,9 @@ module tpz_depth_bounds
           known_q[slot]    <= 1'b0;
           poisoned_q[slot] <= 1'b1;
         end
-        if (track_on) begin
+        if (track_on && check_q.last) begin
           cand_q[slot]       <= cand_d;
-          cand_valid_q[slot] <= cand_valid_q[slot] || check_range_q.any;
+          cand_valid_q[slot] <= cand_valid_q[slot] || kept_range.any;
         end
         if (completes) begin
           if (track_high) begin

@@ -626,8 +626,10 @@ module tb_depth;
   function automatic int bounds_beat(int slot, int group, beat_cov_t cov,
                                      depth_plane_t plane[HALVES], bit back_face[HALVES],
                                      int qx[HALVES], int qy[HALVES]);
-    bit quad_fails[HALVES], quad_covered[HALVES], full, writes, track, track_high;
+    bit quad_fails[HALVES], quad_covered[HALVES], full, writes, track, track_high, any_rejected;
+    bit [31:0] visit_z[HALVES][$];
     int rejected;
+    any_rejected = 0;
     cmp_func_e func;
     func       = desc.ds.depth_func;
     writes     = desc.ds.depth_test && has_depth(desc.ds.fmt) && desc.ds.depth_write;
@@ -679,17 +681,32 @@ module tb_depth;
               && depth_cmp(z, bounds[slot].high) > 0) begin
             bounds[slot].high = z;
           end
-          if (track) begin
-            if (!bounds[slot].cand_valid
-                || (track_high ? depth_cmp(z, bounds[slot].cand) > 0
-                               : depth_cmp(z, bounds[slot].cand) < 0)) begin
-              bounds[slot].cand = z;
-            end
-            bounds[slot].cand_valid = 1;
-          end
+          if (track) visit_z[h].push_back(z);
         end
       end
-      if (s == samples - 1 && track && full && !bounds[slot].covered[group]) begin
+      if (s != samples - 1) begin
+        if (poison) begin
+          bounds[slot].known  = 0;
+          bounds[slot].target = -1;
+        end
+        continue;
+      end
+      // End of the test: the quads that were not rejected raise the candidate
+      for (int h = 0; h < HALVES; h++) begin
+        if (quad_fails[h] && quad_covered[h]) begin
+          any_rejected = 1;
+          continue;
+        end
+        foreach (visit_z[h][i]) begin
+          if (!bounds[slot].cand_valid
+              || (track_high ? depth_cmp(visit_z[h][i], bounds[slot].cand) > 0
+                             : depth_cmp(visit_z[h][i], bounds[slot].cand) < 0)) begin
+            bounds[slot].cand = visit_z[h][i];
+          end
+          bounds[slot].cand_valid = 1;
+        end
+      end
+      if (track && full && !any_rejected && !bounds[slot].covered[group]) begin
         bounds[slot].covered[group] = 1;
         bounds[slot].count++;
         if (bounds[slot].count == bounds[slot].target) begin
@@ -904,6 +921,53 @@ module tb_depth;
       failed++;
       $display("FAIL bounds phase %s %s: %0d quads rejected, %0d expected", fmt.name(),
                func.name(), seen, rejects_expected);
+    end
+    forget_bounds();
+  endtask
+
+  // Tightening after rejected quads: a full layer at 0.5, the left half at
+  // 0.7 (rejected), a full layer at 0.3 and a full layer at 0.4, which the
+  // bounds reject only when the rejected quads were left out of the candidate
+  task automatic tighten_phase(ds_fmt_e fmt);
+    int groups, slot;
+    int unsigned start;
+    bit [31:0] layer_z[4];
+    configure(fmt, 0, 0);
+    desc.ds.depth_test   = 1'b1;
+    desc.ds.depth_write  = 1'b1;
+    desc.ds.depth_func   = CMP_LESS;
+    desc.ds.stencil_test = 1'b0;
+    desc.width           = FRAME_W'(64);
+    desc.height          = FRAME_W'(48);
+    part.num_slots       = 3'd4;
+    part.att_slices[MAX_TARGETS] = SLICE_CNT_W'(2);
+    ready_percent = 100;
+    valid_percent = 100;
+    fill_memory();
+    groups = (TILE_W * TILE_H) / (4 * HALVES);
+    slot   = $urandom_range(0, 3);
+    start  = rejects_seen;
+    rejects_expected = 0;
+    layer_z = '{32'h3f00_0000, 32'h3f33_3333, 32'h3e99_999a, 32'h3ecc_cccd};
+    load_tile(slot, 2, 1, 1'b1, (fmt == DS_D32F) ? 32'h3f80_0000 : (fmt == DS_D16) ? 32'hffff
+              : 32'hff_ffff, 0);
+    for (int layer = 0; layer < 4; layer++) begin
+      for (int group = 0; group < groups; group++) begin
+        // Left half of the tile only for the second layer
+        if (layer == 1 && (group % (TILE_W / (2 * HALVES))) >= TILE_W / (4 * HALVES)) continue;
+        bounds_quad(slot, group, 32, 16, layer_z[layer], 32'h0, 1'b1);
+      end
+    end
+    tile_end_beat(slot, 0);
+    wait_drained();
+    compare_memory();
+    if (rejects_seen - start == rejects_expected
+        && rejects_expected == (groups / 2 + groups) * HALVES) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL tightening after rejected quads: %0d rejected, model %0d, rule %0d",
+               rejects_seen - start, rejects_expected, (groups / 2 + groups) * HALVES);
     end
     forget_bounds();
   endtask
@@ -1220,6 +1284,7 @@ module tb_depth;
           $display("FAIL bounds rejected quads whose depth failure writes stencil");
         end
       end
+      for (int f = 0; f < 3; f++) tighten_phase(depth_formats[f]);
       if (occluded == 0) begin
         failed++;
         $display("FAIL no quad rejected behind the near layers");
