@@ -49,6 +49,7 @@ module tpz_depth_rmw
   row_data_t             r3_mask_q;
 
   row_data_t             stored;
+  logic                  row_writes;
   row_data_t             new_data;
   row_data_t             write_mask;
   logic      [LANES-1:0] pass;
@@ -73,7 +74,7 @@ module tpz_depth_rmw
       r1_valid_q <= r0_valid_q;
       r2_valid_q <= r1_valid_q;
       r3_valid_q <= r2_valid_q;
-      r3_write_q <= r2_valid_q && (|write_mask);
+      r3_write_q <= row_writes;
       r4_write_q <= r3_write_q;
       r5_write_q <= r4_write_q;
     end
@@ -212,6 +213,13 @@ module tpz_depth_rmw
     end
   end
 
+  // A tested row is written whatever its compares give, with the lanes that
+  // keep their value masked off. This keeps the wide compares off the write
+  // enable and the forwarding select, and a forwarded row that wrote nothing
+  // still holds the current words of every lane.
+  assign row_writes = r2_valid_q && (|r2_ctrl_q.active) && !r2_skip_q
+                   && (depth_writes || stencil_on);
+
   always_ff @(posedge clk_i) begin
     r3_ctrl_q      <= r2_ctrl_q;
     r3_pass_q      <= pass;
@@ -248,7 +256,8 @@ module tpz_depth_rmw
   `TPZ_ASSERT(a_rmw_write_valid_row, tb_wr_valid_o |-> r3_valid_q)
   `TPZ_ASSERT_KNOWN(a_rmw_read_data_known, tb_rd_data_i,
                     r2_valid_q && (|r2_ctrl_q.active) && !r2_skip_q)
-  `TPZ_ASSERT(a_rmw_skip_no_write, r2_skip_q |-> write_mask == '0)
+  `TPZ_ASSERT(a_rmw_skip_no_write, r2_skip_q |-> write_mask == '0 && !row_writes)
+  `TPZ_ASSERT(a_rmw_mask_in_write, r2_valid_q && (write_mask != '0) |-> row_writes)
   `TPZ_ASSERT_KNOWN(a_rmw_write_known, tb_wr_o, tb_wr_valid_o)
 
 endmodule
