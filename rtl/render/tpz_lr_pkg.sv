@@ -8,11 +8,11 @@ package tpz_lr_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned LR_TABLE_READS = 16;  // table reads in flight
-  localparam int unsigned LR_FOUND_DEPTH = 16;
+  localparam int unsigned LR_TABLE_READS = 32;  // table reads in flight
+  localparam int unsigned LR_FOUND_DEPTH = 32;
   localparam int unsigned LR_LISTS = 4;  // lists fetched in parallel
   localparam int unsigned LR_LIST_W = $clog2(LR_LISTS);
-  localparam int unsigned LR_RING = 32;  // vertex reads in flight
+  localparam int unsigned LR_RING = 64;  // vertex reads in flight
   localparam int unsigned LR_RING_W = $clog2(LR_RING);
   localparam int unsigned CHUNK_BITS = CHUNK_BYTES * 8;
   localparam int unsigned CHUNK_BEATS = CHUNK_BITS / HP_DATA_W;

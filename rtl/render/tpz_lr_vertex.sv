@@ -47,7 +47,7 @@ module tpz_lr_vertex
   // ---------------------------------------------------------------------------
   // Fence filter and ring allocation
   // ---------------------------------------------------------------------------
-  lr_entry_t [  LR_RING-1:0] meta_q;
+  logic      [  LR_RING-1:0] tile_end_q;
   logic      [  LR_RING-1:0] done_q;
   logic      [  LR_RING-1:0] err_q;
   logic      [  LR_RING_W:0] wr_ptr_q;
@@ -202,7 +202,7 @@ module tpz_lr_vertex
   logic                      head_drop;
   logic                      pop;
   logic                      read_q;
-  lr_entry_t                 read_meta_q;
+  lr_entry_t                 read_meta;
   logic         [SKID_W-1:0] skid_count;
   logic                      skid_valid;
   logic                      skid_ready;
@@ -212,7 +212,7 @@ module tpz_lr_vertex
   vertex_rec_t               record;
 
   assign head_done = !ring_empty && done_q[rd_index];
-  assign head_drop = head_done && err_q[rd_index] && !meta_q[rd_index].tile_end;
+  assign head_drop = head_done && err_q[rd_index] && !tile_end_q[rd_index];
   assign ram_rd_en = head_done && !head_drop
                   && ((SKID_W + 1)'(skid_count) + (SKID_W + 1)'(read_q) < (SKID_W + 1)'(SKID));
   assign pop = ram_rd_en || head_drop;
@@ -225,22 +225,32 @@ module tpz_lr_vertex
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ram_rd_en) begin
-      read_meta_q <= meta_q[rd_index];
-    end
-  end
+  // Entries are read with their records, a clock after the read
+  tpz_ram_1r1w #(
+      .WIDTH($bits(lr_entry_t)),
+      .DEPTH(LR_RING)
+  ) u_entries (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(rd_index),
+      .rd_data_o(read_meta),
+      .wr_en_i  (alloc),
+      .wr_addr_i(wr_index),
+      .wr_data_i(entry_i),
+      .wr_mask_i('1)
+  );
 
   assign record = vertex_rec_t'(ram_rd_data);
 
   always_comb begin
     skid_in          = '0;
-    skid_in.tile_end = read_meta_q.tile_end;
-    skid_in.tile_x   = read_meta_q.tile_x;
-    skid_in.tile_y   = read_meta_q.tile_y;
-    if (!read_meta_q.tile_end) begin
-      skid_in.seq  = read_meta_q.seq;
-      skid_in.attr = {read_meta_q.rec, 5'b0};
+    skid_in.tile_end = read_meta.tile_end;
+    skid_in.tile_x   = read_meta.tile_x;
+    skid_in.tile_y   = read_meta.tile_y;
+    if (!read_meta.tile_end) begin
+      skid_in.seq  = read_meta.seq;
+      skid_in.attr = {read_meta.rec, 5'b0};
       for (int i = 0; i < 3; i++) begin
         skid_in.v[i].x = $signed(record.xy[i][0]);
         skid_in.v[i].y = $signed(record.xy[i][1]);
@@ -301,15 +311,17 @@ module tpz_lr_vertex
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      done_q   <= '0;
-      err_q    <= '0;
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      tile_end_q <= '0;
+      done_q     <= '0;
+      err_q      <= '0;
     end else begin
       if (alloc) begin
-        wr_ptr_q         <= wr_ptr_q + 1'b1;
-        done_q[wr_index] <= entry_i.tile_end;
-        err_q[wr_index]  <= 1'b0;
+        wr_ptr_q             <= wr_ptr_q + 1'b1;
+        tile_end_q[wr_index] <= entry_i.tile_end;
+        done_q[wr_index]     <= entry_i.tile_end;
+        err_q[wr_index]      <= 1'b0;
       end
       if (rsp_done) begin
         done_q[rsp_head.index] <= 1'b1;
@@ -318,12 +330,6 @@ module tpz_lr_vertex
       if (pop) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      meta_q[wr_index] <= entry_i;
     end
   end
 
