@@ -59,10 +59,10 @@ the next render starts only after they are all in (section 5.1).
 
 The list reader scans the tile table of ``render_ctx`` in increasing tile
 index. It reads the first 16 bytes of each entry (epoch, head and tail chunk,
-first sequence number and tail offset), with 16 table reads in flight. A tile
+first sequence number and tail offset), with 32 table reads in flight. A tile
 is visited in a final render whatever its entry holds, and in a partial
 render only when the entry's epoch is current and its first sequence number
-is below ``fence_seq``. Up to 16 visited tiles wait for their slot grant.
+is below ``fence_seq``. Up to 32 visited tiles wait for their slot grant.
 
 Four lists are fetched in parallel, each with two chunk buffers, so a tile's
 lists are read ahead of its ``go``. A chunk is read as one 64-byte burst, and
@@ -70,7 +70,7 @@ its link is known only when it arrives, so each list advances by one chunk
 per memory round trip. The decoder takes entries one per clock, stops a chunk
 at a 0x00 pad byte, at the payload end or at the tail offset, and in a
 partial render drops entries at or above ``fence_seq``. Each remaining entry
-starts a 32-byte position record read, with 32 records in flight. Chunk
+starts a 32-byte position record read, with 64 records in flight. Chunk
 reads and record reads each use one ID, so they return in issue order. Each
 primitive leaves as a ``raster_prim_t`` with its slot, followed by one
 ``tile_end`` per tile.
@@ -444,16 +444,58 @@ reads, so at a 50-clock shader latency the store bounds the rate. At a
 100-clock latency the slot round trip of clear, render, drain and store is
 longer than four render times, so the walk waits for a loaded slot.
 
+A tile shape below 32x32 is taken only when a 32x32 tile does not fit the
+bank, so it needs more than half a bank and the pass has two slots. Such a
+pass also blends more words per pixel. Blend takes one clock per sample and
+32-bit word of every colour target for each quad group (section 6.6), which
+bounds the pass at the peak pixel rate divided by that product. The full-screen
+opaque pass at each smaller shape was measured by ``make rates`` with the
+memory at a 200-cycle latency and the shader at 50 clocks. Target 0 (RGBA8,
+or RGBA16F where noted) is cleared and resolved, and the other targets and a
+D24S8 attachment only add bytes, with don't-care actions. The results are
+listed in the table below.
+
+=======  =====  =======  =========================  ============  ==========  =========
+Build    Tile   Samples  Colour targets             Bound px/clk  px/clk      Of bound
+=======  =====  =======  =========================  ============  ==========  =========
+Base     32x16  4        RGBA8, RGBA16F             0.333         0.099       29.6%
+Base     16x16  4        RGBA8, 2 x RGBA16F         0.200         0.098       48.9%
+Base     16x8   4        4 x RGBA16F                0.125         0.070       56.2%
+Wide     32x16  4        RGBA8, 2 x RGBA16F         0.400         0.196       49.1%
+Wide     16x16  8        RGBA8, 2 x RGBA16F         0.200         0.137       68.6%
+Wide     16x8   8        RGBA8, 3 x RGBA16F, RGBA8  0.125         0.108       86.0%
+Wide     8x8    8        8 x RGBA16F                0.062         0.058       92.3%
+=======  =====  =======  =========================  ============  ==========  =========
+
+The 8x8 shape occurs only in the Wide build, because the Base build holds at
+most 144 bytes per pixel and an 8x8 tile is taken above 256. These passes
+consume one tile per 1,000 to 5,000 clocks, far below what the scan supplies,
+and their rates did not change when the scan went from 16 to 32 table reads
+and vertex fetch from 32 to 64 record reads. With two slots the store and
+clear of one tile overlap only the render of the other (section 6.1), and
+the passes with the fewest blend clocks per pixel fall furthest below the
+bound. Where the remaining clocks go was not analysed further.
+
+A scene of 16,384 triangles of one quad each, two in every quad of a 256x128
+frame, renders at 0.123 triangles per clock in both builds (``make rates``).
+Each 32x32 tile holds 512 entries, about 17 chunks, and a list advances by one
+chunk per memory round trip, so the list bounds this scene. Vertex fetch with
+32 records in flight gave 0.119 triangles per clock, and 64 and 128 records
+both gave 0.123.
+
 6.10 Limits of This Release
 ===========================
 
-The RTL of this release differs from this chapter in the points listed
-below.
+The RTL of this release follows this chapter. The limits of this release
+that were found by measurement or by its design figures are listed below.
 
-- The scan keeps 16 table reads in flight, which allows about 0.08 tiles per
-  clock at a 200-cycle latency. Tiles that render in fewer than about 12
-  clocks (8x8 tiles in the Wide build) are then bounded by the scan. This
-  figure is derived from the queue sizes and has not been measured.
-- Vertex fetch keeps 32 record reads in flight, which allows about 0.16
-  primitives per clock at a 200-cycle latency. This figure is derived from
-  the queue sizes and has not been measured.
+- A tile of many small primitives is bounded by its list, which advances by
+  one chunk per memory round trip. One-quad triangles render at 0.123
+  triangles per clock (``make rates``).
+- Full-screen passes in tiles smaller than 32x32 reach 29.6% to 92.3% of
+  their blend bound (section 6.9, ``make rates``).
+- The scan passes over tile-table entries at up to 32 per memory round trip,
+  about 0.15 per clock at a 200-cycle latency, so a partial render that
+  visits few tiles of a 1920x1080 frame in 32x32 tiles spends about 13,000
+  clocks in the scan. This figure is derived from the queue sizes and has
+  not been measured.

@@ -19,6 +19,16 @@ SCENES = {
     "rate_bin_abab":       ("bin",    0.90, "A B A B"),
     "rate_bin_abcabc":     ("bin",    0.90, "A B C A B C"),
     "rate_bin_scattered":  ("bin",    None, "scattered tiles, design limit 0.25 to 0.33"),
+    # Tile shapes below 32x32 take more bytes per pixel, and the blend cost of
+    # those bytes bounds them, so they are recorded against that bound
+    "rate_shape_base_32x16": ("shape", None, "32x16 tiles, recorded only"),
+    "rate_shape_base_16x16": ("shape", None, "16x16 tiles, recorded only"),
+    "rate_shape_base_16x8":  ("shape", None, "16x8 tiles, recorded only"),
+    "rate_shape_wide_32x16": ("shape", None, "32x16 tiles, recorded only"),
+    "rate_shape_wide_16x16": ("shape", None, "16x16 tiles, recorded only"),
+    "rate_shape_wide_16x8":  ("shape", None, "16x8 tiles, recorded only"),
+    "rate_shape_wide_8x8":   ("shape", None, "8x8 tiles, recorded only"),
+    "rate_one_quad":         ("prims", None, "one-quad triangles, recorded only"),
 }
 
 BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (\d+) marker (-?\d+) "
@@ -100,11 +110,32 @@ def measure(kind, build, scene_dir):
         raise NotMeasured("no render window of pass 0")
     _, pixels, quads, beats, first, last, write, _ = records[0]
     width, height = first_pass["frame"]
+    # With several samples a pixel on the shared edge is shaded by both
+    # triangles, so the shape scenes count the frame's pixels
+    if kind == "shape" and pixels >= width * height:
+        pixels = width * height
     if pixels != width * height:
         raise NotMeasured("%d pixels shaded of %d" % (pixels, width * height))
     if write < first:
         raise NotMeasured("no render-target write after the first quad")
     clocks = write - first + 1
+    if kind == "prims":
+        triangles = len(first_pass["triangles"])
+        if quads != triangles:
+            raise NotMeasured("%d quads for %d one-quad triangles" % (quads, triangles))
+        rate = triangles / clocks
+        return rate, "%.3f tri/clk (%d triangles in %d clocks, %.3f px/clk)" % (
+            rate, triangles, clocks, pixels / clocks)
+    if kind == "shape":
+        # Blend takes a clock per sample and 32-bit word of every target for
+        # each quad group (render chapter, section 6.6)
+        surfaces = spec["surfaces"]
+        words = sum(2 if surfaces[t["surface"]]["format"].upper() == "RGBA16F" else 1
+                    for t in first_pass["targets"])
+        bound = PEAK_PIXELS[build] / (first_pass.get("samples", 1) * words)
+        rate = pixels / clocks / bound
+        return rate, "%.1f%% of the blend bound of %.3f px/clk (%.3f px/clk, %d px in %d clocks)" % (
+            100 * rate, bound, pixels / clocks, pixels, clocks)
     rate = pixels / clocks / PEAK_PIXELS[build]
     return rate, "%.1f%% of peak (%.3f px/clk, %d px in %d clocks, %d quads in %d issue beats, " \
         "last quad %d clocks before the last write)" % (100 * rate, pixels / clocks, pixels, clocks, quads,

@@ -90,12 +90,19 @@ all=0
 
 if [ ${#scenes[@]} -eq 0 ]; then
   scenes=(rate_backend rate_backend_lat100 rate_bin_mesh rate_bin_overdraw rate_bin_abab
-    rate_bin_abcabc rate_bin_scattered)
+    rate_bin_abcabc rate_bin_scattered rate_one_quad
+    rate_shape_base_32x16 rate_shape_base_16x16 rate_shape_base_16x8
+    rate_shape_wide_32x16 rate_shape_wide_16x16 rate_shape_wide_16x8 rate_shape_wide_8x8)
 fi
 
 runs=()
 for build in "${builds[@]}"; do
   for scene in "${scenes[@]}"; do
+    # A tile-shape scene runs only in the build whose bank selects its shape
+    case $scene in
+      rate_shape_base_*) [ "$build" = base ] || continue ;;
+      rate_shape_wide_*) [ "$build" = wide ] || continue ;;
+    esac
     echo "rates: $scene $build"
     bash "$root/dv/run_scene.sh" --sim "$sim" --build "$build" "$scene" > "$logs/$scene.$build.log" 2>&1
     runs+=("$scene:$build")
