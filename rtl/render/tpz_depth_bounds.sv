@@ -7,29 +7,29 @@ module tpz_depth_bounds
   import tpz_pkg::*;
   import tpz_depth_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  ds_desc_t                             ds_i,
-    input  logic                                 early_i,
-    input  logic         [    FRAME_W-1:0]       width_i,
-    input  logic         [    FRAME_W-1:0]       height_i,
-    input  partition_t                           part_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  ds_desc_t                         ds_i,
+    input  logic                             early_i,
+    input  logic         [FRAME_W-1:0]       width_i,
+    input  logic         [FRAME_W-1:0]       height_i,
+    input  partition_t                       part_i,
     // Load jobs and their tile-buffer writes
-    input  logic                                 job_valid_i,
-    input  tile_job_t                            job_i,
-    input  logic                                 load_wr_valid_i,
-    input  tb_wr_t                               load_wr_i,
+    input  logic                             job_valid_i,
+    input  tile_job_t                        job_i,
+    input  logic                             load_wr_valid_i,
+    input  tb_wr_t                           load_wr_i,
     // Rows in test order with their new depth
-    input  logic                                 row_valid_i,
-    input  ds_row_ctrl_t                         row_i,
-    input  logic         [      LANES-1:0][31:0] value_i,
+    input  logic                             row_valid_i,
+    input  ds_row_ctrl_t                     row_i,
+    input  logic         [  LANES-1:0][31:0] value_i,
     // The same rows two clocks later
-    output logic                                 row_valid_o,
-    output ds_row_ctrl_t                         row_o,
-    output logic         [      LANES-1:0][31:0] value_o,
-    output logic                                 row_skip_o,
-    output logic         [              1:0]     rejects_o,
-    output logic         [              1:0]     kept_o
+    output logic                             row_valid_o,
+    output ds_row_ctrl_t                     row_o,
+    output logic         [  LANES-1:0][31:0] value_o,
+    output logic                             row_skip_o,
+    output logic         [        1:0]       rejects_o,
+    output logic         [        1:0]       kept_o
 );
 
   typedef logic [LANES-1:0][31:0] row_data_t;
@@ -48,9 +48,9 @@ module tpz_depth_bounds
   logic [DS_HALVES-1:0] stencil_keeps;
 
   always_comb begin
-    depth_on     = ds_i.depth_test && ds_has_depth(ds_i.fmt);
+    depth_on = ds_i.depth_test && ds_has_depth(ds_i.fmt);
     depth_writes = depth_on && ds_i.depth_write;
-    stencil_on   = ds_i.stencil_test && ds_has_stencil(ds_i.fmt);
+    stencil_on = ds_i.stencil_test && ds_has_stencil(ds_i.fmt);
     func_decides = !(ds_i.depth_func inside {CMP_NEVER, CMP_ALWAYS});
     widen_low    = depth_writes
                 && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
@@ -58,49 +58,49 @@ module tpz_depth_bounds
                 && (ds_i.depth_func inside {CMP_GREATER, CMP_GEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
     track_on     = depth_writes && !stencil_on
                 && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL});
-    track_high   = ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL};
+    track_high = ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL};
   end
 
   // ===========================================================================
   // Bounds per slot
   // ===========================================================================
-  logic      [NUM_SLOTS-1:0]                     known_q;
-  logic      [NUM_SLOTS-1:0]                     poisoned_q;
-  logic      [NUM_SLOTS-1:0][               31:0] low_q;
-  logic      [NUM_SLOTS-1:0][               31:0] high_q;
-  logic      [NUM_SLOTS-1:0]                     cand_valid_q;
-  logic      [NUM_SLOTS-1:0][               31:0] cand_q;
-  logic      [NUM_SLOTS-1:0][      DS_GROUPS-1:0] covered_q;
-  logic      [NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] count_q;
-  logic      [NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] target_q;
+  logic      [     NUM_SLOTS-1:0]                     known_q;
+  logic      [     NUM_SLOTS-1:0]                     poisoned_q;
+  logic      [     NUM_SLOTS-1:0][              31:0] low_q;
+  logic      [     NUM_SLOTS-1:0][              31:0] high_q;
+  logic      [     NUM_SLOTS-1:0]                     cand_valid_q;
+  logic      [     NUM_SLOTS-1:0][              31:0] cand_q;
+  logic      [     NUM_SLOTS-1:0][     DS_GROUPS-1:0] covered_q;
+  logic      [     NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] count_q;
+  logic      [     NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] target_q;
 
   // ===========================================================================
   // Load jobs: empty bounds and the quad groups inside the frame
   // ===========================================================================
-  logic                                           job_valid_q;
-  tile_job_t                                      job_q;
-  logic                      [DS_GROUP_CNT_W-1:0] job_target;
+  logic                                               job_valid_q;
+  tile_job_t                                          job_q;
+  logic      [DS_GROUP_CNT_W-1:0]                     job_target;
 
   always_comb begin
-    logic [          2:0] size_log2;
-    logic [    FRAME_W:0] x0;
-    logic [    FRAME_W:0] y0;
-    logic [    FRAME_W:0] right;
-    logic [    FRAME_W:0] bottom;
-    logic [          5:0] width_px;
-    logic [          5:0] height_px;
-    logic [          4:0] groups_x;
-    logic [          4:0] groups_y;
-    size_log2 = part_i.tile_w[5] ? 3'd5 : (part_i.tile_w[4] ? 3'd4 : 3'd3);
-    x0        = (FRAME_W + 1)'(job_q.tile_x) << size_log2;
-    right     = (FRAME_W + 1)'(width_i) - x0;
-    width_px  = (right >= (FRAME_W + 1)'(part_i.tile_w)) ? part_i.tile_w : 6'(right);
-    size_log2 = part_i.tile_h[5] ? 3'd5 : (part_i.tile_h[4] ? 3'd4 : 3'd3);
-    y0        = (FRAME_W + 1)'(job_q.tile_y) << size_log2;
-    bottom    = (FRAME_W + 1)'(height_i) - y0;
-    height_px = (bottom >= (FRAME_W + 1)'(part_i.tile_h)) ? part_i.tile_h : 6'(bottom);
-    groups_x  = 5'((7'(width_px) + 7'(2 * DS_HALVES - 1)) >> DS_HALVES);
-    groups_y  = 5'((7'(height_px) + 7'd1) >> 1);
+    logic [      2:0] size_log2;
+    logic [FRAME_W:0] x0;
+    logic [FRAME_W:0] y0;
+    logic [FRAME_W:0] right;
+    logic [FRAME_W:0] bottom;
+    logic [      5:0] width_px;
+    logic [      5:0] height_px;
+    logic [      4:0] groups_x;
+    logic [      4:0] groups_y;
+    size_log2  = part_i.tile_w[5] ? 3'd5 : (part_i.tile_w[4] ? 3'd4 : 3'd3);
+    x0         = (FRAME_W + 1)'(job_q.tile_x) << size_log2;
+    right      = (FRAME_W + 1)'(width_i) - x0;
+    width_px   = (right >= (FRAME_W + 1)'(part_i.tile_w)) ? part_i.tile_w : 6'(right);
+    size_log2  = part_i.tile_h[5] ? 3'd5 : (part_i.tile_h[4] ? 3'd4 : 3'd3);
+    y0         = (FRAME_W + 1)'(job_q.tile_y) << size_log2;
+    bottom     = (FRAME_W + 1)'(height_i) - y0;
+    height_px  = (bottom >= (FRAME_W + 1)'(part_i.tile_h)) ? part_i.tile_h : 6'(bottom);
+    groups_x   = 5'((7'(width_px) + 7'(2 * DS_HALVES - 1)) >> DS_HALVES);
+    groups_y   = 5'((7'(height_px) + 7'd1) >> 1);
     job_target = DS_GROUP_CNT_W'(groups_x * groups_y);
   end
 
@@ -119,17 +119,17 @@ module tpz_depth_bounds
   // ===========================================================================
   // Load writes: lowest and highest depth written per row
   // ===========================================================================
-  logic                               load_valid_q;
-  logic      [SLOT_W-1:0]             load_slot_q;
-  logic      [ LANES-1:0]             load_lanes_q;
-  row_data_t                          load_data_q;
-  logic                               merge_valid_q;
-  logic      [SLOT_W-1:0]             merge_slot_q;
-  ds_range_t                          merge_range_q;
-  logic                               merge_nan_q;
+  logic                   load_valid_q;
+  logic      [SLOT_W-1:0] load_slot_q;
+  logic      [ LANES-1:0] load_lanes_q;
+  row_data_t              load_data_q;
+  logic                   merge_valid_q;
+  logic      [SLOT_W-1:0] merge_slot_q;
+  ds_range_t              merge_range_q;
+  logic                   merge_nan_q;
 
-  logic                               load_hit;
-  logic      [SLOT_W-1:0]             load_slot;
+  logic                   load_hit;
+  logic      [SLOT_W-1:0] load_slot;
 
   // Slot whose depth slices hold the written row
   always_comb begin
@@ -141,7 +141,7 @@ module tpz_depth_bounds
       first = (SLICE_IDX_W + 1)'(index[0] ? SLICES_PER_BANK : 0)
             + (index[1] ? (SLICE_IDX_W + 1)'(part_i.slot_slices) : '0)
             + (SLICE_IDX_W + 1)'(part_i.att_base[MAX_TARGETS]);
-      last  = first + (SLICE_IDX_W + 1)'(part_i.att_slices[MAX_TARGETS]);
+      last = first + (SLICE_IDX_W + 1)'(part_i.att_slices[MAX_TARGETS]);
       if ((index < int'(part_i.num_slots))
           && ((SLICE_IDX_W + 1)'(load_wr_i.slice) >= first)
           && ((SLICE_IDX_W + 1)'(load_wr_i.slice) < last)) begin
@@ -210,16 +210,16 @@ module tpz_depth_bounds
   // ===========================================================================
   // Rows: lowest and highest new depth over the covered lanes
   // ===========================================================================
-  logic                                  check_valid_q;
-  ds_row_ctrl_t                          check_q;
-  row_data_t                             check_value_q;
-  ds_range_t                             check_range_q;
-  ds_range_t    [DS_HALVES-1:0]          check_half_q;
-  logic                                  check_nan_q;
+  logic                         check_valid_q;
+  ds_row_ctrl_t                 check_q;
+  row_data_t                    check_value_q;
+  ds_range_t                    check_range_q;
+  ds_range_t    [DS_HALVES-1:0] check_half_q;
+  logic                         check_nan_q;
 
-  ds_range_t                             row_range;
-  ds_range_t    [DS_HALVES-1:0]          half_range;
-  logic                                  row_nan;
+  ds_range_t                    row_range;
+  ds_range_t    [DS_HALVES-1:0] half_range;
+  logic                         row_nan;
 
   // Per quad, then over the row
   always_comb begin
@@ -266,22 +266,22 @@ module tpz_depth_bounds
   // ===========================================================================
   // Each comparison below uses one or two of its three fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [SLOT_W-1:0]       slot;
-  logic                         known;
-  logic      [        31:0]     low;
-  logic      [        31:0]     high;
-  logic                         low_is_high;
-  logic                         high_below_low;
-  logic      [   LANES-1:0]     lane_fails;
-  logic      [DS_HALVES-1:0]    reject_enable;
-  logic                         row_skip;
+  logic [   SLOT_W-1:0] slot;
+  logic                 known;
+  logic [         31:0] low;
+  logic [         31:0] high;
+  logic                 low_is_high;
+  logic                 high_below_low;
+  logic [    LANES-1:0] lane_fails;
+  logic [DS_HALVES-1:0] reject_enable;
+  logic                 row_skip;
 
   always_comb begin
     ds_order_t order;
-    slot  = check_q.slot;
+    slot = check_q.slot;
     known = known_q[slot];
-    low   = low_q[slot];
-    high  = high_q[slot];
+    low = low_q[slot];
+    high = high_q[slot];
     order = ds_depth_order(ds_i.fmt, low, high);
     low_is_high = order.equal;
     order = ds_depth_order(ds_i.fmt, high, low);
@@ -302,12 +302,11 @@ module tpz_depth_bounds
       to_low  = ds_depth_order(ds_i.fmt, check_value_q[lane], low);
       to_high = ds_depth_order(ds_i.fmt, check_value_q[lane], high);
       unique case (ds_i.depth_func)
-        CMP_LESS, CMP_LEQUAL:     fails = !ds_compare(ds_i.depth_func, to_high);
-        CMP_GREATER, CMP_GEQUAL:  fails = !ds_compare(ds_i.depth_func, to_low);
-        CMP_EQUAL:                fails = !ds_compare(CMP_GEQUAL, to_low)
-                                       || !ds_compare(CMP_LEQUAL, to_high);
-        CMP_NOTEQUAL:             fails = low_is_high && !ds_compare(CMP_NOTEQUAL, to_low);
-        default:                  fails = 1'b0;
+        CMP_LESS, CMP_LEQUAL: fails = !ds_compare(ds_i.depth_func, to_high);
+        CMP_GREATER, CMP_GEQUAL: fails = !ds_compare(ds_i.depth_func, to_low);
+        CMP_EQUAL: fails = !ds_compare(CMP_GEQUAL, to_low) || !ds_compare(CMP_LEQUAL, to_high);
+        CMP_NOTEQUAL: fails = low_is_high && !ds_compare(CMP_NOTEQUAL, to_low);
+        default: fails = 1'b0;
       endcase
       lane_fails[lane] = fails && reject_enable[lane/4];
     end
@@ -316,15 +315,15 @@ module tpz_depth_bounds
   end
 
   // Quads whose every covered sample failed, over the rows of one test
-  logic [DS_HALVES-1:0] quad_fails_d;
-  logic [DS_HALVES-1:0] quad_fails_q;
-  logic [DS_HALVES-1:0] quad_covered_d;
-  logic [DS_HALVES-1:0] quad_covered_q;
-  logic [DS_HALVES-1:0] quad_rejected;
-  logic [DS_HALVES-1:0] quad_kept;
-  logic                 group_full_d;
-  logic                 group_full_q;
-  logic                 first_row;
+  logic      [DS_HALVES-1:0] quad_fails_d;
+  logic      [DS_HALVES-1:0] quad_fails_q;
+  logic      [DS_HALVES-1:0] quad_covered_d;
+  logic      [DS_HALVES-1:0] quad_covered_q;
+  logic      [DS_HALVES-1:0] quad_rejected;
+  logic      [DS_HALVES-1:0] quad_kept;
+  logic                      group_full_d;
+  logic                      group_full_q;
+  logic                      first_row;
   ds_range_t [DS_HALVES-1:0] visit_range_d;
   ds_range_t [DS_HALVES-1:0] visit_range_q;
 
@@ -335,13 +334,11 @@ module tpz_depth_bounds
     for (int h = 0; h < DS_HALVES; h++) begin
       quad_fails_d[h]   = (first_row ? 1'b1 : quad_fails_q[h])
                        && ((lane_fails[4*h+:4] | ~check_q.active[4*h+:4]) == '1);
-      quad_covered_d[h] = (first_row ? 1'b0 : quad_covered_q[h])
-                       || (check_q.active[4*h+:4] != '0);
-      quad_rejected[h]  = check_q.last && quad_fails_d[h] && quad_covered_d[h];
-      visit_range_d[h]  = first_row ? check_half_q[h]
-                                    : ds_range_merge(ds_i.fmt, visit_range_q[h], check_half_q[h]);
-      quad_kept[h]      = check_q.last && reject_enable[h] && !quad_fails_d[h]
-                       && quad_covered_d[h];
+      quad_covered_d[h] = (first_row ? 1'b0 : quad_covered_q[h]) || (check_q.active[4*h+:4] != '0);
+      quad_rejected[h] = check_q.last && quad_fails_d[h] && quad_covered_d[h];
+      visit_range_d[h] = first_row ? check_half_q[h] :
+          ds_range_merge(ds_i.fmt, visit_range_q[h], check_half_q[h]);
+      quad_kept[h] = check_q.last && reject_enable[h] && !quad_fails_d[h] && quad_covered_d[h];
     end
   end
 
@@ -366,20 +363,20 @@ module tpz_depth_bounds
   // ===========================================================================
   // Update by the row: widening, tightening and NaN
   // ===========================================================================
-  logic [        31:0] row_low;
-  logic [        31:0] row_high;
-  logic [        31:0] cand_d;
-  logic                joins;
-  logic                completes;
-  logic [        31:0] tight;
-  ds_range_t           kept_range;
+  logic      [31:0] row_low;
+  logic      [31:0] row_high;
+  logic      [31:0] cand_d;
+  logic             joins;
+  logic             completes;
+  logic      [31:0] tight;
+  ds_range_t        kept_range;
 
   always_comb begin
     ds_order_t order;
     logic [31:0] row_value;
 
     row_low = low;
-    order = ds_depth_order(ds_i.fmt, check_range_q.low, low);
+    order   = ds_depth_order(ds_i.fmt, check_range_q.low, low);
     if (widen_low && check_range_q.any && order.less) begin
       row_low = check_range_q.low;
     end
@@ -508,12 +505,12 @@ module tpz_depth_bounds
   // ===========================================================================
   // Output rows
   // ===========================================================================
-  logic         out_valid_q;
-  ds_row_ctrl_t out_q;
-  row_data_t    out_value_q;
-  logic         out_skip_q;
-  logic [1:0]   rejects_q;
-  logic [1:0]   kept_q;
+  logic               out_valid_q;
+  ds_row_ctrl_t       out_q;
+  row_data_t          out_value_q;
+  logic               out_skip_q;
+  logic         [1:0] rejects_q;
+  logic         [1:0] kept_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,12 +547,9 @@ module tpz_depth_bounds
   // ===========================================================================
   // A tile's rows and its load writes never meet, and a job never starts on a
   // tile whose rows are still in this stage
-  `TPZ_ASSERT(a_bounds_load_or_rows,
-              row_update && load_update |-> slot != merge_slot_q)
-  `TPZ_ASSERT(a_bounds_job_or_load,
-              job_valid_i && load_update |-> job_i.slot != merge_slot_q)
-  `TPZ_ASSERT(a_bounds_job_or_rows,
-              job_valid_i && check_valid_q |-> job_i.slot != slot)
+  `TPZ_ASSERT(a_bounds_load_or_rows, row_update && load_update |-> slot != merge_slot_q)
+  `TPZ_ASSERT(a_bounds_job_or_load, job_valid_i && load_update |-> job_i.slot != merge_slot_q)
+  `TPZ_ASSERT(a_bounds_job_or_rows, job_valid_i && check_valid_q |-> job_i.slot != slot)
   `TPZ_ASSERT(a_bounds_count_range,
               row_update && track_on |-> (count_q[slot] < target_q[slot]) || (target_q[slot] == '0))
   `TPZ_ASSERT(a_bounds_known_ordered, row_update |-> !high_below_low)

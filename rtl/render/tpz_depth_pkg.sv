@@ -32,15 +32,15 @@ package tpz_depth_pkg;
   } ds_half_t;
 
   typedef struct packed {
-    logic                    last;
-    logic [DS_SAMPLE_W-1:0]  sample;
-    logic [SLOT_W-1:0]       slot;
-    logic [DS_GROUP_W-1:0]   group;
-    logic [SLICE_IDX_W-1:0]  slice;
-    logic [SLICE_ADDR_W-1:0] addr;
-    logic [LANES-1:0]        active;
-    logic [LANES-1:0]        in_frame;
-    logic [DS_HALVES-1:0]    back_face;
+    logic                           last;
+    logic [DS_SAMPLE_W-1:0] sample;
+    logic [SLOT_W-1:0]              slot;
+    logic [DS_GROUP_W-1:0]          group;
+    logic [SLICE_IDX_W-1:0]         slice;
+    logic [SLICE_ADDR_W-1:0]        addr;
+    logic [LANES-1:0]               active;
+    logic [LANES-1:0]               in_frame;
+    logic [DS_HALVES-1:0]           back_face;
   } ds_row_ctrl_t;
 
   typedef struct packed {
@@ -85,11 +85,11 @@ package tpz_depth_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   // Binary32 order with subnormals as zero and -0 equal to +0
   function automatic ds_order_t ds_float_order(logic [31:0] a, logic [31:0] b);
-    ds_order_t   result;
-    logic [30:0] a_mag;
-    logic [30:0] b_mag;
-    logic        a_neg;
-    logic        b_neg;
+    ds_order_t        result;
+    logic      [30:0] a_mag;
+    logic      [30:0] b_mag;
+    logic             a_neg;
+    logic             b_neg;
     a_mag = (a[30:23] == '0) ? '0 : a[30:0];
     b_mag = (b[30:23] == '0) ? '0 : b[30:0];
     a_neg = a[31] && (a_mag != '0);
@@ -156,10 +156,10 @@ package tpz_depth_pkg;
     ds_range_t result;
     ds_order_t low_order;
     ds_order_t high_order;
-    low_order  = ds_depth_order(fmt, b.low, a.low);
+    low_order = ds_depth_order(fmt, b.low, a.low);
     high_order = ds_depth_order(fmt, a.high, b.high);
-    result.any  = a.any || b.any;
-    result.low  = (!a.any || (b.any && low_order.less)) ? b.low : a.low;
+    result.any = a.any || b.any;
+    result.low = (!a.any || (b.any && low_order.less)) ? b.low : a.low;
     result.high = (!a.any || (b.any && high_order.less)) ? b.high : a.high;
     ds_range_merge = result;
   endfunction

@@ -166,7 +166,7 @@ module tpz_depth_rmw
       active = r2_ctrl_q.active[lane];
 
       // Stored fields by format
-      order = ds_depth_order(ds_i.fmt, value, word);
+      order  = ds_depth_order(ds_i.fmt, value, word);
       unique case (ds_i.fmt)
         DS_D16: begin
           depth_mask   = 32'h0000_ffff;
@@ -191,7 +191,7 @@ module tpz_depth_rmw
       endcase
 
       stencil_order.unordered = 1'b0;
-      stencil_order.less  = (face.ref_value & face.read_mask) < (stencil & face.read_mask);
+      stencil_order.less = (face.ref_value & face.read_mask) < (stencil & face.read_mask);
       stencil_order.equal = (face.ref_value & face.read_mask) == (stencil & face.read_mask);
       stencil_pass = !stencil_on || ds_compare(face.func, stencil_order);
       depth_pass = !depth_on || ds_compare(ds_i.depth_func, order);

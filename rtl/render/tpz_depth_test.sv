@@ -13,8 +13,8 @@ module tpz_depth_test
     input  logic                          rst_ni,
     input  ds_desc_t                      ds_i,
     input  logic                          early_i,
-    input  logic        [      FRAME_W-1:0] width_i,
-    input  logic        [      FRAME_W-1:0] height_i,
+    input  logic        [    FRAME_W-1:0] width_i,
+    input  logic        [    FRAME_W-1:0] height_i,
     input  partition_t                    part_i,
     input  logic        [            1:0] samples_log2_i,
     input  sample_pos_t [            7:0] sample_pos_i,
@@ -164,7 +164,7 @@ module tpz_depth_test
     for (int h = 0; h < DS_HALVES; h++) begin
       row_d.ctrl.back_face[h] = seq_half_q[h].back_face;
       for (int p = 0; p < 4; p++) begin
-        row_d.ctrl.active[4*h+p]   = seq_cov_q[h][p][seq_sample_q];
+        row_d.ctrl.active[4*h+p] = seq_cov_q[h][p][seq_sample_q];
         row_d.ctrl.in_frame[4*h+p] = (seq_half_q[h].x + FRAME_W'(p % 2) < width_i)
                                   && (seq_half_q[h].y + FRAME_W'(p / 2) < height_i);
       end
@@ -223,18 +223,18 @@ module tpz_depth_test
   // ===========================================================================
   // Read, test and write
   // ===========================================================================
-  logic                   result_valid;
-  logic                   result_last;
-  logic [DS_SAMPLE_W-1:0] result_sample;
-  logic [      LANES-1:0] result_pass;
+  logic                                 result_valid;
+  logic                                 result_last;
+  logic         [DS_SAMPLE_W-1:0]       result_sample;
+  logic         [      LANES-1:0]       result_pass;
 
   // ===========================================================================
   // Per-tile depth bounds
   // ===========================================================================
-  logic                         checked_valid;
-  ds_row_ctrl_t                 checked;
-  logic         [LANES-1:0][31:0] checked_value;
-  logic                         checked_skip;
+  logic                                 checked_valid;
+  ds_row_ctrl_t                         checked;
+  logic         [      LANES-1:0][31:0] checked_value;
+  logic                                 checked_skip;
 
   tpz_depth_bounds u_bounds (
       .clk_i          (clk_i),

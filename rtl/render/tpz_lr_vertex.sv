@@ -47,20 +47,20 @@ module tpz_lr_vertex
   // ---------------------------------------------------------------------------
   // Fence filter and ring allocation
   // ---------------------------------------------------------------------------
-  logic      [  LR_RING-1:0] tile_end_q;
-  logic      [  LR_RING-1:0] done_q;
-  logic      [  LR_RING-1:0] err_q;
-  logic      [  LR_RING_W:0] wr_ptr_q;
-  logic      [  LR_RING_W:0] rd_ptr_q;
-  logic                      ring_full;
-  logic                      ring_empty;
-  logic                      keep;
-  logic                      take;
-  logic                      alloc;
-  logic      [LR_RING_W-1:0] wr_index;
-  logic      [LR_RING_W-1:0] rd_index;
-  fetch_t                    fetch_in;
-  logic                      fetch_ready;
+  logic   [  LR_RING-1:0] tile_end_q;
+  logic   [  LR_RING-1:0] done_q;
+  logic   [  LR_RING-1:0] err_q;
+  logic   [  LR_RING_W:0] wr_ptr_q;
+  logic   [  LR_RING_W:0] rd_ptr_q;
+  logic                   ring_full;
+  logic                   ring_empty;
+  logic                   keep;
+  logic                   take;
+  logic                   alloc;
+  logic   [LR_RING_W-1:0] wr_index;
+  logic   [LR_RING_W-1:0] rd_index;
+  fetch_t                 fetch_in;
+  logic                   fetch_ready;
 
   assign wr_index       = wr_ptr_q[LR_RING_W-1:0];
   assign rd_index       = rd_ptr_q[LR_RING_W-1:0];
