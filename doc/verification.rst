@@ -742,5 +742,6 @@ hit are listed in the table below, each with what the listed tests lack.
    =======================================  =======================================================================
 
 49 of the 64 cover points were hit. ``make coverage`` reports the 15 misses
-as a shortfall.
+as a shortfall. The two cover points of the per-tile depth bounds were added
+after that run, and ``make coverage`` has not been run with them.
 
