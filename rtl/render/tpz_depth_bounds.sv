@@ -37,29 +37,71 @@ module tpz_depth_bounds
   // ===========================================================================
   // Pass settings
   // ===========================================================================
-  logic depth_on;
-  logic depth_writes;
-  logic stencil_on;
-  logic func_decides;
-  logic widen_low;
-  logic widen_high;
-  logic track_on;
-  logic track_high;
-  logic [DS_HALVES-1:0] stencil_keeps;
+  // The descriptor holds still for a whole render, so its fields are taken a
+  // clock late to keep the render descriptor's fan-out off the compares.
+  ds_fmt_e                         fmt_q;
+  cmp_func_e                       func_q;
+  logic                            early_q;
+  logic                            depth_on;
+  logic                            depth_writes;
+  logic                            func_decides;
+  logic                            widen_low;
+  logic                            widen_high;
+  logic                            track_on;
+  logic                            track_high;
+  logic            [          1:0] face_keeps;
+  ds_bounds_mode_t                 settings_d;
+  ds_bounds_mode_t                 settings_q;
+  logic            [          1:0] face_keeps_d;
+  logic            [DS_HALVES-1:0] stencil_keeps;
 
   always_comb begin
-    depth_on = ds_i.depth_test && ds_has_depth(ds_i.fmt);
-    depth_writes = depth_on && ds_i.depth_write;
-    stencil_on = ds_i.stencil_test && ds_has_stencil(ds_i.fmt);
-    func_decides = !(ds_i.depth_func inside {CMP_NEVER, CMP_ALWAYS});
-    widen_low    = depth_writes
-                && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
-    widen_high   = depth_writes
-                && (ds_i.depth_func inside {CMP_GREATER, CMP_GEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
-    track_on     = depth_writes && !stencil_on
-                && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL});
-    track_high = ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL};
+    logic depth_on_d;
+    logic depth_writes_d;
+    logic stencil_on_d;
+    depth_on_d = ds_i.depth_test && ds_has_depth(ds_i.fmt);
+    depth_writes_d = depth_on_d && ds_i.depth_write;
+    stencil_on_d = ds_i.stencil_test && ds_has_stencil(ds_i.fmt);
+    settings_d.depth_on = depth_on_d;
+    settings_d.depth_writes = depth_writes_d;
+    settings_d.func_decides = !(ds_i.depth_func inside {CMP_NEVER, CMP_ALWAYS});
+    settings_d.widen_low = depth_writes_d
+                  && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
+    settings_d.widen_high = depth_writes_d
+                  && (ds_i.depth_func inside {CMP_GREATER, CMP_GEQUAL, CMP_NOTEQUAL, CMP_ALWAYS});
+    settings_d.track_on = depth_writes_d && !stencil_on_d
+                  && (ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL});
+    settings_d.track_high = ds_i.depth_func inside {CMP_LESS, CMP_LEQUAL};
+    // A face keeps its stencil on a depth or stencil failure
+    face_keeps_d[0] = !stencil_on_d || (ds_i.front.write_mask == '0)
+                   || ((ds_i.front.fail_op == SOP_KEEP) && (ds_i.front.zfail_op == SOP_KEEP));
+    face_keeps_d[1] = !stencil_on_d || (ds_i.back.write_mask == '0)
+                   || ((ds_i.back.fail_op == SOP_KEEP) && (ds_i.back.zfail_op == SOP_KEEP));
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fmt_q      <= DS_NONE;
+      func_q     <= CMP_NEVER;
+      early_q    <= 1'b0;
+      settings_q <= '0;
+      face_keeps <= '0;
+    end else begin
+      fmt_q      <= ds_i.fmt;
+      func_q     <= ds_i.depth_func;
+      early_q    <= early_i;
+      settings_q <= settings_d;
+      face_keeps <= face_keeps_d;
+    end
+  end
+
+  assign depth_on    = settings_q.depth_on;
+  assign depth_writes = settings_q.depth_writes;
+  assign func_decides = settings_q.func_decides;
+  assign widen_low   = settings_q.widen_low;
+  assign widen_high  = settings_q.widen_high;
+  assign track_on    = settings_q.track_on;
+  assign track_high  = settings_q.track_high;
 
   // ===========================================================================
   // Bounds per slot
@@ -73,6 +115,13 @@ module tpz_depth_bounds
   logic      [     NUM_SLOTS-1:0][     DS_GROUPS-1:0] covered_q;
   logic      [     NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] count_q;
   logic      [     NUM_SLOTS-1:0][DS_GROUP_CNT_W-1:0] target_q;
+
+  // Updates of this clock, used ahead of their own stage
+  logic                                               part_valid_q;
+  logic                                               row_update;
+  logic                                               load_update;
+  logic                                               joins;
+  logic                                               completes;
 
   // ===========================================================================
   // Load jobs: empty bounds and the quad groups inside the frame
@@ -156,44 +205,97 @@ module tpz_depth_bounds
       load_valid_q  <= 1'b0;
       merge_valid_q <= 1'b0;
     end else begin
-      load_valid_q  <= load_wr_valid_i && load_hit && ds_has_depth(ds_i.fmt);
-      merge_valid_q <= load_valid_q && (load_lanes_q != '0);
+      load_valid_q  <= load_wr_valid_i && load_hit && ds_has_depth(fmt_q);
+      merge_valid_q <= part_valid_q;
     end
   end
 
   // Bit 0 of a lane's mask is set only by writes of the depth part
+  logic [LANES-1:0] load_any_q;
+  logic             load_nan_q;
+
   always_ff @(posedge clk_i) begin
     load_slot_q <= load_slot;
     load_data_q <= load_wr_i.data;
+    load_nan_q  <= 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       load_lanes_q[lane] <= load_wr_i.mask[32*lane];
+      load_any_q[lane] <= load_wr_i.mask[32*lane] && !ds_is_nan(fmt_q, load_wr_i.data[32*lane+:32]);
+      if (load_wr_i.mask[32*lane] && ds_is_nan(fmt_q, load_wr_i.data[32*lane+:32])) begin
+        load_nan_q <= 1'b1;
+      end
     end
   end
 
-  ds_range_t load_range;
-  logic      load_nan;
+  // Range of each pair of lanes, of each group of four, then of the row, one
+  // merge level per clock
+  localparam int unsigned PAIRS = LANES / 2;
+
+  ds_range_t [    PAIRS-1:0] load_pair;
+  logic                      pair_valid_q;
+  logic      [   SLOT_W-1:0] pair_slot_q;
+  ds_range_t [    PAIRS-1:0] pair_range_q;
+  logic                      pair_nan_q;
+  ds_range_t [DS_HALVES-1:0] load_part;
+  logic      [   SLOT_W-1:0] part_slot_q;
+  ds_range_t [DS_HALVES-1:0] part_range_q;
+  logic                      part_nan_q;
 
   always_comb begin
-    ds_range_t [LANES-1:0] leaf;
-    load_nan = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      leaf[lane].any  = load_lanes_q[lane] && !ds_is_nan(ds_i.fmt, load_data_q[lane]);
-      leaf[lane].low  = load_data_q[lane];
-      leaf[lane].high = load_data_q[lane];
-      load_nan |= load_lanes_q[lane] && ds_is_nan(ds_i.fmt, load_data_q[lane]);
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      ds_range_t first;
+      ds_range_t second;
+      first.any = load_any_q[2*pair];
+      first.low = load_data_q[2*pair];
+      first.high = load_data_q[2*pair];
+      second.any = load_any_q[2*pair+1];
+      second.low = load_data_q[2*pair+1];
+      second.high = load_data_q[2*pair+1];
+      load_pair[pair] = ds_range_merge(fmt_q, first, second);
     end
-    for (int step = 1; step < LANES; step *= 2) begin
-      for (int lane = 0; lane + step < LANES; lane += 2 * step) begin
-        leaf[lane] = ds_range_merge(ds_i.fmt, leaf[lane], leaf[lane+step]);
-      end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      part_valid_q <= 1'b0;
+    end else begin
+      pair_valid_q <= load_valid_q && (load_lanes_q != '0);
+      part_valid_q <= pair_valid_q;
     end
-    load_range = leaf[0];
   end
 
   always_ff @(posedge clk_i) begin
-    merge_slot_q  <= load_slot_q;
+    pair_slot_q  <= load_slot_q;
+    pair_range_q <= load_pair;
+    pair_nan_q   <= load_nan_q;
+  end
+
+  always_comb begin
+    for (int h = 0; h < DS_HALVES; h++) begin
+      load_part[h] = ds_range_merge(fmt_q, pair_range_q[2*h], pair_range_q[2*h+1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    part_slot_q  <= pair_slot_q;
+    part_range_q <= load_part;
+    part_nan_q   <= pair_nan_q;
+  end
+
+  ds_range_t load_range;
+
+  always_comb begin
+    load_range = part_range_q[0];
+    for (int h = 1; h < DS_HALVES; h++) begin
+      load_range = ds_range_merge(fmt_q, load_range, part_range_q[h]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    merge_slot_q  <= part_slot_q;
     merge_range_q <= load_range;
-    merge_nan_q   <= load_nan;
+    merge_nan_q   <= part_nan_q;
   end
 
   // Known bounds of the slot widened by the merged row
@@ -204,7 +306,7 @@ module tpz_depth_bounds
     held.any  = 1'b1;
     held.low  = low_q[merge_slot_q];
     held.high = high_q[merge_slot_q];
-    merged    = ds_range_merge(ds_i.fmt, held, merge_range_q);
+    merged    = ds_range_merge(fmt_q, held, merge_range_q);
   end
 
   // ===========================================================================
@@ -214,7 +316,6 @@ module tpz_depth_bounds
   ds_row_ctrl_t                 check_q;
   row_data_t                    check_value_q;
   ds_range_t                    check_range_q;
-  ds_range_t    [DS_HALVES-1:0] check_half_q;
   logic                         check_nan_q;
 
   ds_range_t                    row_range;
@@ -226,14 +327,14 @@ module tpz_depth_bounds
     ds_range_t [LANES-1:0] leaf;
     row_nan = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      leaf[lane].any  = row_i.active[lane] && !ds_is_nan(ds_i.fmt, value_i[lane]);
+      leaf[lane].any  = row_i.active[lane] && !ds_is_nan(fmt_q, value_i[lane]);
       leaf[lane].low  = value_i[lane];
       leaf[lane].high = value_i[lane];
-      row_nan |= row_i.active[lane] && ds_is_nan(ds_i.fmt, value_i[lane]);
+      row_nan |= row_i.active[lane] && ds_is_nan(fmt_q, value_i[lane]);
     end
     for (int step = 1; step < 4; step *= 2) begin
       for (int lane = 0; lane + step < LANES; lane += 2 * step) begin
-        leaf[lane] = ds_range_merge(ds_i.fmt, leaf[lane], leaf[lane+step]);
+        leaf[lane] = ds_range_merge(fmt_q, leaf[lane], leaf[lane+step]);
       end
     end
     for (int h = 0; h < DS_HALVES; h++) begin
@@ -241,7 +342,7 @@ module tpz_depth_bounds
     end
     row_range = half_range[0];
     for (int h = 1; h < DS_HALVES; h++) begin
-      row_range = ds_range_merge(ds_i.fmt, row_range, half_range[h]);
+      row_range = ds_range_merge(fmt_q, row_range, half_range[h]);
     end
   end
 
@@ -253,12 +354,73 @@ module tpz_depth_bounds
     end
   end
 
+  // Range of each quad over the rows of its test so far, and of both quads
+  ds_range_t [DS_HALVES-1:0] visit_in_d;
+  ds_range_t [DS_HALVES-1:0] visit_in_q;
+  ds_range_t                 visit_all_d;
+  ds_range_t [DS_HALVES-1:0] check_visit_q;
+  ds_range_t                 check_visit_all_q;
+
+  always_comb begin
+    for (int h = 0; h < DS_HALVES; h++) begin
+      visit_in_d[h] = (row_i.sample == '0) ? half_range[h] :
+          ds_range_merge(fmt_q, visit_in_q[h], half_range[h]);
+    end
+    visit_all_d = visit_in_d[0];
+    for (int h = 1; h < DS_HALVES; h++) begin
+      visit_all_d = ds_range_merge(fmt_q, visit_all_d, visit_in_d[h]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    check_q       <= row_i;
-    check_value_q <= value_i;
-    check_range_q <= row_range;
-    check_half_q  <= half_range;
-    check_nan_q   <= row_nan;
+    if (row_valid_i) begin
+      visit_in_q <= visit_in_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_q           <= row_i;
+    check_value_q     <= value_i;
+    check_range_q     <= row_range;
+    check_nan_q       <= row_nan;
+    check_visit_q     <= visit_in_d;
+    check_visit_all_q <= visit_all_d;
+  end
+
+  // Bounds of the incoming row's tile, taken a clock ahead so that the slot
+  // select stays out of the check. A row of the same tile in the check stage
+  // passes its update straight on.
+  ds_tile_bounds_t view_d;
+  ds_tile_bounds_t view_q;
+  logic            view_covered_d;
+  logic            view_covered_q;
+  ds_tile_bounds_t next;
+  logic            next_covered_same;
+  logic            same_tile;
+
+  always_comb begin
+    same_tile         = check_valid_q && (check_q.slot == row_i.slot);
+    view_d.known      = known_q[row_i.slot];
+    view_d.low        = low_q[row_i.slot];
+    view_d.high       = high_q[row_i.slot];
+    view_d.cand_valid = cand_valid_q[row_i.slot];
+    view_d.cand       = cand_q[row_i.slot];
+    view_d.count      = count_q[row_i.slot];
+    view_d.target     = target_q[row_i.slot];
+    view_covered_d    = covered_q[row_i.slot][row_i.group];
+    if (same_tile) begin
+      view_d = next;
+      if (check_q.group == row_i.group) begin
+        view_covered_d = next_covered_same;
+      end else if (completes) begin
+        view_covered_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    view_q         <= view_d;
+    view_covered_q <= view_covered_d;
   end
 
   // ===========================================================================
@@ -279,31 +441,28 @@ module tpz_depth_bounds
   always_comb begin
     ds_order_t order;
     slot = check_q.slot;
-    known = known_q[slot];
-    low = low_q[slot];
-    high = high_q[slot];
-    order = ds_depth_order(ds_i.fmt, low, high);
+    known = view_q.known;
+    low = view_q.low;
+    high = view_q.high;
+    order = ds_depth_order(fmt_q, low, high);
     low_is_high = order.equal;
-    order = ds_depth_order(ds_i.fmt, high, low);
+    order = ds_depth_order(fmt_q, high, low);
     high_below_low = order.less;
 
     for (int h = 0; h < DS_HALVES; h++) begin
-      stencil_face_t face;
-      face = check_q.back_face[h] ? ds_i.back : ds_i.front;
-      stencil_keeps[h] = !stencil_on || (face.write_mask == '0)
-                      || ((face.fail_op == SOP_KEEP) && (face.zfail_op == SOP_KEEP));
-      reject_enable[h] = early_i && known && depth_on && func_decides && stencil_keeps[h];
+      stencil_keeps[h] = face_keeps[check_q.back_face[h]];
+      reject_enable[h] = early_q && known && depth_on && func_decides && stencil_keeps[h];
     end
 
     for (int lane = 0; lane < LANES; lane++) begin
       ds_order_t to_low;
       ds_order_t to_high;
       logic      fails;
-      to_low  = ds_depth_order(ds_i.fmt, check_value_q[lane], low);
-      to_high = ds_depth_order(ds_i.fmt, check_value_q[lane], high);
-      unique case (ds_i.depth_func)
-        CMP_LESS, CMP_LEQUAL: fails = !ds_compare(ds_i.depth_func, to_high);
-        CMP_GREATER, CMP_GEQUAL: fails = !ds_compare(ds_i.depth_func, to_low);
+      to_low  = ds_depth_order(fmt_q, check_value_q[lane], low);
+      to_high = ds_depth_order(fmt_q, check_value_q[lane], high);
+      unique case (func_q)
+        CMP_LESS, CMP_LEQUAL: fails = !ds_compare(func_q, to_high);
+        CMP_GREATER, CMP_GEQUAL: fails = !ds_compare(func_q, to_low);
         CMP_EQUAL: fails = !ds_compare(CMP_GEQUAL, to_low) || !ds_compare(CMP_LEQUAL, to_high);
         CMP_NOTEQUAL: fails = low_is_high && !ds_compare(CMP_NOTEQUAL, to_low);
         default: fails = 1'b0;
@@ -315,17 +474,15 @@ module tpz_depth_bounds
   end
 
   // Quads whose every covered sample failed, over the rows of one test
-  logic      [DS_HALVES-1:0] quad_fails_d;
-  logic      [DS_HALVES-1:0] quad_fails_q;
-  logic      [DS_HALVES-1:0] quad_covered_d;
-  logic      [DS_HALVES-1:0] quad_covered_q;
-  logic      [DS_HALVES-1:0] quad_rejected;
-  logic      [DS_HALVES-1:0] quad_kept;
-  logic                      group_full_d;
-  logic                      group_full_q;
-  logic                      first_row;
-  ds_range_t [DS_HALVES-1:0] visit_range_d;
-  ds_range_t [DS_HALVES-1:0] visit_range_q;
+  logic [DS_HALVES-1:0] quad_fails_d;
+  logic [DS_HALVES-1:0] quad_fails_q;
+  logic [DS_HALVES-1:0] quad_covered_d;
+  logic [DS_HALVES-1:0] quad_covered_q;
+  logic [DS_HALVES-1:0] quad_rejected;
+  logic [DS_HALVES-1:0] quad_kept;
+  logic                 group_full_d;
+  logic                 group_full_q;
+  logic                 first_row;
 
   always_comb begin
     first_row = (check_q.sample == '0);
@@ -336,8 +493,6 @@ module tpz_depth_bounds
                        && ((lane_fails[4*h+:4] | ~check_q.active[4*h+:4]) == '1);
       quad_covered_d[h] = (first_row ? 1'b0 : quad_covered_q[h]) || (check_q.active[4*h+:4] != '0);
       quad_rejected[h] = check_q.last && quad_fails_d[h] && quad_covered_d[h];
-      visit_range_d[h] = first_row ? check_half_q[h] :
-          ds_range_merge(ds_i.fmt, visit_range_q[h], check_half_q[h]);
       quad_kept[h] = check_q.last && reject_enable[h] && !quad_fails_d[h] && quad_covered_d[h];
     end
   end
@@ -354,11 +509,6 @@ module tpz_depth_bounds
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (check_valid_q) begin
-      visit_range_q <= visit_range_d;
-    end
-  end
 
   // ===========================================================================
   // Update by the row: widening, tightening and NaN
@@ -366,60 +516,92 @@ module tpz_depth_bounds
   logic      [31:0] row_low;
   logic      [31:0] row_high;
   logic      [31:0] cand_d;
-  logic             joins;
-  logic             completes;
   logic      [31:0] tight;
   ds_range_t        kept_range;
 
   always_comb begin
-    ds_order_t order;
-    logic [31:0] row_value;
+    ds_order_t        order;
+    ds_order_t        row_order;
+    ds_order_t        cand_order;
+    logic      [31:0] row_value;
+    logic      [31:0] side;
+    logic             take_row;
 
     row_low = low;
-    order   = ds_depth_order(ds_i.fmt, check_range_q.low, low);
+    order   = ds_depth_order(fmt_q, check_range_q.low, low);
     if (widen_low && check_range_q.any && order.less) begin
       row_low = check_range_q.low;
     end
 
     row_high = high;
-    order = ds_depth_order(ds_i.fmt, high, check_range_q.high);
+    order = ds_depth_order(fmt_q, high, check_range_q.high);
     if (widen_high && check_range_q.any && order.less) begin
       row_high = check_range_q.high;
     end
 
     // Candidate at the end of a test: highest new depth of its quads that
     // were not rejected under LESS, lowest under GREATER
-    kept_range.any  = 1'b0;
-    kept_range.low  = '0;
-    kept_range.high = '0;
-    for (int h = 0; h < DS_HALVES; h++) begin
-      if (!quad_rejected[h]) begin
-        kept_range = ds_range_merge(ds_i.fmt, kept_range, visit_range_d[h]);
-      end
+    if (quad_rejected == '0) begin
+      kept_range = check_visit_all_q;
+    end else if (DS_HALVES > 1 && quad_rejected[0] && !quad_rejected[DS_HALVES-1]) begin
+      kept_range = check_visit_q[DS_HALVES-1];
+    end else if (DS_HALVES > 1 && !quad_rejected[0] && quad_rejected[DS_HALVES-1]) begin
+      kept_range = check_visit_q[0];
+    end else begin
+      kept_range = '0;
     end
     row_value = track_high ? kept_range.high : kept_range.low;
-    cand_d = cand_q[slot];
     if (track_high) begin
-      order = ds_depth_order(ds_i.fmt, cand_q[slot], row_value);
+      order = ds_depth_order(fmt_q, view_q.cand, row_value);
     end else begin
-      order = ds_depth_order(ds_i.fmt, row_value, cand_q[slot]);
+      order = ds_depth_order(fmt_q, row_value, view_q.cand);
     end
-    if (check_q.last && kept_range.any && (!cand_valid_q[slot] || order.less)) begin
-      cand_d = row_value;
-    end
+    take_row = check_q.last && kept_range.any && (!view_q.cand_valid || order.less);
+    cand_d = take_row ? row_value : view_q.cand;
 
-    joins     = track_on && check_q.last && group_full_d && (quad_rejected == '0)
-             && !covered_q[slot][check_q.group];
-    completes = joins && ((count_q[slot] + 1'b1) == target_q[slot]);
+    joins = track_on && check_q.last && group_full_d && (quad_rejected == '0) && !view_covered_q;
+    completes = joins && ((view_q.count + 1'b1) == view_q.target);
 
-    tight = track_high ? row_high : row_low;
+    // The tightened side is never widened under the same function, so both
+    // candidates are compared with its held value at once
+    side = track_high ? high : low;
     if (track_high) begin
-      order = ds_depth_order(ds_i.fmt, cand_d, row_high);
+      row_order  = ds_depth_order(fmt_q, row_value, side);
+      cand_order = ds_depth_order(fmt_q, view_q.cand, side);
     end else begin
-      order = ds_depth_order(ds_i.fmt, row_low, cand_d);
+      row_order  = ds_depth_order(fmt_q, side, row_value);
+      cand_order = ds_depth_order(fmt_q, side, view_q.cand);
     end
-    if (order.less) begin
-      tight = cand_d;
+    tight = (take_row ? row_order.less : cand_order.less) ? cand_d : side;
+  end
+
+  // Bounds after the row, for the registers and for the row behind it
+  always_comb begin
+    next = view_q;
+    next_covered_same = view_covered_q;
+    if (row_update) begin
+      next.low  = row_low;
+      next.high = row_high;
+      if (depth_writes && check_nan_q) begin
+        next.known = 1'b0;
+      end
+      if (track_on && check_q.last) begin
+        next.cand       = cand_d;
+        next.cand_valid = view_q.cand_valid || kept_range.any;
+      end
+      if (completes) begin
+        if (track_high) begin
+          next.high = tight;
+        end else begin
+          next.low = tight;
+        end
+        next.count        = '0;
+        next.cand_valid   = 1'b0;
+        next_covered_same = 1'b0;
+      end else if (joins) begin
+        next.count        = view_q.count + 1'b1;
+        next_covered_same = 1'b1;
+      end
     end
   end
 
@@ -428,8 +610,6 @@ module tpz_depth_bounds
   // ===========================================================================
   // Bound registers
   // ===========================================================================
-  logic row_update;
-  logic load_update;
 
   assign row_update  = check_valid_q && known;
   assign load_update = merge_valid_q && !poisoned_q[merge_slot_q];
@@ -448,28 +628,19 @@ module tpz_depth_bounds
     end else begin
       // Rows of a tile in test order
       if (row_update) begin
-        low_q[slot]  <= row_low;
-        high_q[slot] <= row_high;
+        known_q[slot]      <= next.known;
+        low_q[slot]        <= next.low;
+        high_q[slot]       <= next.high;
+        cand_valid_q[slot] <= next.cand_valid;
+        cand_q[slot]       <= next.cand;
+        count_q[slot]      <= next.count;
         if (depth_writes && check_nan_q) begin
-          known_q[slot]    <= 1'b0;
           poisoned_q[slot] <= 1'b1;
         end
-        if (track_on && check_q.last) begin
-          cand_q[slot]       <= cand_d;
-          cand_valid_q[slot] <= cand_valid_q[slot] || kept_range.any;
-        end
         if (completes) begin
-          if (track_high) begin
-            high_q[slot] <= tight;
-          end else begin
-            low_q[slot] <= tight;
-          end
-          covered_q[slot]    <= '0;
-          count_q[slot]      <= '0;
-          cand_valid_q[slot] <= 1'b0;
+          covered_q[slot] <= '0;
         end else if (joins) begin
           covered_q[slot][check_q.group] <= 1'b1;
-          count_q[slot]                  <= count_q[slot] + 1'b1;
         end
       end
 
@@ -551,9 +722,12 @@ module tpz_depth_bounds
   `TPZ_ASSERT(a_bounds_job_or_load, job_valid_i && load_update |-> job_i.slot != merge_slot_q)
   `TPZ_ASSERT(a_bounds_job_or_rows, job_valid_i && check_valid_q |-> job_i.slot != slot)
   `TPZ_ASSERT(a_bounds_count_range,
-              row_update && track_on |-> (count_q[slot] < target_q[slot]) || (target_q[slot] == '0))
+              row_update && track_on |-> (view_q.count < view_q.target) || (view_q.target == '0))
+  `TPZ_ASSERT(a_bounds_view_load, row_valid_i && load_update |-> row_i.slot != merge_slot_q)
+  `TPZ_ASSERT(a_bounds_view_job, row_valid_i && job_valid_i |-> row_i.slot != job_i.slot)
+  `TPZ_ASSERT(a_bounds_view_target, row_valid_i && job_valid_q |-> row_i.slot != job_q.slot)
   `TPZ_ASSERT(a_bounds_known_ordered, row_update |-> !high_below_low)
-  `TPZ_ASSERT(a_bounds_skip_rejects_only_early, out_skip_q |-> early_i)
+  `TPZ_ASSERT(a_bounds_skip_rejects_only_early, out_skip_q |-> early_q)
   `TPZ_ASSERT_KNOWN(a_bounds_out_known, out_skip_q, out_valid_q)
 
   `TPZ_COVER(c_bounds_quad_rejected, check_valid_q && (quad_rejected != '0))

@@ -55,6 +55,28 @@ package tpz_depth_pkg;
   localparam int unsigned DS_GROUPS = 1 << DS_GROUP_W;
   localparam int unsigned DS_GROUP_CNT_W = DS_GROUP_W + 1;
 
+  // Pass settings of the depth bounds
+  typedef struct packed {
+    logic depth_on;
+    logic depth_writes;
+    logic func_decides;
+    logic widen_low;
+    logic widen_high;
+    logic track_on;
+    logic track_high;
+  } ds_bounds_mode_t;
+
+  // Bounds of one tile in flight
+  typedef struct packed {
+    logic                      known;
+    logic [31:0]               low;
+    logic [31:0]               high;
+    logic                      cand_valid;
+    logic [31:0]               cand;
+    logic [DS_GROUP_CNT_W-1:0] count;
+    logic [DS_GROUP_CNT_W-1:0] target;
+  } ds_tile_bounds_t;
+
   // Result of one depth comparison
   typedef struct packed {
     logic unordered;
