@@ -636,8 +636,8 @@ table below.
        group joins only from a test without a rejected quad. The RTL and
        section 6.4 now follow this rule, which tightens more.
      - The tightening phase of the depth unit test, in both builds and each
-       depth format, checks 24 (Base) and 48 (Wide) rejections against the
-       rule and the model (``make test``).
+       depth format, runs the same four layers over a 16x16 tile and checks
+       its 96 rejections against the rule and the model (``make test``).
    * - D-2
      - A tile drawn in two renders because a fence fell between its
        primitives is reloaded, which restarts its bounds, so the count
