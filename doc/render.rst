@@ -476,12 +476,13 @@ clear of one tile overlap only the render of the other (section 6.1), and
 the passes with the fewest blend clocks per pixel fall furthest below the
 bound. Where the remaining clocks go was not analysed further.
 
-A scene of 16,384 triangles of one quad each, two in every quad of a 256x128
-frame, renders at 0.123 triangles per clock in both builds (``make rates``).
-Each 32x32 tile holds 512 entries, about 17 chunks, and a list advances by one
-chunk per memory round trip, so the list bounds this scene. Vertex fetch with
-32 records in flight gave 0.119 triangles per clock, and 64 and 128 records
-both gave 0.123.
+A scene of 4,096 triangles of one quad each, two in every quad of a 128x64
+frame, renders at 0.126 (Base) and 0.127 (Wide) triangles per clock
+(``make rates``). Each 32x32 tile holds 512 entries, about 17 chunks, and a
+list advances by one chunk per memory round trip, so the list bounds this
+scene. The same pattern over a 256x128 frame rendered at 0.119 triangles per
+clock with 32 records in flight in vertex fetch, and at 0.123 with 64 and with
+128.
 
 6.10 Limits of This Release
 ===========================
@@ -490,8 +491,8 @@ The RTL of this release follows this chapter. The limits of this release
 that were found by measurement or by its design figures are listed below.
 
 - A tile of many small primitives is bounded by its list, which advances by
-  one chunk per memory round trip. One-quad triangles render at 0.123
-  triangles per clock (``make rates``).
+  one chunk per memory round trip. One-quad triangles render at 0.126
+  (Base) and 0.127 (Wide) triangles per clock (``make rates``).
 - Full-screen passes in tiles smaller than 32x32 reach 29.6% to 92.3% of
   their blend bound (section 6.9, ``make rates``).
 - The scan passes over tile-table entries at up to 32 per memory round trip,

@@ -204,7 +204,7 @@ def scenes():
                                             ["RGBA16F", "RGBA16F", "RGBA16F", "RGBA8"]),
         "rate_shape_wide_8x8": shape_scene("rate_shape_wide_8x8", "8x8", 64, 64, 8, ["RGBA16F"] * 7,
                                            "RGBA16F"),
-        "rate_one_quad": one_quad_scene("rate_one_quad", 256, 128),
+        "rate_one_quad": one_quad_scene("rate_one_quad", 128, 64),
     }
 
 
