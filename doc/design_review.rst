@@ -658,9 +658,9 @@ table below.
        and a don't-care depth part leaves them unknown. The RTL takes a lane
        only when its write mask covers the depth part. A load writes no lane
        outside the frame, and a clear writes the clear value there.
-     - The edge-tile phases of the depth unit test load only in-frame lanes
-       (``make test``). No test has a don't-care depth load with a stencil
-       load.
+     - The edge-tile phases of the depth unit test load only in-frame lanes,
+       and its stencil-only load phase writes the stencil part alone and
+       checks that nothing is rejected (``make test``).
    * - D-4
      - ``DEPTH_REJECTS`` had no rule for overflow, or for a clear in the
        clock of a rejection.

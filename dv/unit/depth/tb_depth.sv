@@ -44,33 +44,33 @@ module tb_depth;
   int unsigned               valid_percent;
 
   tpz_depth u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .desc_i        (desc),
-      .part_i        (part),
-      .quad_valid_i  (quad_valid),
-      .quad_ready_o  (quad_ready),
-      .quad_i        (quad_in),
-      .issue_valid_o (issue_valid),
-      .issue_ready_i (issue_ready),
-      .issue_o       (issue),
-      .retire_valid_i(retire_valid),
-      .retire_ready_o(retire_ready),
-      .retire_i      (retire_in),
-      .blend_valid_o (blend_valid),
-      .blend_ready_i (blend_ready),
-      .blend_o       (blend),
-      .job_valid_i   (job_valid),
-      .job_i         (job),
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .desc_i         (desc),
+      .part_i         (part),
+      .quad_valid_i   (quad_valid),
+      .quad_ready_o   (quad_ready),
+      .quad_i         (quad_in),
+      .issue_valid_o  (issue_valid),
+      .issue_ready_i  (issue_ready),
+      .issue_o        (issue),
+      .retire_valid_i (retire_valid),
+      .retire_ready_o (retire_ready),
+      .retire_i       (retire_in),
+      .blend_valid_o  (blend_valid),
+      .blend_ready_i  (blend_ready),
+      .blend_o        (blend),
+      .job_valid_i    (job_valid),
+      .job_i          (job),
       .load_wr_valid_i(load_wr_valid),
-      .load_wr_i     (load_wr),
-      .rejects_o     (rejects),
-      .kept_o        (kept),
-      .tb_rd_valid_o (rd_valid),
-      .tb_rd_o       (rd),
-      .tb_rd_data_i  (rd_data),
-      .tb_wr_valid_o (wr_valid),
-      .tb_wr_o       (wr)
+      .load_wr_i      (load_wr),
+      .rejects_o      (rejects),
+      .kept_o         (kept),
+      .tb_rd_valid_o  (rd_valid),
+      .tb_rd_o        (rd),
+      .tb_rd_data_i   (rd_data),
+      .tb_wr_valid_o  (wr_valid),
+      .tb_wr_o        (wr)
   );
 
   // ===========================================================================
@@ -544,7 +544,8 @@ module tb_depth;
     int        target;
   } tile_bounds_t;
 
-  tile_bounds_t bounds      [4];
+  tile_bounds_t bounds            [4];
+  bit           load_stencil_only;
   int unsigned  rejects_seen;
   int unsigned  rejects_expected;
 
@@ -585,30 +586,34 @@ module tb_depth;
     cmp_func_e func;
     func = desc.ds.depth_func;
     case (func)
-      CMP_LESS, CMP_LEQUAL:    return !func_passes(func, depth_cmp(z, b.high));
+      CMP_LESS, CMP_LEQUAL: return !func_passes(func, depth_cmp(z, b.high));
       CMP_GREATER, CMP_GEQUAL: return !func_passes(func, depth_cmp(z, b.low));
       CMP_EQUAL:
-      return !func_passes(CMP_GEQUAL, depth_cmp(z, b.low))
-          || !func_passes(CMP_LEQUAL, depth_cmp(z, b.high));
+      return !func_passes(
+          CMP_GEQUAL, depth_cmp(z, b.low)
+      ) || !func_passes(
+          CMP_LEQUAL, depth_cmp(z, b.high)
+      );
       CMP_NOTEQUAL: return depth_cmp(b.low, b.high) == 0 && depth_cmp(z, b.low) == 0;
-      default:      return 0;
+      default: return 0;
     endcase
   endfunction
 
   function automatic bit reject_allowed(bit back_face);
     stencil_face_t face;
     bit            keeps;
-    face  = back_face ? desc.ds.back : desc.ds.front;
-    keeps = !(desc.ds.stencil_test && has_stencil(desc.ds.fmt)) || face.write_mask == 0
-        || (face.fail_op == SOP_KEEP && face.zfail_op == SOP_KEEP);
-    return desc.ds.mode == DEPTH_EARLY && desc.ds.depth_test && has_depth(desc.ds.fmt)
-        && !(desc.ds.depth_func inside {CMP_NEVER, CMP_ALWAYS}) && keeps;
+    face = back_face ? desc.ds.back : desc.ds.front;
+    keeps = !(desc.ds.stencil_test && has_stencil(desc.ds.fmt)) || face.write_mask == 0 ||
+        (face.fail_op == SOP_KEEP && face.zfail_op == SOP_KEEP);
+    return desc.ds.mode == DEPTH_EARLY && desc.ds.depth_test && has_depth(
+        desc.ds.fmt
+    ) && !(desc.ds.depth_func inside {CMP_NEVER, CMP_ALWAYS}) && keeps;
   endfunction
 
   // A value written by a load job
   function automatic void bounds_load(int slot, bit [31:0] value);
     if (desc.ds.fmt == DS_D32F && is_nan(value)) begin
-      bounds[slot].known = 0;
+      bounds[slot].known  = 0;
       bounds[slot].target = -1;
     end else if (bounds[slot].target < 0) begin
       // poisoned until the next load job
@@ -631,12 +636,12 @@ module tb_depth;
     int rejected;
     any_rejected = 0;
     cmp_func_e func;
-    func       = desc.ds.depth_func;
-    writes     = desc.ds.depth_test && has_depth(desc.ds.fmt) && desc.ds.depth_write;
-    track      = writes && !(desc.ds.stencil_test && has_stencil(desc.ds.fmt))
-        && (func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL});
+    func = desc.ds.depth_func;
+    writes = desc.ds.depth_test && has_depth(desc.ds.fmt) && desc.ds.depth_write;
+    track = writes && !(desc.ds.stencil_test && has_stencil(desc.ds.fmt)) &&
+        (func inside {CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL});
     track_high = func inside {CMP_LESS, CMP_LEQUAL};
-    full       = 1;
+    full = 1;
     for (int h = 0; h < HALVES; h++) begin
       quad_fails[h]   = 1;
       quad_covered[h] = 0;
@@ -673,12 +678,15 @@ module tb_depth;
             poison |= writes;
             continue;
           end
-          if (writes && (func inside {CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS})
-              && depth_cmp(z, bounds[slot].low) < 0) begin
+          if (writes && (func inside {CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS}) && depth_cmp(
+                  z, bounds[slot].low
+              ) < 0) begin
             bounds[slot].low = z;
           end
           if (writes && (func inside {CMP_GREATER, CMP_GEQUAL, CMP_NOTEQUAL, CMP_ALWAYS})
-              && depth_cmp(z, bounds[slot].high) > 0) begin
+              && depth_cmp(
+                  z, bounds[slot].high
+              ) > 0) begin
             bounds[slot].high = z;
           end
           if (track) visit_z[h].push_back(z);
@@ -698,9 +706,11 @@ module tb_depth;
           continue;
         end
         foreach (visit_z[h][i]) begin
-          if (!bounds[slot].cand_valid
-              || (track_high ? depth_cmp(visit_z[h][i], bounds[slot].cand) > 0
-                             : depth_cmp(visit_z[h][i], bounds[slot].cand) < 0)) begin
+          if (!bounds[slot].cand_valid || (track_high ? depth_cmp(
+                  visit_z[h][i], bounds[slot].cand
+              ) > 0 : depth_cmp(
+                  visit_z[h][i], bounds[slot].cand
+              ) < 0)) begin
             bounds[slot].cand = visit_z[h][i];
           end
           bounds[slot].cand_valid = 1;
@@ -742,11 +752,11 @@ module tb_depth;
     w = (w > TILE_W) ? TILE_W : w;
     h = (h > TILE_H) ? TILE_H : h;
     @(posedge clk);
-    job_valid   <= 1'b1;
-    job         <= '0;
-    job.slot    <= 2'(slot);
-    job.tile_x  <= TILE_COORD_W'(tile_x);
-    job.tile_y  <= TILE_COORD_W'(tile_y);
+    job_valid  <= 1'b1;
+    job        <= '0;
+    job.slot   <= 2'(slot);
+    job.tile_x <= TILE_COORD_W'(tile_x);
+    job.tile_y <= TILE_COORD_W'(tile_y);
     bounds[slot].known      = 0;
     bounds[slot].cand_valid = 0;
     bounds[slot].count      = 0;
@@ -778,12 +788,18 @@ module tb_depth;
             end
             mask = (desc.ds.fmt == DS_D16) ? 32'h0000_ffff :
                    (desc.ds.fmt == DS_D24S8) ? 32'h00ff_ffff : 32'hffff_ffff;
+            // Stencil part alone, as a don't-care depth load leaves it
+            if (load_stencil_only) begin
+              mask  = 32'hff00_0000;
+              depth = {8'($urandom()), 24'h0};
+            end
             word = (model_mem[slice][addr][lane] & ~mask) | (depth & mask);
             write.data[32*lane+:32] = word;
-            write.mask[32*lane+:32] = (desc.ds.fmt == DS_D32F) ? 32'hffff_ffff : mask;
+            write.mask[32*lane+:32] = (desc.ds.fmt == DS_D32F && !load_stencil_only) ? 32'hffff_ffff
+                                                                                     : mask;
             model_mem[slice][addr][lane] = word;
             tile_mem[slice][addr][32*lane+:32] = word;
-            bounds_load(slot, depth & mask);
+            if (!load_stencil_only) bounds_load(slot, depth & mask);
           end
         end
         load_wr_valid <= 1'b1;
@@ -825,8 +841,13 @@ module tb_depth;
       quad_index = (HALVES == 2) ? 2 * group + h : group;
       qx[h] = tile_px + 2 * (quad_index % (TILE_W / 2));
       qy[h] = tile_py + 2 * (quad_index / (TILE_W / 2));
-      plane[h] = '{z0: z0, dzdx: slope, dzdy: 32'h0, x0: COORD_W'(256 * qx[h]),
-                   y0: COORD_W'(256 * qy[h])};
+      plane[h] = '{
+          z0: z0,
+          dzdx: slope,
+          dzdy: 32'h0,
+          x0: COORD_W'(256 * qx[h]),
+          y0: COORD_W'(256 * qy[h])
+      };
       back_face[h] = $urandom_range(0, 1);
       for (int p = 0; p < 4; p++) begin
         for (int s = samples; s < MAX_SAMPLES; s++) cov[h][p][s] = 1'b0;
@@ -834,7 +855,7 @@ module tb_depth;
           cov[h][p] = '0;
         end
       end
-      beat.valid[h] = (cov[h] != '0);
+      beat.valid[h]          = (cov[h] != '0);
       beat.quad[h].slot      = 2'(slot);
       beat.quad[h].x         = FRAME_W'(qx[h]);
       beat.quad[h].y         = FRAME_W'(qy[h]);
@@ -871,14 +892,14 @@ module tb_depth;
     desc.ds.depth_func   = func;
     desc.ds.stencil_test = stencil;
     if (stencil) begin
-      desc.ds.front.func     = CMP_ALWAYS;
-      desc.ds.back.func      = CMP_ALWAYS;
-      desc.ds.front.zfail_op = SOP_INCR_SAT;
-      desc.ds.back.zfail_op  = SOP_INCR_SAT;
+      desc.ds.front.func       = CMP_ALWAYS;
+      desc.ds.back.func        = CMP_ALWAYS;
+      desc.ds.front.zfail_op   = SOP_INCR_SAT;
+      desc.ds.back.zfail_op    = SOP_INCR_SAT;
       desc.ds.front.write_mask = 8'hff;
       desc.ds.back.write_mask  = 8'hff;
     end
-    desc.width  = FRAME_W'(at_edge ? 32 + 13 : 64);
+    desc.width = FRAME_W'(at_edge ? 32 + 13 : 64);
     desc.height = FRAME_W'(at_edge ? 16 + 11 : 48);
     part.num_slots = 3'd4;
     part.att_slices[MAX_TARGETS] = SLICE_CNT_W'(2);
@@ -887,16 +908,25 @@ module tb_depth;
     fill_memory();
     // Depth as binary32 planes, stored after the format's conversion
     greater = func inside {CMP_GREATER, CMP_GEQUAL};
-    near_z  = greater ? 32'h3f60_0000 : 32'h3e80_0000;  // 0.875 or 0.25
-    far_z   = greater ? 32'h3e00_0000 : 32'h3f40_0000;  // 0.125 or 0.75
+    near_z = greater ? 32'h3f60_0000 : 32'h3e80_0000;  // 0.875 or 0.25
+    far_z = greater ? 32'h3e00_0000 : 32'h3f40_0000;  // 0.125 or 0.75
     front_z = greater ? 32'h3f70_0000 : 32'h3d80_0000;  // 0.9375 or 0.0625
     slot = $urandom_range(0, 3);
     start = rejects_seen;
     rejects_expected = 0;
     case (fmt)
-      DS_D16:   begin load_value = 32'hff00;      spread = 32'h00ff;   end
-      DS_D24S8: begin load_value = 32'hff_0000;   spread = 32'h00_ffff; end
-      default:  begin load_value = 32'h3f7f_0000; spread = 32'h0000_ffff; end
+      DS_D16: begin
+        load_value = 32'hff00;
+        spread = 32'h00ff;
+      end
+      DS_D24S8: begin
+        load_value = 32'hff_0000;
+        spread = 32'h00_ffff;
+      end
+      default: begin
+        load_value = 32'h3f7f_0000;
+        spread = 32'h0000_ffff;
+      end
     endcase
     if (greater) load_value = (fmt == DS_D32F) ? 32'h3c00_0000 : 32'h10;
     if (clear && fmt == DS_D32F) load_value = greater ? 32'h0 : 32'h3f80_0000;
@@ -933,24 +963,24 @@ module tb_depth;
     int unsigned start;
     bit [31:0] layer_z[4];
     configure(fmt, 0, 0);
-    desc.ds.depth_test   = 1'b1;
-    desc.ds.depth_write  = 1'b1;
-    desc.ds.depth_func   = CMP_LESS;
-    desc.ds.stencil_test = 1'b0;
-    desc.width           = FRAME_W'(64);
-    desc.height          = FRAME_W'(48);
-    part.num_slots       = 3'd4;
+    desc.ds.depth_test           = 1'b1;
+    desc.ds.depth_write          = 1'b1;
+    desc.ds.depth_func           = CMP_LESS;
+    desc.ds.stencil_test         = 1'b0;
+    desc.width                   = FRAME_W'(64);
+    desc.height                  = FRAME_W'(48);
+    part.num_slots               = 3'd4;
     part.att_slices[MAX_TARGETS] = SLICE_CNT_W'(2);
-    ready_percent = 100;
-    valid_percent = 100;
+    ready_percent                = 100;
+    valid_percent                = 100;
     fill_memory();
     groups = (TILE_W * TILE_H) / (4 * HALVES);
-    slot   = $urandom_range(0, 3);
-    start  = rejects_seen;
+    slot = $urandom_range(0, 3);
+    start = rejects_seen;
     rejects_expected = 0;
     layer_z = '{32'h3f00_0000, 32'h3f33_3333, 32'h3e99_999a, 32'h3ecc_cccd};
-    load_tile(slot, 2, 1, 1'b1, (fmt == DS_D32F) ? 32'h3f80_0000 : (fmt == DS_D16) ? 32'hffff
-              : 32'hff_ffff, 0);
+    load_tile(slot, 2, 1, 1'b1,
+              (fmt == DS_D32F) ? 32'h3f80_0000 : (fmt == DS_D16) ? 32'hffff : 32'hff_ffff, 0);
     for (int layer = 0; layer < 4; layer++) begin
       for (int group = 0; group < groups; group++) begin
         // Left half of the tile only for the second layer
@@ -968,6 +998,45 @@ module tb_depth;
       failed++;
       $display("FAIL tightening after rejected quads: %0d rejected, model %0d, rule %0d",
                rejects_seen - start, rejects_expected, (groups / 2 + groups) * HALVES);
+    end
+    forget_bounds();
+  endtask
+
+  // D24S8 whose load writes only the stencil part: the bounds stay unknown,
+  // so a near layer and a layer behind it reject nothing
+  task automatic stencil_load_phase();
+    int groups, slot;
+    int unsigned start;
+    configure(DS_D24S8, 0, 0);
+    desc.ds.depth_test           = 1'b1;
+    desc.ds.depth_write          = 1'b1;
+    desc.ds.depth_func           = CMP_LESS;
+    desc.ds.stencil_test         = 1'b0;
+    desc.width                   = FRAME_W'(64);
+    desc.height                  = FRAME_W'(48);
+    part.num_slots               = 3'd4;
+    part.att_slices[MAX_TARGETS] = SLICE_CNT_W'(2);
+    fill_memory();
+    groups = (TILE_W * TILE_H) / (4 * HALVES);
+    slot = $urandom_range(0, 3);
+    start = rejects_seen;
+    rejects_expected = 0;
+    load_stencil_only = 1'b1;
+    load_tile(slot, 2, 1, 1'b1, 32'h0, 0);
+    load_stencil_only = 1'b0;
+    for (int group = 0; group < groups; group++)
+      bounds_quad(slot, group, 32, 16, 32'h3e80_0000, 32'h0, 1'b1);
+    for (int group = 0; group < groups; group++)
+      bounds_quad(slot, group, 32, 16, 32'h3f40_0000, 32'h0, 1'b1);
+    tile_end_beat(slot, 0);
+    wait_drained();
+    compare_memory();
+    if (rejects_seen - start == 0 && rejects_expected == 0) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL stencil-only load: %0d quads rejected, model %0d, none expected",
+               rejects_seen - start, rejects_expected);
     end
     forget_bounds();
   endtask
@@ -1264,7 +1333,7 @@ module tb_depth;
     // Per-tile depth bounds: every format and function, clear and load,
     // edge tiles and a stencil operation on depth failure
     begin
-      ds_fmt_e     depth_formats[3];
+      ds_fmt_e depth_formats[3];
       int unsigned seen, occluded;
       depth_formats = '{DS_D16, DS_D24S8, DS_D32F};
       occluded = 0;
@@ -1285,6 +1354,7 @@ module tb_depth;
         end
       end
       for (int f = 0; f < 3; f++) tighten_phase(depth_formats[f]);
+      stencil_load_phase();
       if (occluded == 0) begin
         failed++;
         $display("FAIL no quad rejected behind the near layers");
