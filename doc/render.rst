@@ -125,10 +125,12 @@ stored format (section 7.5).
 
 The test reads, tests and writes one tile-buffer row per clock, which is one
 sample of every lane of a quad group. A quad group therefore takes one clock
-per sample. The read-modify-write pipeline has four stages (R0 read, R1 wait,
-R2 test, R3 write), and a read takes the newest of the three rows ahead of it
-that wrote the same row. Early depth holds a quad while an older quad at the
-same position is still in this pipeline.
+per sample. The read-modify-write pipeline has five stages (R0 read, R1 wait,
+R2 compare, R3 stencil operation and the new row, R4 write). Every tested row
+is written, with the lanes that keep their value masked off, and a read takes
+the newest of the four rows ahead of it at the same address, the row in R3 as
+it is formed. Quads at the same position can therefore follow each other in
+consecutive clocks.
 
 Per-tile depth bounds
 ---------------------

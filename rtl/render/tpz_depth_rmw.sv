@@ -37,46 +37,59 @@ module tpz_depth_rmw
   } written_row_t;
 
   // ---------------------------------------------------------------------------
-  // R0 issues the read, R1 waits, R2 tests, R3 writes
+  // R0 issues the read, R1 waits, R2 compares, R3 forms the row, R4 writes
   // ---------------------------------------------------------------------------
-  logic r0_valid_q, r1_valid_q, r2_valid_q, r3_valid_q;
-  logic r0_skip_q, r1_skip_q, r2_skip_q;
-  ds_row_ctrl_t r0_ctrl_q, r1_ctrl_q, r2_ctrl_q, r3_ctrl_q;
-  row_data_t r0_value_q, r1_value_q, r2_value_q;
-  logic [LANES-1:0] r3_pass_q;
-  written_row_t r3_row_q, r4_row_q, r5_row_q;
-  logic r3_write_q, r4_write_q, r5_write_q;
-  row_data_t             r3_mask_q;
+  logic r0_valid_q, r1_valid_q, r2_valid_q, r3_valid_q, r4_valid_q;
+  logic r0_skip_q, r1_skip_q, r2_skip_q, r3_skip_q;
+  ds_row_ctrl_t r0_ctrl_q, r1_ctrl_q, r2_ctrl_q, r3_ctrl_q, r4_ctrl_q;
+  row_data_t r0_value_q, r1_value_q, r2_value_q, r3_value_q;
+  row_data_t                r3_stored_q;
+  logic         [LANES-1:0] r3_stencil_pass_q;
+  logic         [LANES-1:0] r3_depth_pass_q;
+  logic         [LANES-1:0] r4_pass_q;
+  written_row_t             r4_row_q;
+  written_row_t             r5_row_q;
+  written_row_t             r6_row_q;
+  logic                     r4_write_q;
+  logic                     r5_write_q;
+  logic                     r6_write_q;
+  row_data_t                r4_mask_q;
 
-  row_data_t             stored;
-  logic                  row_writes;
-  row_data_t             new_data;
-  row_data_t             write_mask;
-  logic      [LANES-1:0] pass;
+  row_data_t                stored;
+  logic         [LANES-1:0] stencil_pass;
+  logic         [LANES-1:0] depth_pass;
+  logic                     row_writes;
+  row_data_t                new_data;
+  row_data_t                write_mask;
+  logic         [LANES-1:0] pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r0_valid_q <= 1'b0;
-      r0_skip_q  <= 1'b0;
-      r1_skip_q  <= 1'b0;
-      r2_skip_q  <= 1'b0;
       r1_valid_q <= 1'b0;
       r2_valid_q <= 1'b0;
       r3_valid_q <= 1'b0;
-      r3_write_q <= 1'b0;
+      r4_valid_q <= 1'b0;
+      r0_skip_q  <= 1'b0;
+      r1_skip_q  <= 1'b0;
+      r2_skip_q  <= 1'b0;
+      r3_skip_q  <= 1'b0;
       r4_write_q <= 1'b0;
       r5_write_q <= 1'b0;
+      r6_write_q <= 1'b0;
     end else begin
       r0_valid_q <= row_valid_i;
-      r0_skip_q  <= row_valid_i && row_skip_i;
-      r1_skip_q  <= r0_skip_q;
-      r2_skip_q  <= r1_skip_q;
       r1_valid_q <= r0_valid_q;
       r2_valid_q <= r1_valid_q;
       r3_valid_q <= r2_valid_q;
-      r3_write_q <= row_writes;
-      r4_write_q <= r3_write_q;
+      r4_valid_q <= r3_valid_q;
+      r0_skip_q  <= row_valid_i && row_skip_i;
+      r1_skip_q  <= r0_skip_q;
+      r2_skip_q  <= r1_skip_q;
+      r3_skip_q  <= r2_skip_q;
+      r4_write_q <= row_writes;
       r5_write_q <= r4_write_q;
+      r6_write_q <= r5_write_q;
     end
   end
 
@@ -95,31 +108,7 @@ module tpz_depth_rmw
   assign tb_rd_o.addr  = r0_ctrl_q.addr;
 
   // ---------------------------------------------------------------------------
-  // Forwarding
-  // ---------------------------------------------------------------------------
-  // The row read in R0 misses the writes of the three rows ahead of it (the
-  // tile buffer shows a write only to reads in later clocks), so the newest of
-  // those that wrote the same row replaces the read data.
-
-  logic [2:0] forward;
-
-  always_comb begin
-    forward[0] = r3_write_q && (r3_row_q.slice == r2_ctrl_q.slice) && (r3_row_q.addr == r2_ctrl_q.addr);
-    forward[1] = r4_write_q && (r4_row_q.slice == r2_ctrl_q.slice) && (r4_row_q.addr == r2_ctrl_q.addr);
-    forward[2] = r5_write_q && (r5_row_q.slice == r2_ctrl_q.slice) && (r5_row_q.addr == r2_ctrl_q.addr);
-    if (forward[0]) begin
-      stored = r3_row_q.data;
-    end else if (forward[1]) begin
-      stored = r4_row_q.data;
-    end else if (forward[2]) begin
-      stored = r5_row_q.data;
-    end else begin
-      stored = tb_rd_data_i;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Tests and stencil operations
+  // Stencil operations
   // ---------------------------------------------------------------------------
   function automatic logic [7:0] stencil_op(stencil_op_e op, logic [7:0] value,
                                             logic [7:0] ref_value);
@@ -145,28 +134,27 @@ module tpz_depth_rmw
     depth_on     = ds_i.depth_test && has_depth;
     stencil_on   = ds_i.stencil_test && has_stencil;
     depth_writes = depth_on && ds_i.depth_write;
+  end
 
+  // ---------------------------------------------------------------------------
+  // R3: stencil operation and the row to write
+  // ---------------------------------------------------------------------------
+  // R2 and R3 each read only the face fields of their own step.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       stencil_face_t        face;
       logic          [31:0] word;
-      logic          [31:0] value;
       logic          [31:0] depth_mask;
       logic          [31:0] stencil_mask;
       logic          [ 7:0] stencil;
       logic          [ 7:0] stencil_new;
-      ds_order_t            order;
-      ds_order_t            stencil_order;
-      logic                 stencil_pass;
-      logic                 depth_pass;
       logic                 active;
 
-      face   = r2_ctrl_q.back_face[lane/4] ? ds_i.back : ds_i.front;
-      word   = stored[lane];
-      value  = r2_value_q[lane];
-      active = r2_ctrl_q.active[lane];
+      face   = r3_ctrl_q.back_face[lane/4] ? ds_i.back : ds_i.front;
+      word   = r3_stored_q[lane];
+      active = r3_ctrl_q.active[lane];
 
-      // Stored fields by format
-      order  = ds_depth_order(ds_i.fmt, value, word);
       unique case (ds_i.fmt)
         DS_D16: begin
           depth_mask   = 32'h0000_ffff;
@@ -190,74 +178,120 @@ module tpz_depth_rmw
         end
       endcase
 
-      stencil_order.unordered = 1'b0;
-      stencil_order.less = (face.ref_value & face.read_mask) < (stencil & face.read_mask);
-      stencil_order.equal = (face.ref_value & face.read_mask) == (stencil & face.read_mask);
-      stencil_pass = !stencil_on || ds_compare(face.func, stencil_order);
-      depth_pass = !depth_on || ds_compare(ds_i.depth_func, order);
-
-      if (!stencil_pass) begin
+      if (!r3_stencil_pass_q[lane]) begin
         stencil_new = stencil_op(face.fail_op, stencil, face.ref_value);
-      end else if (!depth_pass) begin
+      end else if (!r3_depth_pass_q[lane]) begin
         stencil_new = stencil_op(face.zfail_op, stencil, face.ref_value);
       end else begin
         stencil_new = stencil_op(face.zpass_op, stencil, face.ref_value);
       end
 
-      pass[lane] = active && stencil_pass && depth_pass && !r2_skip_q;
+      pass[lane] = active && r3_stencil_pass_q[lane] && r3_depth_pass_q[lane] && !r3_skip_q;
       write_mask[lane] = ((pass[lane] && depth_writes) ? depth_mask : 32'h0)
-                       | ((active && stencil_on && !r2_skip_q) ? stencil_mask : 32'h0);
+                       | ((active && stencil_on && !r3_skip_q) ? stencil_mask : 32'h0);
       new_data[lane]   = (word & ~write_mask[lane])
-                       | (value & depth_mask & write_mask[lane])
+                       | (r3_value_q[lane] & depth_mask & write_mask[lane])
                        | ({4{stencil_new}} & stencil_mask & write_mask[lane]);
     end
   end
 
   // A tested row is written whatever its compares give, with the lanes that
-  // keep their value masked off. This keeps the wide compares off the write
-  // enable and the forwarding select, and a forwarded row that wrote nothing
-  // still holds the current words of every lane.
-  assign row_writes = r2_valid_q && (|r2_ctrl_q.active) && !r2_skip_q
+  // keep their value masked off, so a forwarded row that wrote nothing still
+  // holds the current words of every lane.
+  assign row_writes = r3_valid_q && (|r3_ctrl_q.active) && !r3_skip_q
                    && (depth_writes || stencil_on);
 
-  always_ff @(posedge clk_i) begin
-    r3_ctrl_q      <= r2_ctrl_q;
-    r3_pass_q      <= pass;
-    r3_row_q.slice <= r2_ctrl_q.slice;
-    r3_row_q.addr  <= r2_ctrl_q.addr;
-    r3_row_q.data  <= new_data;
-    r3_mask_q      <= write_mask;
-    r4_row_q.slice <= r3_row_q.slice;
-    r4_row_q.addr  <= r3_row_q.addr;
-    r4_row_q.data  <= r3_row_q.data;
-    r5_row_q.slice <= r4_row_q.slice;
-    r5_row_q.addr  <= r4_row_q.addr;
-    r5_row_q.data  <= r4_row_q.data;
+  // ---------------------------------------------------------------------------
+  // R2: forwarding and compares
+  // ---------------------------------------------------------------------------
+  // The row read in R0 misses the writes of the four rows ahead of it (the
+  // tile buffer shows a write only to reads in later clocks), so the newest of
+  // those that write the same row replaces the read data. The row in R3 is
+  // taken as it is formed.
+  logic [3:0] forward;
+
+  always_comb begin
+    forward[0] = row_writes && (r3_ctrl_q.slice == r2_ctrl_q.slice)
+              && (r3_ctrl_q.addr == r2_ctrl_q.addr);
+    forward[1] = r4_write_q && (r4_row_q.slice == r2_ctrl_q.slice)
+              && (r4_row_q.addr == r2_ctrl_q.addr);
+    forward[2] = r5_write_q && (r5_row_q.slice == r2_ctrl_q.slice)
+              && (r5_row_q.addr == r2_ctrl_q.addr);
+    forward[3] = r6_write_q && (r6_row_q.slice == r2_ctrl_q.slice)
+              && (r6_row_q.addr == r2_ctrl_q.addr);
+    if (forward[0]) begin
+      stored = new_data;
+    end else if (forward[1]) begin
+      stored = r4_row_q.data;
+    end else if (forward[2]) begin
+      stored = r5_row_q.data;
+    end else if (forward[3]) begin
+      stored = r6_row_q.data;
+    end else begin
+      stored = tb_rd_data_i;
+    end
   end
 
-  assign tb_wr_valid_o = r3_write_q;
-  assign tb_wr_o.slice = r3_row_q.slice;
-  assign tb_wr_o.addr = r3_row_q.addr;
-  assign tb_wr_o.data = r3_row_q.data;
-  assign tb_wr_o.mask = r3_mask_q;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      stencil_face_t       face;
+      logic          [7:0] stencil;
+      ds_order_t           order;
+      ds_order_t           stencil_order;
 
-  assign result_valid_o = r3_valid_q;
-  assign result_last_o = r3_ctrl_q.last;
-  assign result_sample_o = r3_ctrl_q.sample;
-  assign result_pass_o = r3_pass_q;
+      face    = r2_ctrl_q.back_face[lane/4] ? ds_i.back : ds_i.front;
+      order   = ds_depth_order(ds_i.fmt, r2_value_q[lane], stored[lane]);
+      stencil = (ds_i.fmt == DS_S8) ? stored[lane][7:0] : stored[lane][31:24];
+
+      stencil_order.unordered = 1'b0;
+      stencil_order.less = (face.ref_value & face.read_mask) < (stencil & face.read_mask);
+      stencil_order.equal = (face.ref_value & face.read_mask) == (stencil & face.read_mask);
+      stencil_pass[lane] = !stencil_on || ds_compare(face.func, stencil_order);
+      depth_pass[lane] = !depth_on || ds_compare(ds_i.depth_func, order);
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    r3_ctrl_q         <= r2_ctrl_q;
+    r3_value_q        <= r2_value_q;
+    r3_stored_q       <= stored;
+    r3_stencil_pass_q <= stencil_pass;
+    r3_depth_pass_q   <= depth_pass;
+    r4_ctrl_q         <= r3_ctrl_q;
+    r4_pass_q         <= pass;
+    r4_row_q.slice    <= r3_ctrl_q.slice;
+    r4_row_q.addr     <= r3_ctrl_q.addr;
+    r4_row_q.data     <= new_data;
+    r4_mask_q         <= write_mask;
+    r5_row_q          <= r4_row_q;
+    r6_row_q          <= r5_row_q;
+  end
+
+  assign tb_wr_valid_o   = r4_write_q;
+  assign tb_wr_o.slice   = r4_row_q.slice;
+  assign tb_wr_o.addr    = r4_row_q.addr;
+  assign tb_wr_o.data    = r4_row_q.data;
+  assign tb_wr_o.mask    = r4_mask_q;
+
+  assign result_valid_o  = r4_valid_q;
+  assign result_last_o   = r4_ctrl_q.last;
+  assign result_sample_o = r4_ctrl_q.sample;
+  assign result_pass_o   = r4_pass_q;
 
   // Actions, clear values and the memory layout belong to load and store
   logic unused_ds;
-  assign unused_ds = ^{ds_i, r3_ctrl_q};
+  assign unused_ds = ^{ds_i, r4_ctrl_q};
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `TPZ_ASSERT(a_rmw_write_valid_row, tb_wr_valid_o |-> r3_valid_q)
+  `TPZ_ASSERT(a_rmw_write_valid_row, tb_wr_valid_o |-> r4_valid_q)
   `TPZ_ASSERT_KNOWN(a_rmw_read_data_known, tb_rd_data_i,
                     r2_valid_q && (|r2_ctrl_q.active) && !r2_skip_q)
-  `TPZ_ASSERT(a_rmw_skip_no_write, r2_skip_q |-> write_mask == '0 && !row_writes)
-  `TPZ_ASSERT(a_rmw_mask_in_write, r2_valid_q && (write_mask != '0) |-> row_writes)
+  `TPZ_ASSERT(a_rmw_skip_no_write, r3_skip_q |-> write_mask == '0 && !row_writes)
+  `TPZ_ASSERT(a_rmw_mask_in_write, r3_valid_q && (write_mask != '0) |-> row_writes)
   `TPZ_ASSERT_KNOWN(a_rmw_write_known, tb_wr_o, tb_wr_valid_o)
 
 endmodule
