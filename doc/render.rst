@@ -59,10 +59,10 @@ the next render starts only after they are all in (section 5.1).
 
 The list reader scans the tile table of ``render_ctx`` in increasing tile
 index. It reads the first 16 bytes of each entry (epoch, head and tail chunk,
-first sequence number and tail offset), with 16 table reads in flight. A tile
+first sequence number and tail offset), with 32 table reads in flight. A tile
 is visited in a final render whatever its entry holds, and in a partial
 render only when the entry's epoch is current and its first sequence number
-is below ``fence_seq``. Up to 16 visited tiles wait for their slot grant.
+is below ``fence_seq``. Up to 32 visited tiles wait for their slot grant.
 
 Four lists are fetched in parallel, each with two chunk buffers, so a tile's
 lists are read ahead of its ``go``. A chunk is read as one 64-byte burst, and
@@ -70,7 +70,7 @@ its link is known only when it arrives, so each list advances by one chunk
 per memory round trip. The decoder takes entries one per clock, stops a chunk
 at a 0x00 pad byte, at the payload end or at the tail offset, and in a
 partial render drops entries at or above ``fence_seq``. Each remaining entry
-starts a 32-byte position record read, with 32 records in flight. Chunk
+starts a 32-byte position record read, with 64 records in flight. Chunk
 reads and record reads each use one ID, so they return in issue order. Each
 primitive leaves as a ``raster_prim_t`` with its slot, followed by one
 ``tile_end`` per tile.
@@ -125,10 +125,170 @@ stored format (section 7.5).
 
 The test reads, tests and writes one tile-buffer row per clock, which is one
 sample of every lane of a quad group. A quad group therefore takes one clock
-per sample. The read-modify-write pipeline has four stages (R0 read, R1 wait,
-R2 test, R3 write), and a read takes the newest of the three rows ahead of it
-that wrote the same row. Early depth holds a quad while an older quad at the
-same position is still in this pipeline.
+per sample. The read-modify-write pipeline has five stages (R0 read, R1 wait,
+R2 compare, R3 stencil operation and the new row, R4 write). Every tested row
+is written, with the lanes that keep their value masked off, and a read takes
+the newest of the four rows ahead of it at the same address, the row in R3 as
+it is formed. Quads at the same position can therefore follow each other in
+consecutive clocks.
+
+Per-tile depth bounds
+---------------------
+
+Every tile in flight keeps a minimum ``min`` and a maximum ``max`` of the
+depth held by its depth attachment, over every sample inside the frame. In
+early mode a quad whose covered samples all fail the depth function against
+these bounds is rejected before its depth is read. The bounds are held in the
+stored format of section 7.5 and are compared with the comparisons of the
+per-sample test, so D16 and D24 values compare as unsigned integers and D32F
+values as binary32 numbers, with subnormals taken as zero and ``-0`` equal to
+``+0``. The bounds are either known or unknown, and a tile with unknown bounds
+rejects nothing.
+
+The bounds are set by the tile's load job. When the job is accepted the
+bounds become unknown. Every depth value that the job then writes into a
+sample inside the frame, from a clear or from memory, widens them, and the
+first one makes them known with ``min = max`` equal to that value. The depth
+value is bits 15:0 of D16, bits 23:0 of D24S8 and bits 31:0 of D32F. Only
+writes of the depth part count, so a depth part under a don't-care load leaves
+the bounds unknown whatever the job writes into the stencil part. The bounds
+after the load are therefore those listed in the table below.
+
+=====================================  =========================================================
+Depth load of the tile                 Bounds after the load
+=====================================  =========================================================
+clear                                  ``min = max =`` the clear depth in the stored format
+load, or reload after a partial        lowest and highest loaded sample inside the frame
+render
+don't-care, or a format without depth  unknown until the next load of the slot
+=====================================  =========================================================
+
+A D32F NaN that is loaded or cleared makes the bounds unknown until the next
+load of the slot.
+
+The bounds are checked and updated in the order of the test, one row at a
+time. A row is one sample index of every pixel of a quad group, where a quad
+group is one quad in the Base build and the aligned 4x2 block of two quads in
+the Wide build. In early mode the rows of a tile arrive by primitive in list
+order, within a primitive by quad group in the walk order of section 6.3, and
+within a quad group by increasing sample index. In late mode they arrive in
+retire order, and the samples of a pixel discarded by the shader count as not
+covered. Each row is checked against the bounds left by every earlier row of
+its tile, and the row then updates them.
+
+Rejection
+~~~~~~~~~
+
+A covered sample with new depth ``z`` fails on the bounds under the rule of
+its depth function listed in the table below. The comparisons are those of
+the depth test (section 7.5), so a NaN ``z`` fails every ordered comparison.
+Under each rule the sample would fail the depth test against every stored
+value from ``min`` to ``max``.
+
+==============  ============================================
+Function        The sample fails on the bounds when
+==============  ============================================
+CMP_LESS        ``z < max`` fails
+CMP_LEQUAL      ``z <= max`` fails
+CMP_GREATER     ``z > min`` fails
+CMP_GEQUAL      ``z >= min`` fails
+CMP_EQUAL       ``z >= min`` fails or ``z <= max`` fails
+CMP_NOTEQUAL    ``min = max`` and ``z = min``
+CMP_NEVER       never, the bounds decide nothing
+CMP_ALWAYS      never, the bounds decide nothing
+==============  ============================================
+
+A quad is rejected on the bounds when every covered sample of it fails on the
+bounds and every condition below holds:
+
+- the pass is in early mode;
+- the bounds of its tile are known;
+- the depth test is performed (``depth_test`` is set and the format holds
+  depth) and the function is neither CMP_NEVER nor CMP_ALWAYS;
+- the stencil test is not performed, or the quad's face has ``fail_op`` and
+  ``zfail_op`` both SOP_KEEP, or the face's ``write_mask`` is zero.
+
+A rejected quad loses its coverage, is not shaded and is counted in
+``DEPTH_REJECTS``. The per-sample test would have failed every one of its
+samples and written neither depth nor stencil, so rejection never changes the
+image. Under the same conditions a row in which every covered sample fails
+on the bounds is neither read nor written, whether or not its quads are
+rejected. A row that holds a sample that does not fail is read and tested as
+usual, and in the Wide build a rejected quad in such a row is still counted.
+In late mode the bounds are kept but nothing is rejected.
+
+Widening
+~~~~~~~~
+
+When depth writes are on (``depth_test`` and ``depth_write`` set and the
+format holds depth), every covered sample of the row widens the bounds with
+its new depth ``z`` on the sides listed in the table below. A side is widened
+by ``min = z`` when ``z < min`` and by ``max = z`` when ``z > max``. A sample
+that fails on the bounds cannot move the side that its function widens, so
+the bounds contain every value that a depth write can leave in the tile.
+
+===========================  ====================
+Function                     Sides widened
+===========================  ====================
+CMP_LESS, CMP_LEQUAL         ``min``
+CMP_GREATER, CMP_GEQUAL      ``max``
+CMP_NOTEQUAL, CMP_ALWAYS     ``min`` and ``max``
+CMP_EQUAL, CMP_NEVER         none
+===========================  ====================
+
+A D32F NaN ``z`` at a covered sample while depth writes are on makes the
+bounds unknown until the next load of the slot.
+
+Tightening
+~~~~~~~~~~
+
+Widening alone never lowers ``max`` under CMP_LESS, so a near occluder drawn
+over a cleared tile would reject nothing. The bounds are therefore tightened
+when every quad group of the tile has been covered. Tightening applies when
+depth writes are on, the stencil test is not performed and the function is
+one of CMP_LESS, CMP_LEQUAL (tightening ``max``), CMP_GREATER and CMP_GEQUAL
+(tightening ``min``). Under these functions a covered sample holds at most
+(at least) its own ``z`` after its test, whether it passed or not, and later
+writes only lower (raise) it.
+
+Each tile keeps a set of covered quad groups and a candidate ``c``, which are
+both empty when the load job is accepted. Under the functions above:
+
+- after the last row of a test, every covered sample of each of its quads
+  that is not rejected raises ``c`` to its ``z`` when ``z > c`` (CMP_LESS,
+  CMP_LEQUAL) or lowers it when ``z < c`` (CMP_GREATER, CMP_GEQUAL), and an
+  empty ``c`` takes the first ``z``;
+- the quad group then joins the set when no quad of the test was rejected
+  and every sample of every pixel of the group inside the frame was covered,
+  whatever the outcome of the per-sample test;
+- when that makes the set hold every quad group of the tile with a pixel
+  inside the frame, ``max`` becomes ``c`` if ``c < max`` (or ``min``
+  becomes ``c`` if ``c > min``), and the set and ``c`` are emptied.
+
+A rejected quad leaves ``c`` and the set unchanged, because the values under
+it are bounded by ``max`` (``min``) and not by its own depth. A quad that is
+not rejected counts with every covered sample, including the samples of rows
+that were skipped.
+
+A tile whose in-frame part is ``w`` by ``h`` pixels has ``ceil(w/2) *
+ceil(h/2)`` quad groups in the Base build and ``ceil(w/4) * ceil(h/2)`` in
+the Wide build. A group that a scissor keeps from being covered, or that is
+covered only in parts by different primitives, never joins the set, so the
+bounds of its tile are then only widened.
+
+Counter
+~~~~~~~
+
+``DEPTH_REJECTS`` counts the quads rejected on the bounds, modulo 2^32. The
+rules above fix the bounds against which every row is checked, given the
+renders in which each tile is drawn. The count is therefore exact for a pass
+whose fence points are known, and it does not depend on memory or shader
+timing otherwise. Because every render reloads its tiles, the fence points
+change the count, so a test that compares it with a model must take every
+fence of the pass from ``FENCE_LOG`` and read the log before it fills. The
+count of a pass that is aborted by an error is not defined. ``CTRL[1]``
+clears the counter with the others, and a clear in the clock of a rejection
+leaves zero.
 
 6.5 Ordering Buffer
 ===================
@@ -286,18 +446,59 @@ reads, so at a 50-clock shader latency the store bounds the rate. At a
 100-clock latency the slot round trip of clear, render, drain and store is
 longer than four render times, so the walk waits for a loaded slot.
 
+A tile shape below 32x32 is taken only when a 32x32 tile does not fit the
+bank, so it needs more than half a bank and the pass has two slots. Such a
+pass also blends more words per pixel. Blend takes one clock per sample and
+32-bit word of every colour target for each quad group (section 6.6), which
+bounds the pass at the peak pixel rate divided by that product. The full-screen
+opaque pass at each smaller shape was measured by ``make rates`` with the
+memory at a 200-cycle latency and the shader at 50 clocks. Target 0 (RGBA8,
+or RGBA16F where noted) is cleared and resolved, and the other targets and a
+D24S8 attachment only add bytes, with don't-care actions. The results are
+listed in the table below.
+
+=======  =====  =======  =========================  ============  ==========  =========
+Build    Tile   Samples  Colour targets             Bound px/clk  px/clk      Of bound
+=======  =====  =======  =========================  ============  ==========  =========
+Base     32x16  4        RGBA8, RGBA16F             0.333         0.099       29.6%
+Base     16x16  4        RGBA8, 2 x RGBA16F         0.200         0.098       48.9%
+Base     16x8   4        4 x RGBA16F                0.125         0.070       56.2%
+Wide     32x16  4        RGBA8, 2 x RGBA16F         0.400         0.196       49.1%
+Wide     16x16  8        RGBA8, 2 x RGBA16F         0.200         0.137       68.6%
+Wide     16x8   8        RGBA8, 3 x RGBA16F, RGBA8  0.125         0.108       86.0%
+Wide     8x8    8        8 x RGBA16F                0.062         0.058       92.3%
+=======  =====  =======  =========================  ============  ==========  =========
+
+The 8x8 shape occurs only in the Wide build, because the Base build holds at
+most 144 bytes per pixel and an 8x8 tile is taken above 256. These passes
+consume one tile per 1,000 to 5,000 clocks, far below what the scan supplies,
+and their rates did not change when the scan went from 16 to 32 table reads
+and vertex fetch from 32 to 64 record reads. With two slots the store and
+clear of one tile overlap only the render of the other (section 6.1), and
+the passes with the fewest blend clocks per pixel fall furthest below the
+bound. Where the remaining clocks go was not analysed further.
+
+A scene of 4,096 triangles of one quad each, two in every quad of a 128x64
+frame, renders at 0.126 (Base) and 0.127 (Wide) triangles per clock
+(``make rates``). Each 32x32 tile holds 512 entries, about 17 chunks, and a
+list advances by one chunk per memory round trip, so the list bounds this
+scene. The same pattern over a 256x128 frame rendered at 0.119 triangles per
+clock with 32 records in flight in vertex fetch, and at 0.123 with 64 and with
+128.
+
 6.10 Limits of This Release
 ===========================
 
-The RTL of this release differs from this chapter in the points listed
-below.
+The RTL of this release follows this chapter. The limits of this release
+that were found by measurement or by its design figures are listed below.
 
-- The per-tile minimum and maximum depth is not kept, so no quad is rejected
-  by it.
-- The scan keeps 16 table reads in flight, which allows about 0.08 tiles per
-  clock at a 200-cycle latency. Tiles that render in fewer than about 12
-  clocks (8x8 tiles in the Wide build) are then bounded by the scan. This
-  figure is derived from the queue sizes and has not been measured.
-- Vertex fetch keeps 32 record reads in flight, which allows about 0.16
-  primitives per clock at a 200-cycle latency. This figure is derived from
-  the queue sizes and has not been measured.
+- A tile of many small primitives is bounded by its list, which advances by
+  one chunk per memory round trip. One-quad triangles render at 0.126
+  (Base) and 0.127 (Wide) triangles per clock (``make rates``).
+- Full-screen passes in tiles smaller than 32x32 reach 29.6% to 92.3% of
+  their blend bound (section 6.9, ``make rates``).
+- The scan passes over tile-table entries at up to 32 per memory round trip,
+  about 0.15 per clock at a 200-cycle latency, so a partial render that
+  visits few tiles of a 1920x1080 frame in 32x32 tiles spends about 13,000
+  clocks in the scan. This figure is derived from the queue sizes and has
+  not been measured.
