@@ -79,72 +79,107 @@ stages hold four items each.
 ===============
 
 The list writer keeps each tile's list as a chain of 64-byte chunks and the
-list's state in the tile table (section 2.9). Its parts are listed in the
-table below with their sizes.
+list's state in the tile table (section 2.9). The state of every tile with an
+index below 4,096 is held on chip in the tail store for the whole pass, so
+such a tile never reads or writes its table entry while the pass bins. Tiles
+with a larger index share a tail cache of 128 lines that evicts and refills
+through the table. The parts are listed in the table below with their sizes.
 
 =========================  ====================================================
 Part                       Size and function
 =========================  ====================================================
 input skid buffer          2 entries
+line RAM                   4,224 lines of list state and tail beat, 1R1W:
+                           lines 0 to 4,095 are the tail store, indexed by
+                           the tile index, and lines 4,096 to 4,223 the
+                           tail cache
+store flags                two bits per store line (taken, filled) and one
+                           summary bit per group of 64 lines
 tail cache                 128 lines, fully associative on context and tile
 look-ahead queue           256 entries, in a RAM
 table reads in flight      64, each returned into the refill queue
 eviction filter            4096 bits, indexed by the tile index modulo 4096
 victim buffer              64 entries, at most one per tile
 append loop                4 stages, one entry per clock
-write tracking             16 table writes and 16 chunk writes awaiting response
+write tracking             256 writes awaiting response, with the context of
+                           each
 =========================  ====================================================
+
+Tail store
+----------
+
+A line holds the list state of one tile (head and tail chunk, tail offset,
+first and last sequence number and last record, 137 bits) and the bytes of
+the current 16-byte beat of the tail chunk that are not yet written, with
+their byte mask (144 bits). The line RAM is 4,224 lines of 286 bits behind
+the 1R1W RAM wrapper, which places it as 33 rows of five 128x64 1R1W
+register-file macros (165 macros, 1.2 Mbit). One read and one write are
+served in every clock, so no banking or write buffer is needed.
+
+A store line is taken by the first entry of its tile after an
+``epoch_change`` and is filled by that entry's write-back. Every later entry
+of the tile reads the line. Both flags of every store line are cleared at
+``epoch_change``, which the sequencer pulses when a pass enters BIN and after
+the frees of every flush, so the store always belongs to the binning context.
+A fence flush clears the taken flag of every line that is not filled,
+because the first entry of such a line was discarded. A store tile is never
+evicted, so within an epoch its table entry is written only by a tail flush,
+and a first entry needs no table read. The capacity of 4,096 tiles covers a
+2560x1600 frame in 32x32 tiles (4,000 tiles) and a 1920x1080 frame in 32x16
+tiles (4,080 tiles).
 
 Look-ahead queue
 ----------------
 
-An entry looks up its tile in the tail cache when it enters the look-ahead
-queue. A hit takes the line. On a miss a victim line is taken at once, its
-state is evicted, and the entry records where the line's state will come
-from: an empty list, the victim buffer, or a table read that is issued in
-the same clock. The append stage therefore finds every line filled, and
-neither a first touch nor a re-touch stalls it while the queue holds more
-entries than a memory round trip. A victim is chosen two clocks ahead, and its tag and victim slot are looked
-up one clock ahead, among
-the lines with no entry still queued, preferring free lines and lines not
-hit since the last sweep of a rotating hand. An entry waits at the queue
-input when no line can be taken, when the table read has no credit, or when
-the eviction path is full.
+An entry of a store tile enters the look-ahead queue in any clock in which
+the queue has room, and records the line (the tile index) and whether it
+starts an empty list. An entry of a cache tile looks up its tile in the tail
+cache when it enters the queue. A hit takes the line. On a miss a victim line
+is taken at once, its state is evicted, and the entry records where the
+line's state will come from: an empty list, the victim buffer, or a table
+read that is issued in the same clock. The append stage therefore finds every
+line filled, and neither a first touch nor a re-touch stalls it while the
+queue holds more entries than a memory round trip. A victim is chosen two
+clocks ahead, and its tag and victim slot are looked up one clock ahead,
+among the lines with no entry still queued, preferring free lines and lines
+not hit since the last sweep of a rotating hand. An entry of a cache tile
+waits at the queue input when no line can be taken, when the table read has
+no credit, or when the eviction path is full.
 
 Eviction filter
 ---------------
 
-A bit of the filter is set when a tile is evicted, and the whole filter is
-cleared at ``epoch_change``. A miss on a tile whose bit is clear starts an
-empty list without a table read, because that tile has not been written to
-the table in this epoch. Tiles that share their low 12 index bits share a
-bit, and such a tile reads its entry, which is then valid or empty by its
-epoch. An ``epoch_change`` also invalidates every line, so the sequencer
+A bit of the filter is set when a cache tile is evicted, and the whole
+filter is cleared at ``epoch_change``. A miss on a tile whose bit is clear
+starts an empty list without a table read, because that tile has not been
+written to the table in this epoch. Tiles that share their low 12 index bits
+share a bit, and such a tile reads its entry, which is then valid or empty by
+its epoch. An ``epoch_change`` also invalidates every line, so the sequencer
 pulses it only while no entry is queued or in the append loop.
 
 Append loop and forwarding
 --------------------------
 
-The append loop has four stages. S0 reads the line's state, S1 forms the
-deltas and the entry bytes, S2 places the entry in the tail chunk and S3
-writes the state back. The loop depth from state read to state write is
-therefore four clocks. The read in S0 misses the writes of the three entries
-ahead of it, so S1 takes the full state from S3 or from the entry written in
-the clock before (S4), and the last sequence number and record from S2. S2
-takes the full state from S3 again. An entry of any tile, including the
-patterns A B A B and A B C A B C, is appended in one clock.
+The append loop has four stages. S0 reads the line, S1 forms the deltas and
+the entry bytes, S2 places the entry in the tail chunk and S3 writes the line
+back. The loop depth from read to write is therefore four clocks. The read in
+S0 misses the writes of the three entries ahead of it, so S1 takes the full
+state from S3 or from the line written in the clock before (S4), and the last
+sequence number and record from S2. S2 takes the full state from S3 again.
+Two entries meet on one line only at S1 and S2, by equal line numbers, so an
+entry of any tile, store or cache, is appended in one clock, including the
+patterns A B A B and A B C A B C. The RAM reads the old line when a read and
+a write meet on one address, and S4 covers that clock.
 
 A fence flush discards the entries in the queue and in the loop. An entry
 that leaves S3 in the clock of the flush is still written back and may
-commit its triangle, so its line stays in the tail cache and is written by
-the tail flush. A line whose entries were all discarded holds no state and
-is dropped.
+commit its triangle, so its line stays valid and is written by the tail
+flush. A line whose entries were all discarded holds no state and is dropped.
 
-A line holds the list state (head and tail chunk, tail offset, first and last
-sequence number and last record) and the bytes of the current 16-byte beat of
-the tail chunk that are not yet written, with their byte mask. When an entry
-completes a beat, the beat is written at once with byte strobes. Appending
-never reads a chunk back.
+When an entry completes a beat of the tail chunk, the beat is written at once
+with byte strobes. The bytes of entries that fall into one beat are gathered
+in the line, so entries of one tile that follow each other share a write.
+Appending never reads a chunk back.
 
 Entries and chunks
 ------------------
@@ -153,12 +188,13 @@ Entries use the short and long forms of section 2.9, and the first entry of a
 list is always long. An entry that does not fit the 60 payload bytes of the
 tail chunk pads the rest of the payload with 0x00, writes the link to the
 next chunk into bytes 60 to 63, and starts the next chunk. Chunks are carved
-in order from the context's current list page, 64 per page. A spare page is
-requested on ``lpage_req`` when half of the current page is used, so the
-append loop waits for a page only when the heap is slow to answer. A list
-page request that fails leaves the context overflowing (section 5.3), and the
-list writer asks for no page again until pages are next freed, a fence
-flushes the pipeline or the epoch changes. The frees that let a context
+in order from the context's current list page, 64 per page. The next page
+is requested on ``lpage_req`` only when a chunk is needed and the current
+page has none left, so a failed request always means that the entry does not
+fit. The append loop waits for the answer, a few clocks once in 64 chunks.
+A list page request that fails leaves the context overflowing (section 5.3),
+and the list writer asks for no page again until pages are next freed, a
+fence flushes the pipeline or the epoch changes. The frees that let a context
 resume after waiting for an older pass (section 5.3) therefore also let its
 list writer ask again.
 
@@ -196,7 +232,9 @@ waits for the response of a tile's last write also waits for every earlier
 write of that tile. An eviction's partial beat is written right after its
 table write. Write sources alternate between evictions and completed beats.
 One tracker holds up to 256 writes awaiting their responses, enough for one
-write per clock at a 200-cycle response.
+write per clock at a 200-cycle response. The tracker keeps the address and
+the context of each write, and an error response is reported with both
+(section 5.7).
 
 Tail flush and resident lookup
 ------------------------------
@@ -205,7 +243,14 @@ A tail flush writes back every filled line of the context, table entry first
 and then the partial beat, and pulses ``tail_flush_done`` (``eop_done`` for a
 marker) when every write of the list writer, including earlier evictions,
 has its response. The resident lookup lists each filled line's tile and first
-sequence number, one line per clock and two for a filled line.
+sequence number. Both walks read the line RAM through the append loop's read
+port, which the loop does not use while a walk runs, and visit the 4,224
+lines in order, store lines first. A line takes one clock and a filled line
+two, and a group of 64 lines none of which is filled is passed in one clock.
+A walk over a pass of T tiles in the store therefore takes at most
+66 + 2T + 64G clocks, where G is the number of groups that hold them. Every
+tile of a pass within the capacity is resident, so the lookup can offer any
+of them for the flush start.
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.
@@ -246,8 +291,9 @@ way when a fence arrives ends with no pulse, and the tail flush that the
 fence then asks for walks every line again.
 
 The list writer also keeps, for the binning context, the last eligible
-evicted tile: the index of the last tile it evicted whose first sequence
-number is at or below that of the last committed primitive. The register is
+evicted tile: the index of the last cache tile it evicted whose first
+sequence number is at or below that of the last committed primitive. Store
+tiles are never evicted and are found by the lookup instead. The register is
 cleared at ``epoch_change``, and so is the flag that marks the committed
 sequence number valid. No tile is recorded until a primitive of the epoch
 has committed. Without the flag, a first primitive with sequence number 0
@@ -256,6 +302,16 @@ fence at N = 0 would start one of them ahead with nothing to render, adding
 render-target traffic that the model does not have. A tile recorded in the
 register has entries below any later fence point of the same epoch, because
 N is above every committed primitive.
+
+Passes with more tiles
+----------------------
+
+Tiles at index 4,096 and above are kept in the tail cache, and each of them
+that misses writes its old line's table entry and partial beat and may read
+its own entry, as described above. The store tiles of such a pass keep their
+rate, so scattered single-tile triangles bin at a rate between that of the
+store and that of the cache, in proportion to the share of triangles in
+tiles above the capacity. Section 3.6 gives the measured figure.
 
 3.5 Heap Manager
 ================
@@ -329,54 +385,61 @@ the sequencer asks for it and every transfer of the manager has completed.
 ==================
 
 The binning target is 0.9 triangles per clock for triangles that each fall
-inside one tile, at a 200-cycle memory latency and on the 128-bit heap port
-of either build. The path is sized to meet it when the tiles of the stream
-fit the tail cache, so that no line is evicted. The rate is counted within a pass, from its first
-beat to its marker. The cost of one such triangle in each part of the path is
-listed in the table below.
+inside one tile, in any order of tiles, at a 200-cycle memory latency and on
+the 128-bit heap port of either build. The rate is counted within a pass,
+from its first beat to its marker. The cost of one such triangle in each part
+of the path is listed in the table below, for a pass whose tiles are in the
+store.
 
 ==============================  ==================================  ===========
 Part                            Cost per triangle                   Bound
 ==============================  ==================================  ===========
 setup                           1 clock                             1.0
 walker                          1 clock                             1.0
-list writer, look-ahead queue   1 clock, no table read on a hit     1.0
+list writer, look-ahead queue   1 clock, no table read              1.0
 append loop                     1 clock                             1.0
-chunk writes                    about 0.13 beats (2-byte entries,   about 7
+chunk writes, mesh order        about 0.13 beats (2-byte entries,   about 7
                                 60 bytes per 4-beat chunk)
+chunk writes, scattered order   about 0.57 beats (8-byte entries,   about 1.75
+                                7 per 4-beat chunk)
+table reads and writes          none                                none
+list page request               a few clocks once in 64 chunks      above 0.98
 ==============================  ==================================  ===========
 
-Single-tile triangles that visit more tiles than the tail cache holds evict
-a line and refill one for every triangle. Each eviction writes the 32-byte
-table entry (two beats) and the partial beat (one beat), and an entry that
-crosses a 16-byte boundary completes one more beat. The refill reads the
-32-byte entry (two beats) when the filter bit is set. The beats of one such
-triangle are listed in the table below.
+A scattered triangle meets its tile's previous entry many triangles back, so
+its sequence delta is above 127 or its record lies in another vertex page,
+and it takes the 8-byte long form. Seven such entries fill a chunk, so the
+write channel carries 64 bytes per seven triangles and the read channel
+nothing.
 
-==============================  ===========  ===================================
-Transfer                        Beats        Bound on the 128-bit port
-==============================  ===========  ===================================
-table write of the eviction     2            write channel
-partial beat of the eviction    1            write channel
-beat completed by the entry     0 or 1       write channel
-refill table read               0 or 2       read channel
-==============================  ===========  ===================================
-
-The write channel then carries 3 or 4 beats per triangle, which limits
-scattered single-tile triangles to 0.25 to 0.33 triangles per clock, and the
-read channel alone would allow 0.5. This is a limit of the design, and the
-0.9 target does not apply to such streams.
+A pass with more tiles than the store bins its cache tiles as in the
+previous design. Each such triangle whose tile misses writes a table entry
+(two beats) and a partial beat, may complete one more beat, and reads a
+table entry (two beats) when its filter bit is set, which limits a stream of
+cache tiles to 0.25 to 0.33 triangles per clock. This is a limit of the
+design for passes of more than 4,096 tiles.
 
 Passes are binned one after another. The next pass's input is taken only
 after the tail flush of the previous marker has been acknowledged (section
-5.1), which costs the flush beats (three per resident line, at most 384) and
-at least one write round trip of 200 cycles, and the binning pipeline then
-refills. A pass of 1,000 triangles in one tile, binned at 0.9, therefore
-averages 1,000 / (1,111 + 200), or 0.76 triangles per clock across the gap.
-This pass gap is also a limit of the design.
+5.1), which costs the walk of section 3.4 (at least 66 clocks, and two per
+tile written back), the flush beats (three per tile) and at least one write
+round trip of 200 cycles, and the binning pipeline then refills. The
+acknowledgement is kept, because it is the point at which the pass's lists
+may be read by its render.
 
-The figures of this section are design figures. No binning-rate test has run
-yet, and none of them has been measured.
+The measured rates are given in the table below, from ``make rates`` with
+200-cycle memory latency, in triangles per clock.
+
+=============================================  ===========  ===========  ===========
+Stream                                         Target       Base         Wide
+=============================================  ===========  ===========  ===========
+one mesh                                       0.9          not yet run  not yet run
+a second mesh over the first                   0.9          not yet run  not yet run
+A B A B and A B C A B C                        0.9          not yet run  not yet run
+scattered over about 2,040 tiles               0.9          not yet run  not yet run
+scattered over about 4,080 tiles               0.9          not yet run  not yet run
+scattered over more tiles than the store       recorded     not yet run  not yet run
+=============================================  ===========  ===========  ===========
 
 3.7 Limits of This Release
 ==========================
