@@ -108,13 +108,31 @@ write tracking             256 writes awaiting response, with the context of
 Tail store
 ----------
 
-A line holds the list state of one tile (head and tail chunk, tail offset,
-first and last sequence number and last record, 137 bits) and the bytes of
-the current 16-byte beat of the tail chunk that are not yet written, with
-their byte mask (144 bits). The line RAM is 4,224 lines of 286 bits behind
-the 1R1W RAM wrapper, which places it as 33 rows of five 128x64 1R1W
-register-file macros (165 macros, 1.2 Mbit). One read and one write are
-served in every clock, so no banking or write buffer is needed.
+A line holds the fields listed in the table below (``lw_line_t``, 286
+bits).
+
+=============  ======  ========================================================
+Field          Bits    Meaning
+=============  ======  ========================================================
+empty          1       the list has no entry
+head           26      first chunk, a page number of 20 bits and 6 bits of
+                       chunk within the page
+tail           26      chunk being filled
+offset         6       next free byte of the tail chunk, 0 to 60
+first_seq      24      sequence number of the first entry
+last_seq       24      sequence number of the last entry
+last_rec       35      record index of the last entry
+beat           128     bytes of the tail beat not yet written
+mask           16      byte mask of those bytes
+=============  ======  ========================================================
+
+Chunk indices are 26 bits wide, so the list writer addresses heaps of up to
+2^20 pages. The line RAM is 4,224 lines of 286 bits behind the 1R1W RAM
+wrapper, which places it as 33 rows of five 128x64 1R1W register-file macros
+(165 macros, 1.2 Mbit). Only the append loop and the walks of this section
+use it, with one read and one write in every clock, so no banking or write
+buffer is needed. Evictions read the 128 cache lines from an eviction copy
+of their own, which every write of a cache line also updates.
 
 A store line is taken by the first entry of its tile after an
 ``epoch_change`` and is filled by that entry's write-back. Every later entry
@@ -141,8 +159,14 @@ read that is issued in the same clock. The append stage therefore finds every
 line filled, and neither a first touch nor a re-touch stalls it while the
 queue holds more entries than a memory round trip. A victim is chosen two
 clocks ahead, and its tag and victim slot are looked up one clock ahead,
-among the lines with no entry still queued, preferring free lines and lines
-not hit since the last sweep of a rotating hand. An entry of a cache tile
+among the lines with no entry in the queue or the append loop, preferring
+free lines and lines not hit since the last sweep of a rotating hand. An
+entry counts against its line from the clock it enters the queue up to and
+including the clock of its write-back, and a line hit in the clock between
+the choice and its use is not taken. The victim's state is therefore read
+from the eviction copy after its last write, and no two entries in the loop
+that share a line number belong to different tiles, which the forwarding by
+line number relies on. An entry of a cache tile
 waits at the queue input when no line can be taken, when the table read has
 no credit, or when the eviction path is full.
 
@@ -248,9 +272,27 @@ port, which the loop does not use while a walk runs, and visit the 4,224
 lines in order, store lines first. A line takes one clock and a filled line
 two, and a group of 64 lines none of which is filled is passed in one clock.
 A walk over a pass of T tiles in the store therefore takes at most
-66 + 2T + 64G clocks, where G is the number of groups that hold them. Every
-tile of a pass within the capacity is resident, so the lookup can offer any
-of them for the flush start.
+66 + 2T + 64G clocks, where G is the number of groups that hold them.
+
+Entries reach the write-back in sequence order, so the first line written
+after an ``epoch_change`` holds the smallest first sequence number of the
+epoch. Its line number and first sequence number are kept in the oldest-line
+register, which is cleared at ``epoch_change`` and when the line is evicted
+from the tail cache. The lookup shows that line first, three clocks after
+``res_start``. If the sequencer takes it, it is the chosen line of the tail
+flush. If the sequencer passes it, no other line can be eligible either, so
+the lookup ends with ``res_done`` in the next clock. Only when the oldest
+line has been evicted does the lookup walk the lines in order, and the last
+eligible evicted tile is then also available. A lookup therefore answers in
+at most 5 clocks whenever the oldest line is resident, which it always is
+for a pass within the capacity.
+
+A walk always completes, also when its context is aborted or one of its
+writes gets an error response, and ``idle`` stays low until the last write of
+the walk has its response. The context leaves ENDING and FENCE only at the
+walk's pulse (sections 5.6 and 5.7), so the pages of an aborted pass are
+freed, and the other context enters BIN, only after every write of the walk
+is in memory.
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.
@@ -310,8 +352,10 @@ Tiles at index 4,096 and above are kept in the tail cache, and each of them
 that misses writes its old line's table entry and partial beat and may read
 its own entry, as described above. The store tiles of such a pass keep their
 rate, so scattered single-tile triangles bin at a rate between that of the
-store and that of the cache, in proportion to the share of triangles in
-tiles above the capacity. Section 3.6 gives the measured figure.
+store and that of the cache, set by the share of triangles in tiles above
+the capacity. Frames that exceed the capacity include 1920x1080 in 16x16
+tiles (8,160 tiles) and 2400x1080 in 32x16 tiles (5,100 tiles). Section 3.6
+gives the design and measured figures.
 
 3.5 Heap Manager
 ================
@@ -412,18 +456,28 @@ and it takes the 8-byte long form. Seven such entries fill a chunk, so the
 write channel carries 64 bytes per seven triangles and the read channel
 nothing.
 
-A pass with more tiles than the store bins its cache tiles as in the
-previous design. Each such triangle whose tile misses writes a table entry
-(two beats) and a partial beat, may complete one more beat, and reads a
-table entry (two beats) when its filter bit is set, which limits a stream of
-cache tiles to 0.25 to 0.33 triangles per clock. This is a limit of the
-design for passes of more than 4,096 tiles.
+A pass with more tiles than the store bins its cache tiles through the
+tail cache. Each such triangle whose tile misses writes a table entry (two
+beats) and a partial beat, may complete one more beat, and reads a table
+entry (two beats) when its filter bit is set, which limits a stream of cache
+tiles to 0.25 to 0.33 triangles per clock. With a share f of scattered
+triangles in cache tiles, about 3f beats per triangle are added to the write
+channel, which gives about 0.57 triangles per clock for 8,160 tiles (f of
+one half). Such passes miss the 0.9 target, and the miss is on the
+known-issues list.
+
+A tail flush writes three beats for every filled line, so a fence in a pass
+of T store tiles puts 3T beats (12,288 at the capacity) on the write channel
+before ``tail_flush_done``. The first partial-render tile is written ahead
+of them (section 3.4), but the scan of the other tiles starts after the last
+of them.
 
 Passes are binned one after another. The next pass's input is taken only
 after the tail flush of the previous marker has been acknowledged (section
 5.1), which costs the walk of section 3.4 (at least 66 clocks, and two per
 tile written back), the flush beats (three per tile) and at least one write
-round trip of 200 cycles, and the binning pipeline then refills. The
+round trip of 200 cycles, and the binning pipeline then refills. A pass of
+T tiles therefore leaves a gap of about 66 + 3T + 200 clocks. The
 acknowledgement is kept, because it is the point at which the pass's lists
 may be read by its render.
 

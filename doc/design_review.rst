@@ -575,8 +575,9 @@ twenty-eight that are not listed held.
        gets a failure, and the pass aborts as too small although the triangle
        fits.
      - medium
-     - Not fixed. It is on the known-issues list.
-     - No test.
+     - The list writer now asks for a list page only when an entry needs a
+       chunk and the current page has none left (section 3.4).
+     - The list-writer unit test phase with one page left (``make test``).
    * - R-9
      - A HEAP-class error during CLEAR. If the clean count becomes the tile
        count without waiting for the clear responses, entries beyond the last
@@ -607,3 +608,85 @@ twenty-eight that are not listed held.
        partial render starts, and a cancelled fence reaches neither. Section
        5.4 and the register table now say so.
      - No test reaches the cancel window.
+
+5 Review of the list-writer tail store
+======================================
+
+The tail store of section 3.4 and the budget of section 3.6 were reviewed
+from the requirements and the specification before the RTL was written. The
+findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - L-1
+     - 2560x1600 in 32x32 tiles. The bottom tile row is filled first, then a
+       full-frame triangle fences after about 2,000 tiles. The lookup walks
+       4,224 lines in order and reaches the first eligible line after about
+       4,300 clocks, against a flush start of 300 cycles.
+     - high
+     - The oldest-line register holds the first line written in the epoch,
+       which has the smallest first sequence number. The lookup shows it
+       first, and ends when the sequencer passes it. The walk is left only
+       for an oldest line that the tail cache has evicted.
+     - The list-writer unit test checks that every lookup shows its first
+       line within 5 clocks and that it is the oldest (``make test``).
+   * - L-2
+     - An error response or an abort in the middle of a long tail-flush walk.
+       Nothing ends the walk, the aborted pass's pages may be freed while it
+       still writes, and the next pass may enter BIN under it.
+     - high
+     - A walk always completes and ``idle`` stays low until its last
+       response. The context leaves ENDING and FENCE only at the walk's
+       pulse, which the RTL already did. Section 3.4 now says so.
+     - error_list_walk (``make test-long``): an error on an early write of a
+       marker walk over about 800 tiles, then a clean pass in the other
+       context.
+   * - L-3
+     - A cache line chosen as victim while an entry that hit it is still in
+       the append loop. The eviction reads the state without that entry, and
+       the next tile's entry is forwarded the old tile's state.
+     - high
+     - No change. An entry counts against its line up to its write-back, and
+       a line hit between the choice and its use is not taken, which the RTL
+       already did. Section 3.4 now states the rule.
+     - Assertion that a victim line has no pending entry, in every run. The
+       list-writer phases over the capacity (``make test``). No test forces
+       the exact clock of the failing case.
+   * - L-4
+     - The 1R1W line RAM cannot serve the eviction read and the refill write
+       of a cache miss beside the loop's own read and write.
+     - medium
+     - Evictions read an eviction copy of the 128 cache lines, and a refill
+       enters the loop at S1 and is written by the loop's own write-back, so
+       the line RAM serves only the loop. Section 3.4 now says so.
+     - rate_bin_scattered_5120 (``make rates``), recorded.
+   * - L-5
+     - A fence with 4,000 filled store lines puts 12,000 beats on the write
+       channel before ``tail_flush_done``, and the scan of the partial render
+       waits for all of them.
+     - medium
+     - Not fixed. Section 3.6 states the cost. The first partial-render tile
+       is still written ahead of the other lines.
+     - Not measured.
+   * - L-6
+     - 1920x1080 in 16x16 tiles (8,160 tiles): scattered triangles bin near
+       0.57 per clock, below the target.
+     - medium
+     - Section 3.4 states the capacity and the frames above it, and section
+       3.6 the rate. The miss is on the known-issues list.
+     - rate_bin_scattered_5120 and the list-writer rate over 8,160 tiles,
+       recorded.
+   * - L-7
+     - The list state was given as 137 bits, which cannot hold the fields.
+     - low
+     - Section 3.4 lists the fields and widths of the 286-bit line. Chunk
+       indices of 26 bits limit the heap to 2^20 pages, while ``HEAP_PAGES``
+       is 21 bits wide, and that is on the known-issues list.
+     - No test uses a heap of more than 2^20 pages.
