@@ -1,5 +1,5 @@
 // =============================================================================
-// tpz_list_writer.sv : tail cache, chunks and tile table writes
+// tpz_list_writer.sv : tail store and cache, chunks and table writes
 // =============================================================================
 `include "tpz_assert.svh"
 
@@ -58,7 +58,9 @@ module tpz_list_writer
     WK_RES_SHOW,
     WK_FIRST_READ,
     WK_FIRST_PUSH,
-    WK_FIRST_DRAIN
+    WK_FIRST_DRAIN,
+    WK_OLD_READ,
+    WK_OLD_SHOW
   } walk_e;
 
   // ---------------------------------------------------------------------------
@@ -114,7 +116,7 @@ module tpz_list_writer
   logic                                                    refill_pop;
   logic                                                    ev_room;
   logic                                                    ev_rd_en;
-  logic     [               LW_LINE_W-1:0]                 ev_rd_line;
+  logic     [              LW_CACHE_W-1:0]                 ev_rd_line;
   logic                                                    ev_valid;
   logic     [             LW_VICTIM_W-1:0]                 ev_slot;
   logic     [                   CTX_W-1:0]                 ev_ctx;
@@ -125,11 +127,17 @@ module tpz_list_writer
   logic     [             LW_VICTIM_W-1:0]                 unpin_slot;
   logic                                                    release_valid;
   logic     [             LW_VICTIM_W-1:0]                 release_slot;
-  logic     [                LW_LINES-1:0]                 line_valid;
-  logic     [                LW_LINES-1:0]                 line_filled;
-  logic     [                LW_LINES-1:0][     CTX_W-1:0] line_ctx;
-  logic     [                LW_LINES-1:0][TILE_IDX_W-1:0] line_tile;
+  logic     [          LW_CACHE_LINES-1:0]                 line_valid;
+  logic     [          LW_CACHE_LINES-1:0]                 line_filled;
+  logic     [          LW_CACHE_LINES-1:0][     CTX_W-1:0] line_ctx;
+  logic     [          LW_CACHE_LINES-1:0][TILE_IDX_W-1:0] line_tile;
+  logic     [          LW_STORE_LINES-1:0]                 store_live;
+  logic     [                   CTX_W-1:0]                 store_ctx;
   logic                                                    victims_idle;
+  logic                                                    walk_go;
+  logic                                                    walk_rd_en;
+  logic     [               LW_LINE_W-1:0]                 walk_line_q;
+  lw_line_t                                                walk_data;
 
   tpz_lw_alloc u_alloc (
       .clk_i          (clk_i),
@@ -164,6 +172,8 @@ module tpz_list_writer
       .line_filled_o  (line_filled),
       .line_ctx_o     (line_ctx),
       .line_tile_o    (line_tile),
+      .store_live_o   (store_live),
+      .store_ctx_o    (store_ctx),
       .victims_idle_o (victims_idle)
   );
 
@@ -215,6 +225,10 @@ module tpz_list_writer
       .q_valid_i    (q_out_valid && !q_head.eop),
       .q_ready_o    (append_ready),
       .q_item_i     (q_head),
+      .hold_i       ((walk_q != WK_IDLE) || walk_go),
+      .walk_rd_en_i (walk_rd_en),
+      .walk_rd_line_i(walk_line_q),
+      .line_data_o  (walk_data),
       .rf_valid_i   (rf_valid),
       .rf_data_i    (rf_data),
       .rf_pop_o     (refill_pop),
@@ -244,30 +258,28 @@ module tpz_list_writer
   assign done_line  = wr_line;
 
   // ---------------------------------------------------------------------------
-  // Eviction copy of the lines and the victim buffer
+  // Eviction copy of the cache lines and the victim buffer
   // ---------------------------------------------------------------------------
-  // The eviction copy mirrors every line write, so an eviction or a walk reads
+  // The eviction copy mirrors every cache-line write, so an eviction reads
   // line state without taking the append loop's read port.
-  logic                     copy_rd_en;
-  logic     [LW_LINE_W-1:0] copy_rd_line;
-  lw_line_t                 copy_data;
-  logic                     walk_rd_en;
-  logic     [LW_LINE_W-1:0] walk_line_q;
+  logic                      copy_wr_en;
+  logic     [LW_CACHE_W-1:0] copy_wr_line;
+  lw_line_t                  copy_data;
 
-  assign copy_rd_en   = ev_rd_en || walk_rd_en;
-  assign copy_rd_line = ev_rd_en ? ev_rd_line : walk_line_q;
+  assign copy_wr_en   = wr_en && (wr_line >= LW_LINE_W'(LW_STORE_LINES));
+  assign copy_wr_line = LW_CACHE_W'(wr_line - LW_LINE_W'(LW_STORE_LINES));
 
   tpz_ram_1r1w #(
       .WIDTH($bits(lw_line_t)),
-      .DEPTH(LW_LINES)
+      .DEPTH(LW_CACHE_LINES)
   ) u_copy (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (copy_rd_en),
-      .rd_addr_i(copy_rd_line),
+      .rd_en_i  (ev_rd_en),
+      .rd_addr_i(ev_rd_line),
       .rd_data_o(copy_data),
-      .wr_en_i  (wr_en),
-      .wr_addr_i(wr_line),
+      .wr_en_i  (copy_wr_en),
+      .wr_addr_i(copy_wr_line),
       .wr_data_i(wr_data),
       .wr_mask_i({$bits(lw_line_t) {1'b1}})
   );
@@ -293,6 +305,8 @@ module tpz_list_writer
   logic      mem_ev_valid;
   lw_evict_t mem_ev;
   logic      walk_push;
+  logic      [     CTX_W-1:0] walk_ctx;
+  logic      [TILE_IDX_W-1:0] walk_tile;
   logic      writes_idle;
   logic      writes_issued;
   logic [8:0] writes_out;
@@ -302,15 +316,16 @@ module tpz_list_writer
   always_comb begin
     mem_ev_valid = ev_valid || walk_push;
     mem_ev       = '0;
-    mem_ev.line  = copy_data;
     if (ev_valid) begin
       mem_ev.has_slot = 1'b1;
       mem_ev.slot     = ev_slot;
       mem_ev.ctx      = ev_ctx;
       mem_ev.tile     = ev_tile;
+      mem_ev.line     = copy_data;
     end else begin
-      mem_ev.ctx  = line_ctx[walk_line_q];
-      mem_ev.tile = line_tile[walk_line_q];
+      mem_ev.ctx  = walk_ctx;
+      mem_ev.tile = walk_tile;
+      mem_ev.line = walk_data;
     end
   end
 
@@ -346,6 +361,79 @@ module tpz_list_writer
   );
 
   // ---------------------------------------------------------------------------
+  // Lines seen by the walks
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GROUP_SHIFT = $clog2(LW_GROUP);
+
+  logic                        walk_store;
+  logic [    LW_CACHE_W-1:0]   walk_index;
+  logic [LW_CACHE_LINES-1:0]   cache_live;
+  logic [     LW_GROUPS-1:0]   group_live;
+  logic [   LW_GROUP_W-1:0]    walk_group;
+  logic [     LW_LINE_W:0]     walk_next;
+  logic                        walk_last;
+  logic                        line_live;
+
+  assign walk_store = (walk_line_q < LW_LINE_W'(LW_STORE_LINES));
+  assign walk_index = LW_CACHE_W'(walk_line_q - LW_LINE_W'(LW_STORE_LINES));
+  assign cache_live = line_valid & line_filled;
+  assign walk_group = walk_line_q[LW_LINE_W-1:GROUP_SHIFT];
+
+  always_comb begin
+    for (int group = 0; group < LW_GROUPS; group++) begin
+      if (group < LW_STORE_LINES / LW_GROUP) begin
+        group_live[group] = |store_live[group*LW_GROUP+:LW_GROUP];
+      end else begin
+        group_live[group] = |cache_live[(group-LW_STORE_LINES/LW_GROUP)*LW_GROUP+:LW_GROUP];
+      end
+    end
+  end
+
+  // A group with no filled line is passed in one clock
+  always_comb begin
+    if (group_live[walk_group]) begin
+      walk_next = (LW_LINE_W + 1)'(walk_line_q) + 1'b1;
+    end else begin
+      walk_next = (LW_LINE_W + 1)'({walk_group, GROUP_SHIFT'(0)}) + (LW_LINE_W + 1)'(LW_GROUP);
+    end
+  end
+
+  assign walk_last = (walk_next >= (LW_LINE_W + 1)'(LW_LINES));
+  assign line_live = walk_store ? store_live[walk_line_q[LW_STORE_W-1:0]] : cache_live[walk_index];
+  assign walk_ctx  = walk_store ? store_ctx : line_ctx[walk_index];
+  assign walk_tile = walk_store ? TILE_IDX_W'(walk_line_q) : line_tile[walk_index];
+
+  // ---------------------------------------------------------------------------
+  // Oldest line
+  // ---------------------------------------------------------------------------
+  // Entries are written back in sequence order, so the first line written in
+  // an epoch has the smallest first sequence number of every line.
+  logic                 oldest_seen_q;
+  logic                 oldest_valid_q;
+  logic [LW_LINE_W-1:0] oldest_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_seen_q  <= 1'b0;
+      oldest_valid_q <= 1'b0;
+      oldest_line_q  <= '0;
+    end else if (epoch_change_i) begin
+      oldest_seen_q  <= 1'b0;
+      oldest_valid_q <= 1'b0;
+    end else begin
+      if (wr_en && !oldest_seen_q) begin
+        oldest_seen_q  <= 1'b1;
+        oldest_valid_q <= 1'b1;
+        oldest_line_q  <= wr_line;
+      end
+      if (ev_rd_en
+          && (LW_LINE_W'(LW_STORE_LINES) + LW_LINE_W'(ev_rd_line)) == oldest_line_q) begin
+        oldest_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tail flush and resident walk
   // ---------------------------------------------------------------------------
   logic                 pipe_empty;
@@ -353,28 +441,33 @@ module tpz_list_writer
   logic                 flush_eop_q;
   logic                 flush_tail_q;
   logic                 res_req_q;
-  logic                 walk_last;
-  logic                 line_live;
   logic                 first_line_q;
   logic                 first_wait_q;
   logic                 first_done_q;
   logic [LW_LINE_W-1:0] first_at_q;
   logic                 first_skip;
+  logic                 start_eop;
+  logic                 start_tail;
+  logic                 start_res;
 
   assign pipe_empty = !append_busy && !ev_valid;
-  assign walk_last  = (walk_line_q == LW_LINE_W'(LW_LINES - 1));
-  assign line_live  = line_valid[walk_line_q] && line_filled[walk_line_q];
   assign walk_rd_en = (walk_q == WK_FLUSH_READ) || (walk_q == WK_RES_READ)
-                   || (walk_q == WK_FIRST_READ);
+                   || (walk_q == WK_FIRST_READ) || (walk_q == WK_OLD_READ);
+
+  // A fence keeps the marker in the replay buffer, so its flush never starts
+  // in the clock of a fence
+  assign start_eop  = eop_at_head && pipe_empty && !eop_done_o && !flush_i;
+  assign start_tail = flush_req_q && pipe_empty && !q_out_valid;
+  assign start_res  = res_req_q && pipe_empty;
+  assign walk_go    = (walk_q == WK_IDLE) && (start_eop || start_tail || start_res);
 
   // The line started first is written once, ahead of the walk
   assign first_skip = first_done_q && (walk_line_q == first_at_q);
-  assign walk_push  = ((walk_q == WK_FLUSH_PUSH) && !first_skip || (walk_q == WK_FIRST_PUSH))
-                   && line_live && ev_room;
+  assign walk_push  = ((walk_q == WK_FLUSH_PUSH) || (walk_q == WK_FIRST_PUSH)) && ev_room;
 
-  assign res_valid_o = (walk_q == WK_RES_SHOW);
-  assign res_o.tile = line_tile[walk_line_q];
-  assign res_o.first_seq = copy_data.list.first_seq;
+  assign res_valid_o     = (walk_q == WK_RES_SHOW) || (walk_q == WK_OLD_SHOW);
+  assign res_o.tile      = walk_tile;
+  assign res_o.first_seq = walk_data.list.first_seq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,13 +500,11 @@ module tpz_list_writer
       case (walk_q)
         WK_IDLE: begin
           walk_line_q <= '0;
-          // A fence keeps the marker in the replay buffer, so its flush
-          // never starts in the clock of a fence
-          if (eop_at_head && pipe_empty && !eop_done_o && !flush_i) begin
+          if (start_eop) begin
             flush_eop_q  <= 1'b1;
             first_done_q <= 1'b0;
             walk_q       <= WK_FLUSH_READ;
-          end else if (flush_req_q && pipe_empty && !q_out_valid) begin
+          end else if (start_tail) begin
             flush_req_q  <= 1'b0;
             flush_eop_q  <= 1'b0;
             flush_tail_q <= 1'b1;
@@ -427,19 +518,24 @@ module tpz_list_writer
             end else begin
               walk_q <= WK_FLUSH_READ;
             end
-          end else if (res_req_q && pipe_empty) begin
+          end else if (start_res) begin
             res_req_q <= 1'b0;
-            walk_q    <= WK_RES_READ;
+            if (oldest_valid_q) begin
+              walk_line_q <= oldest_line_q;
+              walk_q      <= WK_OLD_READ;
+            end else begin
+              walk_q <= WK_RES_READ;
+            end
           end
         end
-        WK_FLUSH_READ: begin
-          walk_q <= WK_FLUSH_PUSH;
-        end
         WK_FIRST_READ: begin
-          walk_q <= WK_FIRST_PUSH;
+          walk_q <= line_live ? WK_FIRST_PUSH : WK_FIRST_DRAIN;
+          if (!line_live) begin
+            first_done_q <= 1'b1;
+          end
         end
         WK_FIRST_PUSH: begin
-          if (walk_push || !line_live) begin
+          if (walk_push) begin
             first_done_q <= 1'b1;
             walk_q       <= WK_FIRST_DRAIN;
           end
@@ -451,9 +547,20 @@ module tpz_list_writer
             walk_q       <= WK_FLUSH_READ;
           end
         end
+        // A filled line is read here and written in the next clock, and any
+        // other line is passed
+        WK_FLUSH_READ: begin
+          if (line_live && !first_skip) begin
+            walk_q <= WK_FLUSH_PUSH;
+          end else if (walk_last) begin
+            walk_q <= WK_FLUSH_WAIT;
+          end else begin
+            walk_line_q <= LW_LINE_W'(walk_next);
+          end
+        end
         WK_FLUSH_PUSH: begin
-          if (walk_push || !line_live || first_skip) begin
-            walk_line_q <= walk_line_q + 1'b1;
+          if (walk_push) begin
+            walk_line_q <= LW_LINE_W'(walk_next);
             walk_q      <= walk_last ? WK_FLUSH_WAIT : WK_FLUSH_READ;
           end
         end
@@ -479,7 +586,7 @@ module tpz_list_writer
             walk_q     <= WK_IDLE;
             res_done_o <= 1'b1;
           end else begin
-            walk_line_q <= walk_line_q + 1'b1;
+            walk_line_q <= LW_LINE_W'(walk_next);
           end
         end
         // A tail flush ends the lookup, and the shown line is the chosen one
@@ -493,16 +600,30 @@ module tpz_list_writer
               walk_q     <= WK_IDLE;
               res_done_o <= 1'b1;
             end else begin
-              walk_line_q <= walk_line_q + 1'b1;
+              walk_line_q <= LW_LINE_W'(walk_next);
               walk_q      <= WK_RES_READ;
             end
+          end
+        end
+        WK_OLD_READ: begin
+          walk_q <= tail_flush_i ? WK_IDLE : WK_OLD_SHOW;
+        end
+        // Every other line has a first sequence number at or above the
+        // oldest line's, so none is eligible when this one is passed
+        WK_OLD_SHOW: begin
+          if (tail_flush_i) begin
+            first_at_q <= walk_line_q;
+            walk_q     <= WK_IDLE;
+          end else if (res_ready_i) begin
+            walk_q     <= WK_IDLE;
+            res_done_o <= 1'b1;
           end
         end
         default: walk_q <= WK_IDLE;
       endcase
 
       // A marker flush cut by a fence ends with no pulse, and the tail flush
-      // that the fence asks for walks every line again, so that the chosen
+      // that the fence then asks for walks every line again, so that the chosen
       // line goes first
       if (flush_i) begin
         flush_eop_q <= 1'b0;
@@ -591,7 +712,8 @@ module tpz_list_writer
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_lw_first_skip_tail, first_done_q |-> flush_tail_q)
-  `TPZ_ASSERT(a_lw_first_shown, tail_flush_i && first_line_i |-> (walk_q == WK_RES_SHOW))
+  `TPZ_ASSERT(a_lw_first_shown, tail_flush_i && first_line_i |-> res_valid_o)
+  `TPZ_ASSERT(a_lw_oldest_live, oldest_valid_q && (walk_q == WK_OLD_SHOW) |-> line_live)
   `TPZ_ASSERT(a_lw_first_waits, tail_flush_i && first_line_i |-> first_wait_i)
   `TPZ_ASSERT(a_lw_barrier_count, barrier_q && write_done |-> (barrier_count_q != '0))
   `TPZ_ASSERT(a_lw_barrier_once, barrier_set |-> !barrier_q)

@@ -1,5 +1,5 @@
 // =============================================================================
-// tpz_lw_alloc.sv : tail-cache tags, victim slots and eviction filter
+// tpz_lw_alloc.sv : store flags, tail-cache tags, victim slots and filter
 // =============================================================================
 `include "tpz_assert.svh"
 
@@ -28,23 +28,25 @@ module tpz_lw_alloc
     // Evictions, line state read from the eviction copy
     input  logic                                         evict_room_i,
     output logic                                         ev_rd_en_o,
-    output logic       [  LW_LINE_W-1:0]                 ev_rd_line_o,
+    output logic       [  LW_CACHE_W-1:0]                 ev_rd_line_o,
     output logic                                         ev_valid_o,
     output logic       [LW_VICTIM_W-1:0]                 ev_slot_o,
     output logic       [      CTX_W-1:0]                 ev_ctx_o,
     output logic       [ TILE_IDX_W-1:0]                 ev_tile_o,
     // Append and write-back events
     input  logic                                         done_valid_i,
-    input  logic       [  LW_LINE_W-1:0]                 done_line_i,
+    input  logic       [   LW_LINE_W-1:0]                 done_line_i,
     input  logic                                         unpin_valid_i,
     input  logic       [LW_VICTIM_W-1:0]                 unpin_slot_i,
     input  logic                                         release_valid_i,
     input  logic       [LW_VICTIM_W-1:0]                 release_slot_i,
     // Line tags for the flush and resident walkers
-    output logic       [   LW_LINES-1:0]                 line_valid_o,
-    output logic       [   LW_LINES-1:0]                 line_filled_o,
-    output logic       [   LW_LINES-1:0][     CTX_W-1:0] line_ctx_o,
-    output logic       [   LW_LINES-1:0][TILE_IDX_W-1:0] line_tile_o,
+    output logic       [   LW_CACHE_LINES-1:0]                 line_valid_o,
+    output logic       [   LW_CACHE_LINES-1:0]                 line_filled_o,
+    output logic       [   LW_CACHE_LINES-1:0][     CTX_W-1:0] line_ctx_o,
+    output logic       [   LW_CACHE_LINES-1:0][TILE_IDX_W-1:0] line_tile_o,
+    output logic       [LW_STORE_LINES-1:0]              store_live_o,
+    output logic       [      CTX_W-1:0]                 store_ctx_o,
     output logic                                         victims_idle_o
 );
 
@@ -55,18 +57,18 @@ module tpz_lw_alloc
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic [      LW_LINES-1:0]                   valid_q;
-  logic [      LW_LINES-1:0]                   filled_q;
-  logic [      LW_LINES-1:0]                   ref_q;
-  logic [      LW_LINES-1:0][       CTX_W-1:0] tag_ctx_q;
-  logic [      LW_LINES-1:0][  TILE_IDX_W-1:0] tag_tile_q;
-  logic [      LW_LINES-1:0][LW_PENDING_W-1:0] pending_q;
-  logic [     LW_LINE_W-1:0]                   hand_q;
+  logic [      LW_CACHE_LINES-1:0]                   valid_q;
+  logic [      LW_CACHE_LINES-1:0]                   filled_q;
+  logic [      LW_CACHE_LINES-1:0]                   ref_q;
+  logic [      LW_CACHE_LINES-1:0][       CTX_W-1:0] tag_ctx_q;
+  logic [      LW_CACHE_LINES-1:0][  TILE_IDX_W-1:0] tag_tile_q;
+  logic [      LW_CACHE_LINES-1:0][LW_PENDING_W-1:0] pending_q;
+  logic [     LW_CACHE_W-1:0]                   hand_q;
   logic                                        victim_ok_q;
-  logic [     LW_LINE_W-1:0]                   victim_q;
+  logic [     LW_CACHE_W-1:0]                   victim_q;
 
   logic                                        vi_ok_q;
-  logic [     LW_LINE_W-1:0]                   vi_line_q;
+  logic [     LW_CACHE_W-1:0]                   vi_line_q;
   logic                                        vi_evict_q;
   logic [         CTX_W-1:0]                   vi_ctx_q;
   logic [    TILE_IDX_W-1:0]                   vi_tile_q;
@@ -83,14 +85,22 @@ module tpz_lw_alloc
   logic [   LW_VICTIM_W-1:0]                   free_slot_q;
 
   logic [LW_FILTER_BITS-1:0]                   filter_q;
+  logic [LW_STORE_LINES-1:0]                   taken_q;
+  logic [LW_STORE_LINES-1:0]                   stored_q;
+  logic [         CTX_W-1:0]                   store_ctx_q;
   logic [      REFILL_W-1:0]                   refills_q;
 
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
+  function automatic logic [LW_LINE_W-1:0] cache_line(logic [LW_CACHE_W-1:0] index);
+    logic [LW_LINE_W-1:0] result;
+    result = LW_LINE_W'(LW_STORE_LINES) + LW_LINE_W'(index);
+    return result;
+  endfunction
   logic                                        is_tile;
   logic                                        hit;
-  logic [     LW_LINE_W-1:0]                   hit_line;
+  logic [     LW_CACHE_W-1:0]                   hit_line;
   logic                                        evict;
   logic [         CTX_W-1:0]                   old_ctx;
   logic [    TILE_IDX_W-1:0]                   old_tile;
@@ -106,16 +116,26 @@ module tpz_lw_alloc
   logic                                        take_miss;
   logic [   LW_VICTIM_W-1:0]                   evict_slot;
 
-  assign is_tile = !in_i.eop && !in_i.no_tile;
+  // Tiles below the store size have a line of their own, the rest share the
+  // tail cache
+  logic is_store;
+  logic is_cache;
+  logic store_hit;
 
-  logic [LW_LINES-1:0] match;
+  assign is_tile   = !in_i.eop && !in_i.no_tile;
+  assign is_store  = is_tile && (in_i.tile < TILE_IDX_W'(LW_STORE_LINES));
+  assign is_cache  = is_tile && !is_store;
+  assign store_hit = taken_q[in_i.tile[LW_STORE_W-1:0]];
+
+  logic [LW_CACHE_LINES-1:0] match;
 
   always_comb begin
     hit_line = '0;
-    for (int line = 0; line < LW_LINES; line++) begin
-      match[line] = valid_q[line] && tag_ctx_q[line] == in_i.ctx && tag_tile_q[line] == in_i.tile;
+    for (int line = 0; line < LW_CACHE_LINES; line++) begin
+      match[line] = is_cache && valid_q[line] && tag_ctx_q[line] == in_i.ctx
+                 && tag_tile_q[line] == in_i.tile;
       if (match[line]) begin
-        hit_line = LW_LINE_W'(line);
+        hit_line = LW_CACHE_W'(line);
       end
     end
   end
@@ -149,11 +169,11 @@ module tpz_lw_alloc
   assign miss_ok    = vi_ok_q && evict_ok
                    && (!need_read || (rd_ready_i && (refills_q != REFILL_W'(LW_REFILLS))));
   assign accept     = in_valid_i && enable_i && !pipe_flush_i && q_ready_i
-                   && (!is_tile || hit || miss_ok);
-  assign take_miss = accept && is_tile && !hit;
+                   && (!is_cache || hit || miss_ok);
+  assign take_miss = accept && is_cache && !hit;
 
   assign in_ready_o = accept;
-  assign q_valid_o = in_valid_i && enable_i && !pipe_flush_i && (!is_tile || hit || miss_ok);
+  assign q_valid_o = in_valid_i && enable_i && !pipe_flush_i && (!is_cache || hit || miss_ok);
 
   always_comb begin
     q_item_o         = '0;
@@ -163,9 +183,12 @@ module tpz_lw_alloc
     q_item_o.ctx     = in_i.ctx;
     q_item_o.seq     = in_i.seq;
     q_item_o.rec     = in_i.rec;
-    q_item_o.line    = hit ? hit_line : vi_line_q;
+    q_item_o.line    = cache_line(hit ? hit_line : vi_line_q);
     q_item_o.victim  = new_slot;
-    if (!is_tile || hit) begin
+    if (is_store) begin
+      q_item_o.line = LW_LINE_W'(in_i.tile[LW_STORE_W-1:0]);
+      q_item_o.fill = store_hit ? FILL_NONE : FILL_EMPTY;
+    end else if (!is_tile || hit) begin
       q_item_o.fill = FILL_NONE;
     end else if (new_slot_hit) begin
       q_item_o.fill = FILL_VICTIM;
@@ -202,21 +225,23 @@ module tpz_lw_alloc
   // A line is picked two clocks before a miss can take it. The pick leaves out
   // the two lines already on their way, and reads no lookup of the entry, so
   // the tag compare and the rotating pick stay in separate paths.
-  logic [LW_LINES-1:0] touched;
-  logic [LW_LINES-1:0] idle_line;
-  logic [LW_LINES-1:0] candidate;
-  logic [LW_LINES-1:0] preferred;
+  logic [LW_CACHE_LINES-1:0] touched;
+  logic [LW_CACHE_LINES-1:0] idle_line;
+  logic [LW_CACHE_LINES-1:0] candidate;
+  logic [LW_CACHE_LINES-1:0] preferred;
 
-  function automatic logic [LW_LINE_W:0] first_from(logic [LW_LINES-1:0] bits,
-                                                    logic [LW_LINE_W-1:0] start);
-    logic [2*LW_LINES-1:0] doubled;
+  function automatic logic [LW_CACHE_W:0] first_from(logic [LW_CACHE_LINES-1:0] bits,
+                                                     logic [LW_CACHE_W-1:0] start);
+    logic [2*LW_CACHE_LINES-1:0] doubled;
+    logic [    LW_CACHE_W:0] result;
     doubled = {bits, bits} >> start;
-    for (int step = 0; step < LW_LINES; step++) begin
+    result  = '0;
+    for (int step = LW_CACHE_LINES - 1; step >= 0; step--) begin
       if (doubled[step]) begin
-        return {1'b1, LW_LINE_W'(start + LW_LINE_W'(step))};
+        result = {1'b1, LW_CACHE_W'(start + LW_CACHE_W'(step))};
       end
     end
-    return '0;
+    return result;
   endfunction
 
   always_comb begin
@@ -225,15 +250,15 @@ module tpz_lw_alloc
     if (vi_ok_q) begin
       touched[vi_line_q] = 1'b1;
     end
-    for (int line = 0; line < LW_LINES; line++) begin
+    for (int line = 0; line < LW_CACHE_LINES; line++) begin
       idle_line[line] = !valid_q[line] || (filled_q[line] && pending_q[line] == '0);
       candidate[line] = !touched[line] && idle_line[line];
       preferred[line] = candidate[line] && (!valid_q[line] || !ref_q[line]);
     end
   end
 
-  logic [LW_LINE_W:0] pick_preferred;
-  logic [LW_LINE_W:0] pick_any;
+  logic [LW_CACHE_W:0] pick_preferred;
+  logic [LW_CACHE_W:0] pick_any;
 
   assign pick_preferred = first_from(preferred, hand_q);
   assign pick_any       = first_from(candidate, hand_q);
@@ -286,12 +311,21 @@ module tpz_lw_alloc
   // ---------------------------------------------------------------------------
   // Updates
   // ---------------------------------------------------------------------------
-  logic [LW_LINES-1:0] written_now;
+  logic                      done_cache;
+  logic [    LW_CACHE_W-1:0] done_index;
+  logic [LW_CACHE_LINES-1:0] written_now;
+  logic [LW_STORE_LINES-1:0] stored_now;
+
+  assign done_cache = done_valid_i && (done_line_i >= LW_LINE_W'(LW_STORE_LINES));
+  assign done_index = LW_CACHE_W'(done_line_i - LW_LINE_W'(LW_STORE_LINES));
 
   always_comb begin
     written_now = '0;
-    if (done_valid_i) begin
-      written_now[done_line_i] = 1'b1;
+    stored_now  = '0;
+    if (done_cache) begin
+      written_now[done_index] = 1'b1;
+    end else if (done_valid_i) begin
+      stored_now[done_line_i[LW_STORE_W-1:0]] = 1'b1;
     end
   end
 
@@ -323,12 +357,15 @@ module tpz_lw_alloc
       free_slot_q    <= '0;
       filter_q       <= '0;
       refills_q      <= '0;
+      taken_q        <= '0;
+      stored_q       <= '0;
+      store_ctx_q    <= '0;
     end else begin
       // Victim choice, ref bits are swept when no line is left unreferenced
-      victim_ok_q <= pick_preferred[LW_LINE_W] || pick_any[LW_LINE_W];
-      victim_q    <= pick_preferred[LW_LINE_W] ? pick_preferred[LW_LINE_W-1:0]
-                                               : pick_any[LW_LINE_W-1:0];
-      if (!pick_preferred[LW_LINE_W]) begin
+      victim_ok_q <= pick_preferred[LW_CACHE_W] || pick_any[LW_CACHE_W];
+      victim_q    <= pick_preferred[LW_CACHE_W] ? pick_preferred[LW_CACHE_W-1:0]
+                                               : pick_any[LW_CACHE_W-1:0];
+      if (!pick_preferred[LW_CACHE_W]) begin
         ref_q <= '0;
       end
       if (take_miss) begin
@@ -353,18 +390,18 @@ module tpz_lw_alloc
       end
 
       // Lines
-      for (int line = 0; line < LW_LINES; line++) begin
+      for (int line = 0; line < LW_CACHE_LINES; line++) begin
         logic [LW_PENDING_W-1:0] count;
         count = pending_q[line];
-        if (accept && is_tile && (hit ? match[line] : vi_line_q == LW_LINE_W'(line))) begin
+        if (accept && is_cache && (hit ? match[line] : vi_line_q == LW_CACHE_W'(line))) begin
           count = count + 1'b1;
         end
-        if (done_valid_i && done_line_i == LW_LINE_W'(line)) begin
+        if (done_cache && done_index == LW_CACHE_W'(line)) begin
           count = count - 1'b1;
         end
         pending_q[line] <= count;
       end
-      for (int line = 0; line < LW_LINES; line++) begin
+      for (int line = 0; line < LW_CACHE_LINES; line++) begin
         if (accept && is_tile && match[line]) begin
           ref_q[line] <= 1'b1;
         end
@@ -376,9 +413,16 @@ module tpz_lw_alloc
         tag_ctx_q[vi_line_q]  <= in_i.ctx;
         tag_tile_q[vi_line_q] <= in_i.tile;
       end
-      if (done_valid_i) begin
-        filled_q[done_line_i] <= 1'b1;
+      if (done_cache) begin
+        filled_q[done_index] <= 1'b1;
       end
+
+      // Store lines
+      if (accept && is_store) begin
+        taken_q[in_i.tile[LW_STORE_W-1:0]] <= 1'b1;
+        store_ctx_q                        <= in_i.ctx;
+      end
+      stored_q <= stored_q | stored_now;
 
       // Victim slots
       for (int slot = 0; slot < LW_VICTIMS; slot++) begin
@@ -424,10 +468,13 @@ module tpz_lw_alloc
         vs_pins_q <= '0;
         refills_q <= '0;
         valid_q   <= valid_q & (filled_q | written_now);
+        taken_q   <= taken_q & (stored_q | stored_now);
       end
       if (epoch_change_i) begin
         valid_q  <= '0;
         filter_q <= '0;
+        taken_q  <= '0;
+        stored_q <= '0;
       end
     end
   end
@@ -437,6 +484,8 @@ module tpz_lw_alloc
   assign line_ctx_o     = tag_ctx_q;
   assign line_tile_o    = tag_tile_q;
   assign victims_idle_o = (vs_valid_q == '0);
+  assign store_live_o   = stored_q;
+  assign store_ctx_o    = store_ctx_q;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -446,10 +495,19 @@ module tpz_lw_alloc
   `TPZ_ASSERT(a_alloc_victim_apart, vi_ok_q |-> victim_q != vi_line_q)
   `TPZ_ASSERT(a_alloc_one_slot_per_tile,
               take_miss && evict && old_slot_hit |-> !(new_slot_hit && new_slot == old_slot))
-  `TPZ_ASSERT(a_alloc_done_pending, done_valid_i |-> pending_q[done_line_i] != '0)
+  `TPZ_ASSERT(a_alloc_done_pending, done_cache |-> pending_q[done_index] != '0)
+  `TPZ_ASSERT(a_alloc_store_taken, done_valid_i && !done_cache
+                                   |-> taken_q[done_line_i[LW_STORE_W-1:0]])
+  // The store belongs to the binning context from one epoch change to the next
+  `TPZ_ASSERT(a_alloc_store_one_ctx, accept && is_store && (taken_q != '0)
+                                     |-> in_i.ctx == store_ctx_q)
+  `TPZ_ASSERT(a_alloc_stored_taken, (stored_q & ~taken_q) == '0)
   `TPZ_ASSERT(a_alloc_epoch_idle, epoch_change_i |-> pending_q == '0)
   `TPZ_ASSERT(a_alloc_flush_keeps_written,
-              pipe_flush_i && done_valid_i && !epoch_change_i |=> valid_q[$past(done_line_i)])
+              pipe_flush_i && done_cache && !epoch_change_i |=> valid_q[$past(done_index)])
+  `TPZ_ASSERT(a_alloc_flush_keeps_stored,
+              pipe_flush_i && done_valid_i && !done_cache && !epoch_change_i
+              |=> taken_q[$past(done_line_i[LW_STORE_W-1:0])])
 
 `ifndef SYNTHESIS
   // Look-ahead against a search of the current tags and slots

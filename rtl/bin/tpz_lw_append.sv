@@ -1,5 +1,5 @@
 // =============================================================================
-// tpz_lw_append.sv : tail-cache append loop and chunk allocation
+// tpz_lw_append.sv : line RAM, append loop and chunk allocation
 // =============================================================================
 `include "tpz_assert.svh"
 
@@ -15,6 +15,11 @@ module tpz_lw_append
     input  logic                                    q_valid_i,
     output logic                                    q_ready_o,
     input  lw_item_t                                q_item_i,
+    // Walk reads, which take the read port while the loop is held
+    input  logic                                    hold_i,
+    input  logic                                    walk_rd_en_i,
+    input  logic     [  LW_LINE_W-1:0]              walk_rd_line_i,
+    output lw_line_t                                line_data_o,
     // Refill sources
     input  logic                                    rf_valid_i,
     input  lw_list_t                                rf_data_i,
@@ -75,7 +80,7 @@ module tpz_lw_append
   // ---------------------------------------------------------------------------
   // S0: state read
   // ---------------------------------------------------------------------------
-  assign issue     = advance && q_valid_i;
+  assign issue     = advance && q_valid_i && !hold_i;
   assign q_ready_o = issue;
   assign vr_en_o   = issue && (q_item_i.fill == FILL_VICTIM);
   assign vr_addr_o = q_item_i.victim;
@@ -86,8 +91,8 @@ module tpz_lw_append
   ) u_lines (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (issue),
-      .rd_addr_i(q_item_i.line),
+      .rd_en_i  (issue || walk_rd_en_i),
+      .rd_addr_i(walk_rd_en_i ? walk_rd_line_i : q_item_i.line),
       .rd_data_o(ram_data),
       .wr_en_i  (wr_en_o),
       .wr_addr_i(wr_line_o),
@@ -207,6 +212,7 @@ module tpz_lw_append
     s2_next.list.last_rec = s2_item_q.rec;
     s2_emit               = 1'b0;
     s2_beat               = '0;
+    s2_beat.ctx           = s2_item_q.ctx;
     s2_beat.chunk         = st.list.tail;
     s2_beat.beat          = st.list.offset[5:4];
 
@@ -259,10 +265,11 @@ module tpz_lw_append
   logic [NUM_CTX-1:0]                  spare_valid_q;
   logic [NUM_CTX-1:0][     PAGE_W-1:0] spare_page_q;
   logic [NUM_CTX-1:0]                  failed_q;
+  logic [NUM_CTX-1:0]                  started_q;
+  logic [  CTX_W-1:0]                  active_q;
   logic [NUM_CTX-1:0][    EPOCH_W-1:0] epoch_q;
   logic                                req_q;
   logic [  CTX_W-1:0]                  req_ctx_q;
-  logic [  CTX_W-1:0]                  active_q;
   logic [  CTX_W-1:0]                  ctx;
   logic                                take_chunk;
 
@@ -271,10 +278,17 @@ module tpz_lw_append
   assign chunk      = {cur_page_q[ctx], next_idx_q[ctx]};
   assign take_chunk = advance && need_chunk;
 
-  // The next page is asked for when half of the current one is used
+  // The first page of an epoch is asked for at once, because the first entry
+  // needs it. A later page is asked for only when an entry needs a chunk and
+  // the page has none left. A page fetched ahead could fail at the minimum
+  // heap while the triangle still fits the current page, and abort the pass.
+  logic want_first;
+  logic want_next;
   logic want_page;
-  assign want_page = !spare_valid_q[active_q] && !failed_q[active_q]
-                  && (!cur_valid_q[active_q] || next_idx_q[active_q][CHUNK_IDX_W-1]);
+  assign want_first = !started_q[active_q] && !cur_valid_q[active_q]
+                   && !spare_valid_q[active_q] && !failed_q[active_q];
+  assign want_next  = need_chunk && !chunk_ok && !spare_valid_q[ctx] && !failed_q[ctx];
+  assign want_page  = want_next || want_first;
 
   assign lpage_req_o = req_q;
   assign lpage_ctx_o = req_ctx_q;
@@ -287,10 +301,11 @@ module tpz_lw_append
       spare_valid_q <= '0;
       spare_page_q  <= '0;
       failed_q      <= '0;
+      started_q     <= '0;
+      active_q      <= '0;
       epoch_q       <= '0;
       req_q         <= 1'b0;
       req_ctx_q     <= '0;
-      active_q      <= '0;
     end else begin
       if (s1_valid_q) begin
         active_q <= s1_item_q.ctx;
@@ -301,7 +316,7 @@ module tpz_lw_append
         req_q <= 1'b0;
       end else if (!req_q && want_page) begin
         req_q     <= 1'b1;
-        req_ctx_q <= active_q;
+        req_ctx_q <= want_next ? ctx : active_q;
       end
 
       for (int index = 0; index < NUM_CTX; index++) begin
@@ -317,6 +332,7 @@ module tpz_lw_append
         spare_page  = spare_page_q[index];
 
         if (take_chunk && ctx == CTX_W'(index)) begin
+          started_q[index] <= 1'b1;
           next_idx = next_idx + 1'b1;
           if (next_idx == '0) begin
             cur_valid = 1'b0;
@@ -340,7 +356,8 @@ module tpz_lw_append
         if (epoch_i[index] != epoch_q[index]) begin
           cur_valid   = 1'b0;
           spare_valid = 1'b0;
-          failed_q[index] <= 1'b0;
+          failed_q[index]  <= 1'b0;
+          started_q[index] <= 1'b0;
         end
         // Freed pages end the wait, as for the heap's own empty flag,
         // because a context may resume after an older pass with no fence.
@@ -423,6 +440,7 @@ module tpz_lw_append
   assign beat_valid_o = s3_valid_q && s3_beat_valid_q;
   assign beat_o       = s3_beat_q;
   assign busy_o       = s1_valid_q || s2_valid_q || s3_valid_q;
+  assign line_data_o  = ram_data;
 
   // Item fields that only the allocation and the queue use
   logic unused_item;
@@ -433,6 +451,7 @@ module tpz_lw_append
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_append_no_eop, q_valid_i |-> !q_item_i.eop)
+  `TPZ_ASSERT(a_append_walk_port, walk_rd_en_i |-> hold_i && !busy_o)
   `TPZ_ASSERT(
       a_append_offset,
       s3_valid_q && !s3_item_q.no_tile |-> s3_state_q.list.offset <= LW_OFFSET_W'(LW_PAYLOAD))

@@ -49,6 +49,7 @@ module tpz_lw_mem
   typedef struct packed {
     logic                   has_slot;
     logic [LW_VICTIM_W-1:0] slot;
+    logic [CTX_W-1:0]       ctx;
     logic [ADDR_W-1:0]      addr;
   } write_track_t;
 
@@ -317,7 +318,8 @@ module tpz_lw_mem
 
   // Every write uses one ID, so responses return in issue order and one
   // count covers every earlier write
-  logic [ADDR_W-1:0] load_addr;
+  logic         [ADDR_W-1:0] load_addr;
+  write_track_t              load_track;
 
   always_comb begin
     if (load_table) begin
@@ -330,6 +332,15 @@ module tpz_lw_mem
     end
   end
 
+  // A write error is reported with the context that owns the write
+  always_comb begin
+    load_track          = '0;
+    load_track.has_slot = load_table && ev_head.has_slot;
+    load_track.slot     = ev_head.slot;
+    load_track.ctx      = (load_table || load_part) ? ev_head.ctx : bt_head.ctx;
+    load_track.addr     = load_addr;
+  end
+
   tpz_lw_ram_fifo #(
       .WIDTH($bits(write_track_t)),
       .DEPTH(TRACK)
@@ -339,7 +350,7 @@ module tpz_lw_mem
       .flush_i    (1'b0),
       .in_valid_i (load),
       .in_ready_o (wt_ready),
-      .in_data_i  ({load_table && ev_head.has_slot, ev_head.slot, load_addr}),
+      .in_data_i  (load_track),
       .out_valid_o(wt_valid),
       .out_ready_i(b_fire),
       .out_data_o (wt_head),
@@ -413,7 +424,7 @@ module tpz_lw_mem
     err_o.code = ERR_BUS;
     err_o.cls = CLS_LIST_WRITE;
     err_o.resp = b_err ? axi_rsp_i.b.resp : (r_bad ? axi_rsp_i.r.resp : RESP_SLVERR);
-    err_o.ctx = b_err ? '0 : rt_head.ctx;
+    err_o.ctx = b_err ? wt_head.ctx : rt_head.ctx;
     err_o.addr = b_err ? wt_head.addr :
         table_addr(ctx_cfg_i, rt_head.ctx, rt_head.tile);
   end

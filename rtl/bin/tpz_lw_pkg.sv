@@ -8,8 +8,15 @@ package tpz_lw_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned LW_LINES = 128;
+  localparam int unsigned LW_STORE_LINES = 4096;
+  localparam int unsigned LW_STORE_W = $clog2(LW_STORE_LINES);
+  localparam int unsigned LW_CACHE_LINES = 128;
+  localparam int unsigned LW_CACHE_W = $clog2(LW_CACHE_LINES);
+  localparam int unsigned LW_LINES = LW_STORE_LINES + LW_CACHE_LINES;
   localparam int unsigned LW_LINE_W = $clog2(LW_LINES);
+  localparam int unsigned LW_GROUP = 64;
+  localparam int unsigned LW_GROUPS = LW_LINES / LW_GROUP;
+  localparam int unsigned LW_GROUP_W = $clog2(LW_GROUPS);
   localparam int unsigned LW_VICTIMS = 64;
   localparam int unsigned LW_VICTIM_W = $clog2(LW_VICTIMS);
   localparam int unsigned LW_QUEUE_DEPTH = 256;
@@ -34,7 +41,8 @@ package tpz_lw_pkg;
     logic [REC_W-1:0]       last_rec;
   } lw_list_t;
 
-  // Tail-cache line: list state and the unwritten bytes of the tail beat
+  // Line of the store or the cache: list state and the unwritten bytes of the
+  // tail beat
   typedef struct packed {
     lw_list_t                   list;
     logic [LW_BEAT_BYTES*8-1:0] beat;
@@ -77,6 +85,7 @@ package tpz_lw_pkg;
 
   // One chunk beat with byte strobes
   typedef struct packed {
+    logic [CTX_W-1:0]           ctx;
     logic [CHUNK_W-1:0]         chunk;
     logic [1:0]                 beat;
     logic [LW_BEAT_BYTES*8-1:0] data;
