@@ -13,6 +13,8 @@ module tb_list_writer;
   localparam logic [ADDR_W-1:0] TABLE1 = 40'h00_3000_0000;
   localparam int unsigned FRAME_TILES = 8160;
   localparam int unsigned MARKER_SEQ = 32'hffff_ffff;
+  // Tiles from here on are kept in the tail cache, the others in the store
+  localparam int unsigned CACHE_TILE0 = 4096;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -205,30 +207,51 @@ module tb_list_writer;
     if (rst_n && entry_valid && entry_ready) entries_taken++;
   end
 
-  // List pages, distinct and in order, after a short random delay
+  // List pages, distinct and in order, after a short random delay. With a
+  // budget set, requests beyond it fail.
   int unsigned page_wait;
+  int          page_budget;
+  int unsigned pages_failed;
   always @(posedge clk) begin
     if (!rst_n) begin
       lpage_gnt  <= 1'b0;
       lpage_fail <= 1'b0;
       page_wait = 0;
     end else begin
-      lpage_gnt <= 1'b0;
-      if (lpage_req && !lpage_gnt) begin
+      lpage_gnt  <= 1'b0;
+      lpage_fail <= 1'b0;
+      if (lpage_req && !lpage_gnt && !lpage_fail) begin
         page_wait++;
         if (page_wait > 2 + ($urandom % 4)) begin
-          lpage_gnt <= 1'b1;
-          lpage     <= PAGE_W'(next_page);
-          next_page++;
-          pages_granted++;
+          if (page_budget == 0) begin
+            lpage_fail <= 1'b1;
+            pages_failed++;
+          end else begin
+            lpage_gnt <= 1'b1;
+            lpage     <= PAGE_W'(next_page);
+            next_page++;
+            pages_granted++;
+            if (page_budget > 0) page_budget--;
+          end
           page_wait = 0;
         end
       end
     end
   end
 
+  // Bus errors are expected only where a phase injects them
+  bit          expect_err;
+  int unsigned errors_seen;
+  err_report_t err_last;
   always @(posedge clk) begin
-    if (rst_n && err.valid) check(1'b0, $sformatf("bus error reported at %h", err.addr));
+    if (rst_n && err.valid) begin
+      if (expect_err) begin
+        errors_seen++;
+        err_last = err;
+      end else begin
+        check(1'b0, $sformatf("bus error reported at %h", err.addr));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -443,8 +466,77 @@ module tb_list_writer;
     end
   endtask
 
+  // Resident lookup. The first line shown is the one with the smallest first
+  // sequence number, within 5 clocks. When it is the only one, the lookup
+  // ended because no other line can be older, and otherwise the lookup walked
+  // every line, so every store tile with a list must be shown.
+  task automatic lookup(int ctx, output int unsigned shown);
+    int          seen      [int];
+    int unsigned start;
+    int unsigned first_at;
+    int unsigned first_seq;
+    int unsigned oldest;
+    bit          any;
+    any    = 1'b0;
+    oldest = 0;
+    foreach (lists[ctx][tile]) begin
+      if (lists[ctx][tile].size() != 0 && (!any || lists[ctx][tile][0].seq < oldest)) begin
+        oldest = lists[ctx][tile][0].seq;
+        any    = 1'b1;
+      end
+    end
+    shown = 0;
+    step();
+    res_start = 1'b1;
+    start     = cycle;
+    step();
+    res_start = 1'b0;
+    first_at  = 0;
+    while (!res_done) begin
+      res_ready = ($urandom % 100) < 70;
+      @(negedge clk);
+      if (res_valid && first_at == 0) begin
+        first_at  = cycle;
+        first_seq = res.first_seq;
+      end
+      if (res_valid && res_ready) begin
+        table_entry_t te;
+        te = table_entry_t'(read_entry(ctx, res.tile));
+        check(!seen.exists(res.tile), "resident tile listed once");
+        seen[res.tile] = 1;
+        check(te.epoch == epoch[ctx] && te.first_seq == res.first_seq, $sformatf(
+              "resident tile %0d first sequence %0d", res.tile, res.first_seq));
+        shown++;
+      end
+      step();
+    end
+    res_ready = 1'b1;
+    if (shown == 1) begin
+      check(first_at - start <= 5, $sformatf("oldest line shown %0d clocks after the start",
+                                             first_at - start));
+      check(!any || first_seq == oldest, $sformatf(
+            "oldest line shown with first sequence %0d, model %0d", first_seq, oldest));
+    end else begin
+      foreach (lists[ctx][tile]) begin
+        if (tile < CACHE_TILE0 && lists[ctx][tile].size() != 0)
+          check(seen.exists(tile), $sformatf("store tile %0d listed by the lookup", tile));
+      end
+    end
+  endtask
+
+  // Rounds over tiles lo to lo + count - 1, each in a new random order
+  task automatic shuffled(int lo, int count, int rounds, ref int pattern[$]);
+    int order[$];
+    pattern.delete();
+    for (int k = 0; k < count; k++) order.push_back(lo + k);
+    repeat (rounds) begin
+      order.shuffle();
+      foreach (order[k]) pattern.push_back(order[k]);
+    end
+  endtask
+
   // Entries per clock over a run of single-tile primitives
-  task automatic measure(string name, int ctx, int pattern[$], int count);
+  task automatic measure(string name, int ctx, int pattern[$], int count, output real rate);
     int unsigned start;
     int unsigned stop;
     int unsigned sent = 0;
@@ -459,8 +551,9 @@ module tb_list_writer;
     // The rate counts until the last entry is in the tail cache
     while (commits - commit_base < epoch_prims.size()) step();
     stop = cycle;
+    rate = real'(sent) / real'(stop - start);
     $display("tb_list_writer: rate %-28s %0d entries in %0d clocks, %0.3f per clock", name, sent,
-             stop - start, real'(sent) / real'(stop - start));
+             stop - start, rate);
     random_valid = 1'b1;
   endtask
 
@@ -468,7 +561,8 @@ module tb_list_writer;
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
-    int pattern[$];
+    int  pattern[$];
+    real rate;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     void'($urandom(seed));
 
@@ -492,6 +586,8 @@ module tb_list_writer;
     watch_slow            = 1'b0;
     first_line            = 1'b0;
     first_wait            = 1'b0;
+    page_budget           = -1;
+    expect_err            = 1'b0;
     seq_q                 = 0;
     rec_q                 = 64'h1234_5000 >> 5;
     phase                 = "reset";
@@ -525,11 +621,11 @@ module tb_list_writer;
     u_mem.lat_max = 450;
     for (int round = 0; round < 6; round++) begin
       int tiles[$];
-      tiles = '{7};
+      tiles = '{CACHE_TILE0 + 7};
       send_prim(0, tiles);
-      random_prims(0, 140, 1000 + round * 140, 1000 + round * 140 + 139, 1);
+      random_prims(0, 140, 5000 + round * 140, 5000 + round * 140 + 139, 1);
       send_prim(0, tiles);
-      random_prims(0, 140, 3000 + round * 140, 3000 + round * 140 + 139, 1);
+      random_prims(0, 140, 6500 + round * 140, 6500 + round * 140 + 139, 1);
     end
     end_pass(0);
     compare_all(0, 1'b0, 0);
@@ -545,15 +641,32 @@ module tb_list_writer;
     u_mem.resp_pct = 100;
     u_mem.reorder = 1'b0;
     pattern = '{11, 12};
-    measure("A B A B", 0, pattern, 2000);
+    measure("A B A B", 0, pattern, 2000, rate);
+    check(rate >= 0.9, "A B A B at 0.9 entries per clock or more");
     pattern = '{21, 22, 23};
-    measure("A B C A B C", 0, pattern, 2000);
+    measure("A B C A B C", 0, pattern, 2000, rate);
+    check(rate >= 0.9, "A B C A B C at 0.9 entries per clock or more");
     pattern.delete();
     for (int k = 0; k < 60; k++) pattern.push_back(100 + k * 3);
-    measure("mesh, 60 tiles", 0, pattern, 3000);
+    measure("mesh, 60 tiles", 0, pattern, 3000, rate);
+    check(rate >= 0.9, "mesh at 0.9 entries per clock or more");
     pattern.delete();
     for (int k = 0; k < 4000; k++) pattern.push_back($urandom % FRAME_TILES);
-    measure("scattered, 8160 tiles", 0, pattern, 4000);
+    measure("scattered, 8160 tiles", 0, pattern, 4000, rate);
+    end_pass(0);
+    compare_all(0, 1'b0, 0);
+
+    // Scattered single-tile entries over the store, shuffled in every round
+    new_epoch(0);
+    shuffled(0, 2040, 3, pattern);
+    measure("scattered, 2040 tiles", 0, pattern, pattern.size(), rate);
+    check(rate >= 0.9, "scattered over 2040 tiles at 0.9 entries per clock or more");
+    end_pass(0);
+    compare_all(0, 1'b0, 0);
+    new_epoch(0);
+    shuffled(0, 4080, 2, pattern);
+    measure("scattered, 4080 tiles", 0, pattern, pattern.size(), rate);
+    check(rate >= 0.9, "scattered over 4080 tiles at 0.9 entries per clock or more");
     end_pass(0);
     compare_all(0, 1'b0, 0);
     u_mem.ready_pct = 80;
@@ -617,26 +730,7 @@ module tb_list_writer;
       compare_all(0, 1'b1, cut_seq);
 
       // Resident tiles and their first sequence numbers
-      res_ready = 1'b1;
-      step();
-      res_start = 1'b1;
-      step();
-      res_start = 1'b0;
-      residents = 0;
-      while (!res_done) begin
-        res_ready = ($urandom % 100) < 60;
-        @(negedge clk);
-        if (res_valid && res_ready) begin
-          table_entry_t te;
-          te = table_entry_t'(read_entry(0, res.tile));
-          check(!seen.exists(res.tile), "resident tile listed once");
-          seen[res.tile] = 1;
-          check(te.epoch == epoch[0] && te.first_seq == res.first_seq, $sformatf(
-                "resident tile %0d first sequence %0d", res.tile, res.first_seq));
-          residents++;
-        end
-        step();
-      end
+      lookup(0, residents);
       $display("tb_list_writer: %0d resident tiles listed after the fence", residents);
       check(residents > 0, "resident tiles after the fence");
     end
@@ -663,7 +757,7 @@ module tb_list_writer;
     begin
       int tiles[$];
       int unsigned seen_before;
-      for (int k = 0; k < 300; k++) tiles.push_back(2000 + k);
+      for (int k = 0; k < 300; k++) tiles.push_back(CACHE_TILE0 + 300 + k);
       seen_before = evicted_seen;
       seq_q       = 32'hffff_ffff;
       send_prim(0, tiles, 1'b1, 1'b1);
@@ -671,7 +765,7 @@ module tb_list_writer;
       step();
       check(!evicted_valid, "no evicted tile recorded before the first commit");
       tiles.delete();
-      for (int k = 0; k < 200; k++) tiles.push_back(4000 + k);
+      for (int k = 0; k < 200; k++) tiles.push_back(CACHE_TILE0 + 1000 + k);
       send_prim(0, tiles);
       while (commits - commit_base < epoch_prims.size()) step();
       step();
@@ -703,7 +797,7 @@ module tb_list_writer;
         u_mem.lat_min   = 250;
         u_mem.lat_max   = 400;
         u_mem.ready_pct = 80;
-        tile_x          = 50 + round;
+        tile_x          = CACHE_TILE0 + 100 + round;
         entry_addr      = table_base(0) + tile_x * 32;
         tiles           = '{tile_x};
         send_prim(0, tiles);
@@ -788,6 +882,188 @@ module tb_list_writer;
                rounds_queued, rounds_unissued);
       check(rounds_unissued > 0, "an eviction of tile X not issued at the fence");
     end
+
+    // A fence, a marker, an epoch change and a cleared table entry each meet
+    // a primitive on one store tile, in a random order of tiles
+    phase = "events on one tile";
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 300;
+    for (int round = 0; round < 4; round++) begin
+      int tiles[$];
+      int tile_t;
+      tile_t = $urandom % CACHE_TILE0;
+      new_epoch(0);
+      prims_sent  = 0;
+      commits     = 0;
+      commit_base = 0;
+      shuffled(0, CACHE_TILE0, 1, pattern);
+      for (int k = 0; k < 300; k++) begin
+        tiles = '{pattern[k]};
+        send_prim(0, tiles);
+      end
+      tiles = '{tile_t};
+      repeat (3) send_prim(0, tiles, 1'b1, 1'b1);
+
+      // Marker right behind tile T, then the other context starts on T
+      end_pass(0);
+      compare_all(0, 1'b0, 0);
+      watch_evicted = 1'b0;
+      new_epoch(1);
+      send_prim(1, tiles);
+      random_prims(1, 200, 0, CACHE_TILE0 - 1, 2);
+      send_prim(1, tiles);
+      end_pass(1);
+      watch_evicted = 1'b1;
+      compare_all(1, 1'b0, 0);
+      compare_all(0, 1'b0, 0);
+
+      // A new epoch of the first context, then T again
+      new_epoch(0);
+      send_prim(0, tiles);
+      random_prims(0, 100, 0, CACHE_TILE0 - 1, 2);
+
+      // Fence with T in the pipeline, then the flush and T again after the
+      // next epoch change, with T's table entry cleared as the sequencer does
+      fork
+        repeat (200) send_prim(0, tiles);
+        begin
+          wait_cycles(40 + $urandom % 40);
+          stop_sending = 1'b1;
+        end
+      join
+      stop_sending = 1'b0;
+      entry_valid  = 1'b0;
+      step();
+      pipe_flush = 1'b1;
+      step();
+      pipe_flush = 1'b0;
+      step();
+      tail_flush = 1'b1;
+      step();
+      tail_flush = 1'b0;
+      do @(negedge clk); while (!tail_flush_done);
+      step();
+      for (int b = 0; b < 32; b += 4) u_mem.write_word(table_base(0) + tile_t * 32 + b, 32'd0);
+      new_epoch(0);
+      prims_sent  = 0;
+      commits     = 0;
+      commit_base = 0;
+      send_prim(0, tiles);
+      random_prims(0, 200, 0, CACHE_TILE0 - 1, 2);
+      send_prim(0, tiles);
+      end_pass(0);
+      check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits,
+                                             prims_sent));
+      compare_all(0, 1'b0, 0);
+    end
+
+    // A pass over more tiles than the store, cut by a fence, then the lookup
+    phase = "over the capacity";
+    new_epoch(0);
+    prims_sent  = 0;
+    commits     = 0;
+    commit_base = 0;
+    random_prims(0, 2000, 0, FRAME_TILES - 1, 2);
+    begin
+      int unsigned committed;
+      int unsigned cut_seq;
+      int unsigned shown;
+      fork
+        random_prims(0, 400, 0, FRAME_TILES - 1, 3);
+        begin
+          wait_cycles(120);
+          stop_sending = 1'b1;
+        end
+      join
+      stop_sending = 1'b0;
+      entry_valid  = 1'b0;
+      step();
+      pipe_flush = 1'b1;
+      step();
+      pipe_flush = 1'b0;
+      committed  = commits;
+      step();
+      tail_flush = 1'b1;
+      step();
+      tail_flush = 1'b0;
+      do @(negedge clk); while (!tail_flush_done);
+      step();
+      cut_seq = 0;
+      for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+        if (cut_seq == 0) cut_seq = epoch_prims[j];
+        foreach (lists[0][tile]) begin
+          for (int k = lists[0][tile].size() - 1; k >= 0; k--) begin
+            if (lists[0][tile][k].seq == epoch_prims[j]) lists[0][tile].delete(k);
+          end
+        end
+      end
+      compare_all(0, 1'b1, cut_seq);
+
+      lookup(0, shown);
+      $display("tb_list_writer: lookup over the capacity shows %0d lines", shown);
+      check(shown > 0, "lines shown by the lookup");
+    end
+
+    // The minimum heap: one page left, and a primitive whose 64 tiles fill it
+    // exactly must commit without asking for another page
+    phase = "one page left";
+    new_epoch(0);
+    prims_sent   = 0;
+    commits      = 0;
+    commit_base  = 0;
+    pages_failed = 0;
+    page_budget  = 1;
+    begin
+      int tiles[$];
+      for (int k = 0; k < 64; k++) tiles.push_back(($urandom % 60) * 64 + k);
+      send_prim(0, tiles);
+      wait_cycles(300);
+      check(commits == 1, "primitive that fits the last page commits");
+      check(pages_failed == 0, "no page asked for while the last page has room");
+      tiles = '{4000};
+      send_prim(0, tiles);
+      wait_cycles(300);
+      check(pages_failed == 1 && commits == 1,
+            "a primitive beyond the last page fails its page request and waits");
+      pipe_flush = 1'b1;
+      step();
+      pipe_flush = 1'b0;
+      step();
+      tail_flush = 1'b1;
+      step();
+      tail_flush = 1'b0;
+      do @(negedge clk); while (!tail_flush_done);
+      step();
+    end
+    page_budget = -1;
+
+    // Write errors name the context that owns the write
+    phase = "write error owner";
+    watch_evicted = 1'b0;
+    new_epoch(1);
+    expect_err         = 1'b1;
+    errors_seen        = 0;
+    u_mem.err_wr_lo    = HEAP_BASE;
+    u_mem.err_wr_hi    = HEAP_BASE + 64'h1_0000_0000;
+    u_mem.err_wr_count = 1;
+    random_prims(1, 400, 0, FRAME_TILES - 1, 2);
+    end_pass(1);
+    check(errors_seen == 1 && err_last.ctx == 1 && err_last.cls == CLS_LIST_WRITE,
+          "chunk write error reported for its context");
+    new_epoch(1);
+    errors_seen        = 0;
+    u_mem.err_wr_lo    = TABLE1;
+    u_mem.err_wr_hi    = TABLE1 + 32 * FRAME_TILES;
+    u_mem.err_wr_count = 1;
+    random_prims(1, 100, 0, CACHE_TILE0 - 1, 2);
+    end_pass(1);
+    check(errors_seen == 1 && err_last.ctx == 1
+          && err_last.addr >= TABLE1 && err_last.addr < TABLE1 + 32 * FRAME_TILES,
+          "table write error reported for its context and address");
+    expect_err = 1'b0;
+    new_epoch(1);
+    new_epoch(0);
+    watch_evicted = 1'b1;
 
     // Reset in mid-traffic, then an entry in the first clock after it
     phase = "reset in traffic";
