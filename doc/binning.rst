@@ -11,8 +11,8 @@ per-tile lists in the heap. Setup accepts one beat per clock and keeps it in
 the replay buffer until it is committed. The walker tests the triangle
 against the tiles of its box, the list writer appends one entry per binned
 tile to that tile's list, and the heap manager supplies the list pages. One
-context bins at a time, so the replay buffer, the walker and the tail cache
-always belong to the binning context, while the heap manager serves both.
+context bins at a time, so the replay buffer, the walker, the tail store and
+the tail cache always belong to the binning context, while the heap manager serves both.
 The arithmetic of setup and the tile test is given in chapter 7, and the
 rules of each connection between the units in section 4.2.
 
@@ -498,8 +498,5 @@ scattered over more tiles than the store       recorded     not yet run  not yet
 3.7 Limits of This Release
 ==========================
 
-The RTL of this release differs from this chapter in the points listed
-below.
-
-- A write error of the list writer is reported with context 0, whichever
-  context owns the write.
+The RTL of this release implements this chapter as written. The rates that
+miss the binning target are listed in section 3.6.

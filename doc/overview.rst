@@ -24,7 +24,7 @@ The units and the main data paths are shown below.
 .. code-block:: text
 
     tri_i ──> setup ──> walker ──> list writer ──> heap manager <── page port
-                ^ replay               │ tail cache     │ free-stack cache
+                ^ replay               │ tail store     │ free-stack cache
                 │                      v                v
              pass sequencer <────── AXI fabric ───────> m_axi (Base) / m_axi_hp, m_axi_rt (Wide)
                 │ tile jobs            ^        ^
@@ -71,8 +71,8 @@ tpz_regs               APB4 slave, descriptor staging, 4-entry pass queue,
 tpz_setup              triangle input, replay buffer, scissor and frame clip,
                        edge equations, bounding box, culling
 tpz_walker             exact edge-versus-tile tests, coarse 4x4-tile pass
-tpz_list_writer        look-ahead queue, tail cache, victim buffer, delta-coded
-                       entries, 64-byte chunks, tile table
+tpz_list_writer        tail store, look-ahead queue, tail cache, victim buffer,
+                       delta-coded entries, 64-byte chunks, tile table
 tpz_heap               free-page stack and its cache, page logs, accounting,
                        watermarks, page port
 tpz_pass_seq           pass life cycle, fence, partial flush and replay, stored

@@ -249,15 +249,16 @@ reaches the rasterizer, both counted from the fence pulse, which follows the
 context's entry into FENCE by one clock.
 
 The design budget for a 200-cycle memory latency, a 128-bit heap port and a
-tail cache of 128 lines is given in the table below, in cycles after the
-fence pulse.
+pass of T filled lines in the list writer is given in the table below, in
+cycles after the fence pulse.
 
 =====================================================  =======  =======
 Step                                                   Start    End
 =====================================================  =======  =======
 pipeline emptied, N taken                              0        3
-resident lookup finds an eligible line (typical)       3        7
-resident lookup with no eligible line (worst case)     3        260
+resident lookup shows the oldest line                  3        6
+resident lookup with no eligible line                  3        7
+resident lookup, oldest line evicted (walk)            3        up to 12,738
 tile index split into x and y                          7        30
 first tile granted a slot, first clear write issued    30       40
 bitmap word of the first tile (a later flush)          31       235
@@ -268,8 +269,8 @@ first tile's table entry read                          212      412
 first tile's first chunk read                          413      613
 first vertex record read                               614      814
 first primitive at the rasterizer                               about 850
-rest of the tail, up to 384 beats                      11       395
-``tail_flush_done``                                             about 600
+rest of the tail, 3T beats                             11       11 + 3T
+``tail_flush_done``                                             about 211 + 3T
 =====================================================  =======  =======
 
 The measured figures are given in the table below, in cycles after the
@@ -294,10 +295,12 @@ chosen. The choice is held, and the tile starts ahead when these responses
 are back, which is still before ``tail_flush_done`` but beyond the 300
 cycles. Why those responses are outstanding so long after the previous
 partial render was not found.
-The worst case of step 2, with no eligible resident line, has not been
-measured. The chosen tile's bitmap word is then read after the lookup ends at
-about cycle 260 and the split, so a tile with its stored bit set issues its
-first reload read at about cycle 490, beyond the 300 cycles.
+The lookup with no eligible line ends by cycle 7 while the oldest line is
+resident, which it always is in a pass within the tail store (section 3.4).
+In a pass above the store whose oldest line has been evicted, the lookup
+walks the lines and can take up to 12,738 cycles, and a first tile found
+late, or the last evicted tile taken after the walk, starts beyond the 300
+cycles. Neither case has been measured.
 
 5.6 End of pass
 ===============
