@@ -209,6 +209,7 @@ module tpz_list_writer
   logic                       beat_valid;
   logic                       beat_ready;
   lw_beat_t                   beat;
+  logic                       spare_ok_q;
   logic                       append_busy;
   logic                       append_ready;
   logic                       eop_at_head;
@@ -250,6 +251,7 @@ module tpz_list_writer
       .lpage_gnt_i  (lpage_gnt_i),
       .lpage_fail_i (lpage_fail_i),
       .lpage_i      (lpage_i),
+      .spare_ok_i   (spare_ok_q),
       .pages_freed_i(pages_freed_i),
       .busy_o       (append_busy)
   );
@@ -677,16 +679,21 @@ module tpz_list_writer
   assign evict_eligible = ev_valid && !copy_data.list.empty && committed_q
                        && (copy_data.list.first_seq <= committed_seq_q);
 
+  // Spare pages wait one clock more than the commit, so that the sequencer
+  // has turned the low watermark back on before a spare request can fail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q     <= 1'b0;
       committed_seq_q <= '0;
       evicted_valid_o <= 1'b0;
       evicted_tile_o  <= '0;
+      spare_ok_q      <= 1'b0;
     end else if (epoch_change_i) begin
       committed_q     <= 1'b0;
       evicted_valid_o <= 1'b0;
+      spare_ok_q      <= 1'b0;
     end else begin
+      spare_ok_q <= committed_q;
       if (append_commit) begin
         committed_q     <= 1'b1;
         committed_seq_q <= append_commit_seq;

@@ -40,6 +40,7 @@ module tpz_lw_append
     input  logic                                    beat_ready_i,
     output lw_beat_t                                beat_o,
     // List pages
+    input  logic                                    spare_ok_i,
     output logic                                    lpage_req_o,
     output logic     [      CTX_W-1:0]              lpage_ctx_o,
     input  logic                                    lpage_gnt_i,
@@ -279,16 +280,21 @@ module tpz_lw_append
   assign take_chunk = advance && need_chunk;
 
   // The first page of an epoch is asked for at once, because the first entry
-  // needs it. A later page is asked for only when an entry needs a chunk and
-  // the page has none left. A page fetched ahead could fail at the minimum
-  // heap while the triangle still fits the current page, and abort the pass.
+  // needs it, and the next one when an entry needs a chunk that the page does
+  // not have. A spare page is fetched when half of the page is used, but only
+  // once a primitive of the epoch has committed. Before that the low
+  // watermark is off after a flush, and a failed spare request would abort a
+  // pass whose triangle still fits the current page.
   logic want_first;
   logic want_next;
+  logic want_spare;
   logic want_page;
   assign want_first = !started_q[active_q] && !cur_valid_q[active_q]
                    && !spare_valid_q[active_q] && !failed_q[active_q];
   assign want_next  = need_chunk && !chunk_ok && !spare_valid_q[ctx] && !failed_q[ctx];
-  assign want_page  = want_next || want_first;
+  assign want_spare = spare_ok_i && cur_valid_q[active_q] && next_idx_q[active_q][CHUNK_IDX_W-1]
+                   && !spare_valid_q[active_q] && !failed_q[active_q];
+  assign want_page  = want_next || want_first || want_spare;
 
   assign lpage_req_o = req_q;
   assign lpage_ctx_o = req_ctx_q;

@@ -216,19 +216,23 @@ module tpz_lw_mem
       .count_o    (bt_count)
   );
 
-  logic                       busy_q;
-  logic                       aw_done_q;
-  logic                       w_done_q;
-  logic                       beat_q;
-  logic                       last_beat_q;
-  logic         [ ADDR_W-1:0] addr_q;
-  logic         [      255:0] data_q;
-  logic         [       15:0] strb_q;
+  // One write is loaded per clock into the address and data queues, which
+  // drive the AW and W channels apart, so that the address of the next write
+  // goes out while the data of the last one is still waiting for its turn
+  typedef struct packed {
+    logic              two_beats;
+    logic [ADDR_W-1:0] addr;
+  } aw_item_t;
+
+  typedef struct packed {
+    logic         two_beats;
+    logic [255:0] data;
+    logic [ 15:0] strb;
+  } w_item_t;
+
   logic                       part_q;
   logic                       pick_chunk_q;
-  logic                       aw_fire;
-  logic                       w_fire;
-  logic                       finish;
+  logic         [ ADDR_W-1:0] load_addr;
   logic                       load;
   logic                       load_part;
   logic                       load_table;
@@ -239,17 +243,30 @@ module tpz_lw_mem
   logic         [TRACK_W-1:0] wt_count;
   logic                       b_fire;
   table_entry_t               wb_entry;
+  aw_item_t                   aw_in;
+  aw_item_t                   aw_head;
+  logic                       aw_room;
+  logic                       aw_valid;
+  logic         [        2:0] aw_count;
+  w_item_t                    w_in;
+  w_item_t                    w_head;
+  logic                       w_room;
+  logic                       w_valid;
+  logic         [        2:0] w_count;
+  logic                       w_beat_q;
+  logic                       aw_fire;
+  logic                       w_fire;
+  logic                       w_pop;
 
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
-  assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
-  assign finish  = busy_q && (aw_done_q || aw_fire)
-                && (w_done_q || (w_fire && (beat_q == last_beat_q)));
+  assign w_fire  = axi_req_o.w_valid && axi_rsp_i.w_ready;
+  assign w_pop   = w_fire && (w_beat_q == w_head.two_beats);
 
   // Sources alternate, and an eviction's partial beat follows its table write
   assign load_part = part_q;
   assign load_table = !part_q && ev_out_valid && wt_ready && (!bt_out_valid || !pick_chunk_q);
   assign load_chunk = !part_q && bt_out_valid && wt_ready && !load_table;
-  assign load = (!busy_q || finish) && (load_part ? wt_ready : (load_table || load_chunk));
+  assign load = aw_room && w_room && (load_part ? wt_ready : (load_table || load_chunk));
   assign ev_pop = load && (load_part || (load_table && ev_head.line.mask == '0));
   assign bt_pop = load && !load_part && load_chunk;
 
@@ -264,61 +281,80 @@ module tpz_lw_mem
     wb_entry.last_rec    = 40'(ev_head.line.list.last_rec);
   end
 
+  always_comb begin
+    aw_in           = '0;
+    w_in            = '0;
+    aw_in.addr      = load_addr;
+    aw_in.two_beats = load_table;
+    w_in.two_beats  = load_table;
+    if (load_part) begin
+      w_in.data = {128'd0, ev_head.line.beat};
+      w_in.strb = ev_head.line.mask;
+    end else if (load_table) begin
+      w_in.data = wb_entry;
+      w_in.strb = '1;
+    end else begin
+      w_in.data = {128'd0, bt_head.data};
+      w_in.strb = bt_head.strb;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= 1'b0;
-      aw_done_q    <= 1'b0;
-      beat_q       <= 1'b0;
-      last_beat_q  <= 1'b0;
-      addr_q       <= '0;
-      data_q       <= '0;
-      strb_q       <= '0;
       part_q       <= 1'b0;
       pick_chunk_q <= 1'b0;
+      w_beat_q     <= 1'b0;
     end else begin
-      if (busy_q) begin
-        if (aw_fire) begin
-          aw_done_q <= 1'b1;
-        end
-        if (w_fire) begin
-          beat_q <= 1'b1;
-        end
-        if (finish) begin
-          busy_q <= 1'b0;
-        end
-      end
       if (load) begin
-        busy_q    <= 1'b1;
-        aw_done_q <= 1'b0;
-        beat_q    <= 1'b0;
         if (load_part) begin
-          last_beat_q <= 1'b0;
-          addr_q      <= heap_base_i + ADDR_W'({ev_head.line.list.tail,
-                                                ev_head.line.list.offset[5:4], 4'd0});
-          data_q <= {128'd0, ev_head.line.beat};
-          strb_q <= ev_head.line.mask;
           part_q <= 1'b0;
         end else if (load_table) begin
-              last_beat_q  <= 1'b1;
-          addr_q       <= table_addr(ctx_cfg_i, ev_head.ctx, ev_head.tile);
-          data_q       <= wb_entry;
-          strb_q       <= '1;
           part_q       <= (ev_head.line.mask != '0);
           pick_chunk_q <= 1'b1;
         end else begin
-          last_beat_q  <= 1'b0;
-          addr_q       <= heap_base_i + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0});
-          data_q       <= {128'd0, bt_head.data};
-          strb_q       <= bt_head.strb;
           pick_chunk_q <= 1'b0;
         end
+      end
+      if (w_fire) begin
+        w_beat_q <= w_pop ? 1'b0 : 1'b1;
       end
     end
   end
 
+  tpz_fifo #(
+      .WIDTH($bits(aw_item_t)),
+      .DEPTH(4)
+  ) u_aw_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (load),
+      .in_ready_o (aw_room),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_valid),
+      .out_ready_i(aw_fire),
+      .out_data_o (aw_head),
+      .count_o    (aw_count)
+  );
+
+  tpz_fifo #(
+      .WIDTH($bits(w_item_t)),
+      .DEPTH(4)
+  ) u_w_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (load),
+      .in_ready_o (w_room),
+      .in_data_i  (w_in),
+      .out_valid_o(w_valid),
+      .out_ready_i(w_pop),
+      .out_data_o (w_head),
+      .count_o    (w_count)
+  );
+
   // Every write uses one ID, so responses return in issue order and one
   // count covers every earlier write
-  logic         [ADDR_W-1:0] load_addr;
   write_track_t              load_track;
 
   always_comb begin
@@ -363,15 +399,15 @@ module tpz_lw_mem
 
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.aw_valid = busy_q && !aw_done_q;
+    axi_req_o.aw_valid = aw_valid;
     axi_req_o.aw.id    = axi_id(CLS_LIST_WRITE, SUB_LIST);
-    axi_req_o.aw.addr  = addr_q;
-    axi_req_o.aw.len   = 8'(last_beat_q);
+    axi_req_o.aw.addr  = aw_head.addr;
+    axi_req_o.aw.len   = 8'(aw_head.two_beats);
     axi_req_o.aw.size  = 3'd4;
-    axi_req_o.w_valid  = busy_q && !w_done_q;
-    axi_req_o.w.data   = beat_q ? data_q[255:128] : data_q[127:0];
-    axi_req_o.w.strb   = strb_q;
-    axi_req_o.w.last   = (beat_q == last_beat_q);
+    axi_req_o.w_valid  = w_valid;
+    axi_req_o.w.data   = w_beat_q ? w_head.data[255:128] : w_head.data[127:0];
+    axi_req_o.w.strb   = w_head.strb;
+    axi_req_o.w.last   = (w_beat_q == w_head.two_beats);
     axi_req_o.b_ready  = 1'b1;
     axi_req_o.ar_valid = rq_valid && rt_ready;
     axi_req_o.ar.id    = axi_id(CLS_LIST_WRITE, SUB_LIST);
@@ -381,17 +417,7 @@ module tpz_lw_mem
     axi_req_o.r_ready  = 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_done_q <= 1'b0;
-    end else if (load) begin
-      w_done_q <= 1'b0;
-    end else if (w_fire && beat_q == last_beat_q) begin
-      w_done_q <= 1'b1;
-    end
-  end
-
-  assign writes_idle_o = !busy_q && !part_q && !ev_out_valid && !bt_out_valid
+  assign writes_idle_o = !aw_valid && !w_valid && !part_q && !ev_out_valid && !bt_out_valid
                       && (wt_count == '0);
   // Every queued write is in the tracker, so the tracker count covers it
   assign writes_issued_o = !part_q && !ev_out_valid && !bt_out_valid;
@@ -431,7 +457,8 @@ module tpz_lw_mem
 
   // Counts kept for the checks, and table fields a refill does not use
   logic unused_bits;
-  assign unused_bits = ^{rq_count, bt_count, rf_count, entry.reserved_hi, entry.reserved_lo};
+  assign unused_bits = ^{rq_count, bt_count, rf_count, aw_count, w_count, entry.reserved_hi,
+                         entry.reserved_lo};
 
   // ---------------------------------------------------------------------------
   // Checks
