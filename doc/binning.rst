@@ -212,10 +212,15 @@ Entries use the short and long forms of section 2.9, and the first entry of a
 list is always long. An entry that does not fit the 60 payload bytes of the
 tail chunk pads the rest of the payload with 0x00, writes the link to the
 next chunk into bytes 60 to 63, and starts the next chunk. Chunks are carved
-in order from the context's current list page, 64 per page. The next page
-is requested on ``lpage_req`` only when a chunk is needed and the current
-page has none left, so a failed request always means that the entry does not
-fit. The append loop waits for the answer, a few clocks once in 64 chunks.
+in order from the context's current list page, 64 per page. Pages are
+requested on ``lpage_req`` at three points: the first page of an epoch at
+once, a spare page when half of the current page is used, and the next page
+when an entry needs a chunk and neither the page nor a spare has one. The
+spare is requested only after a primitive of the epoch has committed, and one
+clock later than that, because until then the sequencer keeps the low
+watermark off after a flush (section 5.3) and a failed spare request would
+abort a pass whose triangle still fits the current page. Before the first
+commit the append loop waits for the answer, a few clocks once in 64 chunks.
 A list page request that fails leaves the context overflowing (section 5.3),
 and the list writer asks for no page again until pages are next freed, a
 fence flushes the pipeline or the epoch changes. The frees that let a context
@@ -255,8 +260,11 @@ response count then tells which writes are in memory, and a list read that
 waits for the response of a tile's last write also waits for every earlier
 write of that tile. An eviction's partial beat is written right after its
 table write. Write sources alternate between evictions and completed beats.
-One tracker holds up to 256 writes awaiting their responses, enough for one
-write per clock at a 200-cycle response. The tracker keeps the address and
+One write is loaded per clock into an address queue and a data queue of four
+entries each, which drive the AW and W channels apart, so the address of a
+write goes out while the data of the one before waits for the fabric. One
+tracker holds up to 256 writes awaiting their responses, enough for one write
+per clock at a 200-cycle response. The tracker keeps the address and
 the context of each write, and an error response is reported with both
 (section 5.7).
 

@@ -575,8 +575,9 @@ twenty-eight that are not listed held.
        gets a failure, and the pass aborts as too small although the triangle
        fits.
      - medium
-     - The list writer now asks for a list page only when an entry needs a
-       chunk and the current page has none left (section 3.4).
+     - The list writer asks for a spare list page only after a primitive of
+       the epoch has committed, when the low watermark is back on, so a
+       failed spare request fences instead of aborting (section 3.4).
      - The list-writer unit test phase with one page left (``make test``).
    * - R-9
      - A HEAP-class error during CLEAR. If the clean count becomes the tile
