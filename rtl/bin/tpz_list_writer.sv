@@ -370,7 +370,7 @@ module tpz_list_writer
   logic                        walk_store;
   logic [    LW_CACHE_W-1:0]   walk_index;
   logic [LW_CACHE_LINES-1:0]   cache_live;
-  logic [     LW_GROUPS-1:0]   group_live;
+  logic [2**LW_GROUP_W-1:0]   group_live;
   logic [   LW_GROUP_W-1:0]    walk_group;
   logic [     LW_LINE_W:0]     walk_next;
   logic                        walk_last;
@@ -381,7 +381,9 @@ module tpz_list_writer
   assign cache_live = line_valid & line_filled;
   assign walk_group = walk_line_q[LW_LINE_W-1:GROUP_SHIFT];
 
+  // Group numbers past the last line are never live, so the index stays in range
   always_comb begin
+    group_live = '0;
     for (int group = 0; group < LW_GROUPS; group++) begin
       if (group < LW_STORE_LINES / LW_GROUP) begin
         group_live[group] = |store_live[group*LW_GROUP+:LW_GROUP];

@@ -362,10 +362,12 @@ module tpz_lw_alloc
       store_ctx_q    <= '0;
     end else begin
       // Victim choice, ref bits are swept when no line is left unreferenced
-      victim_ok_q <= pick_preferred[LW_CACHE_W] || pick_any[LW_CACHE_W];
-      victim_q    <= pick_preferred[LW_CACHE_W] ? pick_preferred[LW_CACHE_W-1:0]
-                                               : pick_any[LW_CACHE_W-1:0];
-      if (!pick_preferred[LW_CACHE_W]) begin
+      // The found flags come from the candidate sets, not from the rotated
+      // search, which keeps the hand out of the ref-bit clear
+      victim_ok_q <= (candidate != '0);
+      victim_q    <= (preferred != '0) ? pick_preferred[LW_CACHE_W-1:0]
+                                       : pick_any[LW_CACHE_W-1:0];
+      if (preferred == '0) begin
         ref_q <= '0;
       end
       if (take_miss) begin
@@ -491,6 +493,8 @@ module tpz_lw_alloc
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_alloc_victim_idle, take_miss |-> pending_q[vi_line_q] == '0)
+  `TPZ_ASSERT(a_alloc_pick_found, (pick_preferred[LW_CACHE_W] == (preferred != '0))
+                                  && (pick_any[LW_CACHE_W] == (candidate != '0)))
   `TPZ_ASSERT(a_alloc_victim_filled, take_miss && evict |-> filled_q[vi_line_q])
   `TPZ_ASSERT(a_alloc_victim_apart, vi_ok_q |-> victim_q != vi_line_q)
   `TPZ_ASSERT(a_alloc_one_slot_per_tile,

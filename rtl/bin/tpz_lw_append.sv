@@ -71,6 +71,13 @@ module tpz_lw_append
   logic     [LW_LINE_W-1:0] s4_line_q;
   lw_line_t                 s4_state_q;
 
+  // Same-line compares between stages, formed a clock ahead so that the
+  // forwarding selects and the chunk check start from registers
+  logic                     s1_eq_s2_q;
+  logic                     s1_eq_s3_q;
+  logic                     s1_eq_s4_q;
+  logic                     s2_eq_s3_q;
+
   logic                     advance;
   logic                     issue;
   lw_line_t                 ram_data;
@@ -135,9 +142,9 @@ module tpz_lw_append
         s1_base.list = vr_data_i;
       end
       default: begin
-        if (s3_valid_q && !s3_item_q.no_tile && s3_item_q.line == s1_item_q.line) begin
+        if (s3_valid_q && !s3_item_q.no_tile && s1_eq_s3_q) begin
           s1_base = s3_state_q;
-        end else if (s4_valid_q && s4_line_q == s1_item_q.line) begin
+        end else if (s4_valid_q && s1_eq_s4_q) begin
           s1_base = s4_state_q;
         end
       end
@@ -146,7 +153,7 @@ module tpz_lw_append
     s1_empty    = s1_base.list.empty;
     s1_last_seq = s1_base.list.last_seq;
     s1_last_rec = s1_base.list.last_rec;
-    if (!s1_first && s2_valid_q && !s2_item_q.no_tile && s2_item_q.line == s1_item_q.line) begin
+    if (!s1_first && s2_valid_q && !s2_item_q.no_tile && s1_eq_s2_q) begin
       s1_empty    = 1'b0;
       s1_last_seq = s2_item_q.seq;
       s1_last_rec = s2_item_q.rec;
@@ -187,7 +194,7 @@ module tpz_lw_append
   always_comb begin
     st = s2_state_q;
     if (!(s2_item_q.fill != FILL_NONE) && s3_valid_q && !s3_item_q.no_tile
-        && s3_item_q.line == s2_item_q.line) begin
+        && s2_eq_s3_q) begin
       st = s3_state_q;
     end
   end
@@ -406,6 +413,10 @@ module tpz_lw_append
       s4_valid_q      <= 1'b0;
       s4_line_q       <= '0;
       s4_state_q      <= '0;
+      s1_eq_s2_q      <= 1'b0;
+      s1_eq_s3_q      <= 1'b0;
+      s1_eq_s4_q      <= 1'b0;
+      s2_eq_s3_q      <= 1'b0;
     end else if (flush_i) begin
       s1_valid_q      <= 1'b0;
       s2_valid_q      <= 1'b0;
@@ -428,6 +439,10 @@ module tpz_lw_append
       s4_valid_q      <= s3_valid_q && !s3_item_q.no_tile;
       s4_line_q       <= s3_item_q.line;
       s4_state_q      <= s3_state_q;
+      s1_eq_s2_q      <= (q_item_i.line == s1_item_q.line);
+      s1_eq_s3_q      <= (q_item_i.line == s2_item_q.line);
+      s1_eq_s4_q      <= (q_item_i.line == s3_item_q.line);
+      s2_eq_s3_q      <= (s1_item_q.line == s2_item_q.line);
     end else if (beat_valid_o && beat_ready_i) begin
       // The beat leaves while the loop waits on a page or a refill, so it is
       // marked sent and not written again
@@ -457,6 +472,10 @@ module tpz_lw_append
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_append_no_eop, q_valid_i |-> !q_item_i.eop)
+  `TPZ_ASSERT(a_append_eq_s2, s1_valid_q && s2_valid_q |-> s1_eq_s2_q == (s1_item_q.line == s2_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s3, s1_valid_q && s3_valid_q |-> s1_eq_s3_q == (s1_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s4, s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
+  `TPZ_ASSERT(a_append_eq_s23, s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
   `TPZ_ASSERT(a_append_walk_port, walk_rd_en_i |-> hold_i && !busy_o)
   `TPZ_ASSERT(
       a_append_offset,
