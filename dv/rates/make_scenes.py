@@ -72,6 +72,14 @@ def binning_scene(name, description, width, height, triangles):
     }
 
 
+# Short passes one after another, each over the same frame
+def passes_scene(name, description, width, height, streams):
+    spec = binning_scene(name, description, width, height, streams[0])
+    first = spec["passes"][0]
+    spec["passes"] = [dict(first, triangles=stream) for stream in streams]
+    return spec
+
+
 # -----------------------------------------------------------------------------
 # Triangle streams
 # -----------------------------------------------------------------------------
@@ -139,6 +147,18 @@ def scenes():
         "rate_bin_scattered": binning_scene(
             "rate_bin_scattered", "Eight shuffled rounds of one triangle in each of 256 tiles",
             512, 512, scattered(16, 16, 8)),
+        "rate_bin_scattered_2040": binning_scene(
+            "rate_bin_scattered_2040", "Three shuffled rounds of one triangle in each of 2,040 tiles",
+            1920, 1088, scattered(60, 34, 3)),
+        "rate_bin_scattered_4080": binning_scene(
+            "rate_bin_scattered_4080", "Two shuffled rounds of one triangle in each of 4,080 tiles",
+            1920, 2176, scattered(60, 68, 2)),
+        "rate_bin_scattered_5120": binning_scene(
+            "rate_bin_scattered_5120", "Two shuffled rounds of one triangle in each of 5,120 tiles, "
+            "more than the tail store holds", 2560, 2048, scattered(80, 64, 2)),
+        "rate_bin_passes": passes_scene(
+            "rate_bin_passes", "Eight passes back to back, each of three shuffled rounds over 64 tiles",
+            256, 256, [scattered(8, 8, 3) for _ in range(8)]),
         "flush_start": flush_scene("flush_start", 640, 448, 900),
     }
 

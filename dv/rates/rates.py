@@ -18,7 +18,11 @@ SCENES = {
     "rate_bin_overdraw":   ("bin",    0.90, "second mesh over the first"),
     "rate_bin_abab":       ("bin",    0.90, "A B A B"),
     "rate_bin_abcabc":     ("bin",    0.90, "A B C A B C"),
-    "rate_bin_scattered":  ("bin",    None, "scattered tiles, design limit 0.25 to 0.33"),
+    "rate_bin_scattered":  ("bin",    0.90, "scattered over 256 tiles"),
+    "rate_bin_scattered_2040": ("bin", 0.90, "scattered over 2,040 tiles"),
+    "rate_bin_scattered_4080": ("bin", 0.90, "scattered over 4,080 tiles"),
+    "rate_bin_scattered_5120": ("bin", 0.90, "scattered over 5,120 tiles, above the store"),
+    "rate_bin_passes":     ("passes", None, "eight short passes back to back, recorded only"),
 }
 
 BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (\d+) marker (-?\d+) "
@@ -94,6 +98,23 @@ def measure(kind, build, scene_dir):
         steady = (triangles // 4) / (last - quarter)
         return min(rate, steady), "%.3f tri/clk, last quarter %.3f (%d in %d clocks, input idle %d)" % (
             rate, steady, triangles, last - first + 1, idle)
+
+    # Triangles of every pass over the window from the first pass's first beat
+    # to the last pass's last triangle, pass gaps included
+    if kind == "passes":
+        records = monitor_lines(sim_log, BIN_LINE)
+        if len(records) != len(spec["passes"]):
+            raise NotMeasured("%d binning windows for %d passes" % (len(records), len(spec["passes"])))
+        triangles = sum(r[1] for r in records)
+        expected = sum(len(p["triangles"]) for p in spec["passes"])
+        if triangles != expected:
+            raise NotMeasured("%d triangles accepted of %d" % (triangles, expected))
+        first = min(r[2] for r in records)
+        last = max(r[3] for r in records)
+        within = sum(r[1] / (r[3] - r[2] + 1) for r in records) / len(records)
+        rate = triangles / (last - first + 1)
+        return rate, "%.3f tri/clk across %d passes (%d in %d clocks), %.3f within a pass on average" % (
+            rate, len(records), triangles, last - first + 1, within)
 
     records = [r for r in monitor_lines(sim_log, RENDER_LINE) if r[0] == 0]
     if not records:

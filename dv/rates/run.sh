@@ -90,7 +90,8 @@ all=0
 
 if [ ${#scenes[@]} -eq 0 ]; then
   scenes=(rate_backend rate_backend_lat100 rate_bin_mesh rate_bin_overdraw rate_bin_abab
-    rate_bin_abcabc rate_bin_scattered)
+    rate_bin_abcabc rate_bin_scattered rate_bin_scattered_2040 rate_bin_scattered_4080
+    rate_bin_scattered_5120 rate_bin_passes)
 fi
 
 runs=()
