@@ -636,8 +636,10 @@ findings are listed in the table below.
        which has the smallest first sequence number. The lookup shows it
        first, and ends when the sequencer passes it. The walk is left only
        for an oldest line that the tail cache has evicted.
-     - The list-writer unit test checks that every lookup shows its first
-       line within 5 clocks and that it is the oldest (``make test``).
+     - The list-writer unit test checks that a lookup that ends after one
+       line shows it within 5 clocks and that it is the oldest, and that a
+       lookup that walks shows every store tile (``make test``). No scene
+       measures the flush start of a pass of 4,000 tiles.
    * - L-2
      - An error response or an abort in the middle of a long tail-flush walk.
        Nothing ends the walk, the aborted pass's pages may be freed while it
