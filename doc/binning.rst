@@ -489,19 +489,34 @@ T tiles therefore leaves a gap of about 66 + 3T + 200 clocks. The
 acknowledgement is kept, because it is the point at which the pass's lists
 may be read by its render.
 
-The measured rates are given in the table below, from ``make rates`` with
-200-cycle memory latency, in triangles per clock.
+The measured rates are given in the table below, from ``make rates`` at a
+200-cycle memory latency, in triangles per clock. Each figure is the lower of
+the rate over the whole pass and the rate over its last quarter.
 
 =============================================  ===========  ===========  ===========
 Stream                                         Target       Base         Wide
 =============================================  ===========  ===========  ===========
-one mesh                                       0.9          not yet run  not yet run
-a second mesh over the first                   0.9          not yet run  not yet run
-A B A B and A B C A B C                        0.9          not yet run  not yet run
-scattered over about 2,040 tiles               0.9          not yet run  not yet run
-scattered over about 4,080 tiles               0.9          not yet run  not yet run
-scattered over more tiles than the store       recorded     not yet run  not yet run
+one mesh (4,096 triangles, 128 tiles)          0.9          1.000        1.000
+a second mesh over the first                   0.9          1.000        1.000
+A B A B                                        0.9          1.000        1.000
+A B C A B C                                    0.9          1.000        1.000
+scattered, 8 rounds over 256 tiles             0.9          1.000        1.000
+scattered, 3 rounds over 2,040 tiles           0.9          1.000        1.000
+scattered, 2 rounds over 4,080 tiles           0.9          1.000        1.000
+scattered, 2 rounds over 5,120 tiles           0.9          0.714        0.714
 =============================================  ===========  ===========  ===========
+
+The pass of 5,120 tiles puts a fifth of its triangles in cache tiles and
+misses the target, as section 3.4 describes. Over the whole pass it bins at
+0.758 triangles per clock.
+
+Eight passes of 192 scattered triangles over 64 tiles, bound to the two
+contexts in turn, bin at 1.000 triangles per clock within each pass. The
+second pass takes its first triangle 434 clocks after the first pass's
+marker was accepted, which is the tail flush, its acknowledgement and the
+entry into BIN. Every later pass waits until the pass two ahead of it has
+rendered and released its context, so across the eight passes the rate is
+0.014 (Base) and 0.026 (Wide) triangles per clock, set by the back end.
 
 3.7 Limits of This Release
 ==========================
