@@ -94,9 +94,7 @@ module tpz_lw_alloc
   // Lookup
   // ---------------------------------------------------------------------------
   function automatic logic [LW_LINE_W-1:0] cache_line(logic [LW_CACHE_W-1:0] index);
-    logic [LW_LINE_W-1:0] result;
-    result = LW_LINE_W'(LW_STORE_LINES) + LW_LINE_W'(index);
-    return result;
+    cache_line = LW_LINE_W'(LW_STORE_LINES) + LW_LINE_W'(index);
   endfunction
   logic                                        is_tile;
   logic                                        hit;
@@ -233,15 +231,13 @@ module tpz_lw_alloc
   function automatic logic [LW_CACHE_W:0] first_from(logic [LW_CACHE_LINES-1:0] bits,
                                                      logic [LW_CACHE_W-1:0] start);
     logic [2*LW_CACHE_LINES-1:0] doubled;
-    logic [    LW_CACHE_W:0] result;
-    doubled = {bits, bits} >> start;
-    result  = '0;
+    doubled    = {bits, bits} >> start;
+    first_from = '0;
     for (int step = LW_CACHE_LINES - 1; step >= 0; step--) begin
       if (doubled[step]) begin
-        result = {1'b1, LW_CACHE_W'(start + LW_CACHE_W'(step))};
+        first_from = {1'b1, LW_CACHE_W'(start + LW_CACHE_W'(step))};
       end
     end
-    return result;
   endfunction
 
   always_comb begin

@@ -55,7 +55,7 @@ module tpz_lw_mem
 
   function automatic logic [ADDR_W-1:0] table_addr(
       ctx_cfg_t [NUM_CTX-1:0] cfg, logic [CTX_W-1:0] ctx, logic [TILE_IDX_W-1:0] tile);
-    return cfg[ctx].table_base + (ADDR_W'(tile) << 5);
+    table_addr = cfg[ctx].table_base + (ADDR_W'(tile) << 5);
   endfunction
 
   // ---------------------------------------------------------------------------
