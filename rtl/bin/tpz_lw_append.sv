@@ -1,5 +1,5 @@
 // =============================================================================
-// tpz_lw_append.sv : tail-cache append loop and chunk allocation
+// tpz_lw_append.sv : line RAM, append loop and chunk allocation
 // =============================================================================
 `include "tpz_assert.svh"
 
@@ -15,6 +15,11 @@ module tpz_lw_append
     input  logic                                    q_valid_i,
     output logic                                    q_ready_o,
     input  lw_item_t                                q_item_i,
+    // Walk reads, which take the read port while the loop is held
+    input  logic                                    hold_i,
+    input  logic                                    walk_rd_en_i,
+    input  logic     [  LW_LINE_W-1:0]              walk_rd_line_i,
+    output lw_line_t                                line_data_o,
     // Refill sources
     input  logic                                    rf_valid_i,
     input  lw_list_t                                rf_data_i,
@@ -35,6 +40,7 @@ module tpz_lw_append
     input  logic                                    beat_ready_i,
     output lw_beat_t                                beat_o,
     // List pages
+    input  logic                                    spare_ok_i,
     output logic                                    lpage_req_o,
     output logic     [      CTX_W-1:0]              lpage_ctx_o,
     input  logic                                    lpage_gnt_i,
@@ -65,6 +71,13 @@ module tpz_lw_append
   logic     [LW_LINE_W-1:0] s4_line_q;
   lw_line_t                 s4_state_q;
 
+  // Same-line compares between stages, formed a clock ahead so that the
+  // forwarding selects and the chunk check start from registers
+  logic                     s1_eq_s2_q;
+  logic                     s1_eq_s3_q;
+  logic                     s1_eq_s4_q;
+  logic                     s2_eq_s3_q;
+
   logic                     advance;
   logic                     issue;
   lw_line_t                 ram_data;
@@ -75,7 +88,7 @@ module tpz_lw_append
   // ---------------------------------------------------------------------------
   // S0: state read
   // ---------------------------------------------------------------------------
-  assign issue     = advance && q_valid_i;
+  assign issue     = advance && q_valid_i && !hold_i;
   assign q_ready_o = issue;
   assign vr_en_o   = issue && (q_item_i.fill == FILL_VICTIM);
   assign vr_addr_o = q_item_i.victim;
@@ -86,8 +99,8 @@ module tpz_lw_append
   ) u_lines (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (issue),
-      .rd_addr_i(q_item_i.line),
+      .rd_en_i  (issue || walk_rd_en_i),
+      .rd_addr_i(walk_rd_en_i ? walk_rd_line_i : q_item_i.line),
       .rd_data_o(ram_data),
       .wr_en_i  (wr_en_o),
       .wr_addr_i(wr_line_o),
@@ -129,9 +142,9 @@ module tpz_lw_append
         s1_base.list = vr_data_i;
       end
       default: begin
-        if (s3_valid_q && !s3_item_q.no_tile && s3_item_q.line == s1_item_q.line) begin
+        if (s3_valid_q && !s3_item_q.no_tile && s1_eq_s3_q) begin
           s1_base = s3_state_q;
-        end else if (s4_valid_q && s4_line_q == s1_item_q.line) begin
+        end else if (s4_valid_q && s1_eq_s4_q) begin
           s1_base = s4_state_q;
         end
       end
@@ -140,7 +153,7 @@ module tpz_lw_append
     s1_empty    = s1_base.list.empty;
     s1_last_seq = s1_base.list.last_seq;
     s1_last_rec = s1_base.list.last_rec;
-    if (!s1_first && s2_valid_q && !s2_item_q.no_tile && s2_item_q.line == s1_item_q.line) begin
+    if (!s1_first && s2_valid_q && !s2_item_q.no_tile && s1_eq_s2_q) begin
       s1_empty    = 1'b0;
       s1_last_seq = s2_item_q.seq;
       s1_last_rec = s2_item_q.rec;
@@ -181,7 +194,7 @@ module tpz_lw_append
   always_comb begin
     st = s2_state_q;
     if (!(s2_item_q.fill != FILL_NONE) && s3_valid_q && !s3_item_q.no_tile
-        && s3_item_q.line == s2_item_q.line) begin
+        && s2_eq_s3_q) begin
       st = s3_state_q;
     end
   end
@@ -207,6 +220,7 @@ module tpz_lw_append
     s2_next.list.last_rec = s2_item_q.rec;
     s2_emit               = 1'b0;
     s2_beat               = '0;
+    s2_beat.ctx           = s2_item_q.ctx;
     s2_beat.chunk         = st.list.tail;
     s2_beat.beat          = st.list.offset[5:4];
 
@@ -259,10 +273,11 @@ module tpz_lw_append
   logic [NUM_CTX-1:0]                  spare_valid_q;
   logic [NUM_CTX-1:0][     PAGE_W-1:0] spare_page_q;
   logic [NUM_CTX-1:0]                  failed_q;
+  logic [NUM_CTX-1:0]                  started_q;
+  logic [  CTX_W-1:0]                  active_q;
   logic [NUM_CTX-1:0][    EPOCH_W-1:0] epoch_q;
   logic                                req_q;
   logic [  CTX_W-1:0]                  req_ctx_q;
-  logic [  CTX_W-1:0]                  active_q;
   logic [  CTX_W-1:0]                  ctx;
   logic                                take_chunk;
 
@@ -271,10 +286,22 @@ module tpz_lw_append
   assign chunk      = {cur_page_q[ctx], next_idx_q[ctx]};
   assign take_chunk = advance && need_chunk;
 
-  // The next page is asked for when half of the current one is used
+  // The first page of an epoch is asked for at once, because the first entry
+  // needs it, and the next one when an entry needs a chunk that the page does
+  // not have. A spare page is fetched when half of the page is used, but only
+  // once a primitive of the epoch has committed. Before that the low
+  // watermark is off after a flush, and a failed spare request would abort a
+  // pass whose triangle still fits the current page.
+  logic want_first;
+  logic want_next;
+  logic want_spare;
   logic want_page;
-  assign want_page = !spare_valid_q[active_q] && !failed_q[active_q]
-                  && (!cur_valid_q[active_q] || next_idx_q[active_q][CHUNK_IDX_W-1]);
+  assign want_first = !started_q[active_q] && !cur_valid_q[active_q]
+                   && !spare_valid_q[active_q] && !failed_q[active_q];
+  assign want_next  = need_chunk && !chunk_ok && !spare_valid_q[ctx] && !failed_q[ctx];
+  assign want_spare = spare_ok_i && cur_valid_q[active_q] && next_idx_q[active_q][CHUNK_IDX_W-1]
+                   && !spare_valid_q[active_q] && !failed_q[active_q];
+  assign want_page  = want_next || want_first || want_spare;
 
   assign lpage_req_o = req_q;
   assign lpage_ctx_o = req_ctx_q;
@@ -287,10 +314,11 @@ module tpz_lw_append
       spare_valid_q <= '0;
       spare_page_q  <= '0;
       failed_q      <= '0;
+      started_q     <= '0;
+      active_q      <= '0;
       epoch_q       <= '0;
       req_q         <= 1'b0;
       req_ctx_q     <= '0;
-      active_q      <= '0;
     end else begin
       if (s1_valid_q) begin
         active_q <= s1_item_q.ctx;
@@ -301,7 +329,7 @@ module tpz_lw_append
         req_q <= 1'b0;
       end else if (!req_q && want_page) begin
         req_q     <= 1'b1;
-        req_ctx_q <= active_q;
+        req_ctx_q <= want_next ? ctx : active_q;
       end
 
       for (int index = 0; index < NUM_CTX; index++) begin
@@ -317,6 +345,7 @@ module tpz_lw_append
         spare_page  = spare_page_q[index];
 
         if (take_chunk && ctx == CTX_W'(index)) begin
+          started_q[index] <= 1'b1;
           next_idx = next_idx + 1'b1;
           if (next_idx == '0) begin
             cur_valid = 1'b0;
@@ -340,7 +369,8 @@ module tpz_lw_append
         if (epoch_i[index] != epoch_q[index]) begin
           cur_valid   = 1'b0;
           spare_valid = 1'b0;
-          failed_q[index] <= 1'b0;
+          failed_q[index]  <= 1'b0;
+          started_q[index] <= 1'b0;
         end
         // Freed pages end the wait, as for the heap's own empty flag,
         // because a context may resume after an older pass with no fence.
@@ -383,6 +413,10 @@ module tpz_lw_append
       s4_valid_q      <= 1'b0;
       s4_line_q       <= '0;
       s4_state_q      <= '0;
+      s1_eq_s2_q      <= 1'b0;
+      s1_eq_s3_q      <= 1'b0;
+      s1_eq_s4_q      <= 1'b0;
+      s2_eq_s3_q      <= 1'b0;
     end else if (flush_i) begin
       s1_valid_q      <= 1'b0;
       s2_valid_q      <= 1'b0;
@@ -405,6 +439,10 @@ module tpz_lw_append
       s4_valid_q      <= s3_valid_q && !s3_item_q.no_tile;
       s4_line_q       <= s3_item_q.line;
       s4_state_q      <= s3_state_q;
+      s1_eq_s2_q      <= (q_item_i.line == s1_item_q.line);
+      s1_eq_s3_q      <= (q_item_i.line == s2_item_q.line);
+      s1_eq_s4_q      <= (q_item_i.line == s3_item_q.line);
+      s2_eq_s3_q      <= (s1_item_q.line == s2_item_q.line);
     end else if (beat_valid_o && beat_ready_i) begin
       // The beat leaves while the loop waits on a page or a refill, so it is
       // marked sent and not written again
@@ -423,6 +461,7 @@ module tpz_lw_append
   assign beat_valid_o = s3_valid_q && s3_beat_valid_q;
   assign beat_o       = s3_beat_q;
   assign busy_o       = s1_valid_q || s2_valid_q || s3_valid_q;
+  assign line_data_o  = ram_data;
 
   // Item fields that only the allocation and the queue use
   logic unused_item;
@@ -433,6 +472,11 @@ module tpz_lw_append
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_append_no_eop, q_valid_i |-> !q_item_i.eop)
+  `TPZ_ASSERT(a_append_eq_s2, s1_valid_q && s2_valid_q |-> s1_eq_s2_q == (s1_item_q.line == s2_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s3, s1_valid_q && s3_valid_q |-> s1_eq_s3_q == (s1_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s4, s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
+  `TPZ_ASSERT(a_append_eq_s23, s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_walk_port, walk_rd_en_i |-> hold_i && !busy_o)
   `TPZ_ASSERT(
       a_append_offset,
       s3_valid_q && !s3_item_q.no_tile |-> s3_state_q.list.offset <= LW_OFFSET_W'(LW_PAYLOAD))
