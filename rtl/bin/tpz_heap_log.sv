@@ -88,12 +88,12 @@ module tpz_heap_log
 
   function automatic logic [LPOS_W-1:0] next_line(logic [LPOS_W-1:0] line,
                                                   logic [LPOS_W-1:0] lines);
-    return (line + 1'b1 == lines) ? '0 : line + 1'b1;
+    next_line = (line + 1'b1 == lines) ? '0 : line + 1'b1;
   endfunction
 
   function automatic logic [ADDR_W-1:0] log_base(ctx_cfg_t [NUM_CTX-1:0] cfg,
                                                  logic [LOG_W-1:0] log);
-    return log[0] ? cfg[log[LOG_W-1:1]].vertex_log_base : cfg[log[LOG_W-1:1]].list_log_base;
+    log_base = log[0] ? cfg[log[LOG_W-1:1]].vertex_log_base : cfg[log[LOG_W-1:1]].list_log_base;
   endfunction
 
   for (genvar log = 0; log < NUM_LOGS; log++) begin : g_can_append

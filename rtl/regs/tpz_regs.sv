@@ -158,12 +158,12 @@ module tpz_regs
 
   function automatic logic [31:0] merge(logic [31:0] old_word, logic [31:0] new_word,
                                         logic [31:0] mask);
-    return (old_word & ~mask) | (new_word & mask);
+    merge = (old_word & ~mask) | (new_word & mask);
   endfunction
 
   function automatic logic is_ctx_reg(logic [APB_ADDR_W-1:0] addr, logic [CTX_W-1:0] ctx,
                                       logic [APB_ADDR_W-1:0] offset);
-    return addr == REG_CTX_BASE + APB_ADDR_W'(ctx) * REG_CTX_STRIDE + offset;
+    is_ctx_reg = addr == REG_CTX_BASE + APB_ADDR_W'(ctx) * REG_CTX_STRIDE + offset;
   endfunction
 
   logic [31:0] stage_word;
@@ -593,7 +593,7 @@ module tpz_regs
   // Read data and error, captured in the wait state of the access phase
   // ---------------------------------------------------------------------------
   function automatic logic [15:0] sat16(logic [PAGE_W:0] value);
-    return (value > (PAGE_W + 1)'(16'hFFFF)) ? 16'hFFFF : 16'(value);
+    sat16 = (value > (PAGE_W + 1)'(16'hFFFF)) ? 16'hFFFF : 16'(value);
   endfunction
 
   always_comb begin
