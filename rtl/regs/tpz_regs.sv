@@ -88,6 +88,7 @@ module tpz_regs
   // The request is registered in the setup phase and every transfer takes one
   // wait state, so no APB input reaches register decode in the same clock.
   logic                    active_q;
+  logic                    complete;
   logic                    access;
   logic                    wr_access;
   logic                    rd_capture;
@@ -127,11 +128,15 @@ module tpz_regs
         req_strb_q  <= apb_pstrb_i;
         req_write_q <= apb_pwrite_i;
       end
-      done_q <= apb_psel_i && apb_penable_i && !done_q && active_q;
+      done_q <= complete;
     end
   end
 
-  assign access     = apb_psel_i && apb_penable_i && done_q;
+  // A transfer that has entered its wait state is held by the master until
+  // PREADY, so the completing clock is known from done_q alone and no write
+  // is decoded from PSEL or PENABLE.
+  assign complete   = apb_psel_i && apb_penable_i && !done_q && active_q;
+  assign access     = done_q;
   assign wr_access  = access && req_write_q;
   assign rd_capture = apb_psel_i && apb_penable_i && !done_q;
 
@@ -257,8 +262,6 @@ module tpz_regs
   assign ctrl_wr        = wr_access && (req_addr_q == REG_CTRL) && req_strb_q[0];
   assign heap_init_o    = ctrl_wr && req_wdata_q[0];
   assign counters_clear = ctrl_wr && req_wdata_q[1];
-  assign submit_req     = wr_access && (req_addr_q == REG_SUBMIT) && req_strb_q[0] &&
-                          req_wdata_q[0];
 
   logic epoch_wr_any;
 
@@ -286,8 +289,6 @@ module tpz_regs
   logic                   q_push;
   logic                   q_pop;
   logic                   submit_ok;
-  logic                   submit_full;
-  logic                   submit_bad;
   logic                   refused_q;
   logic [2:0]             refused_code_q;
   logic [PASS_ID_W-1:0]   last_pass_q;
@@ -308,9 +309,38 @@ module tpz_regs
     end
   end
 
-  assign submit_full = submit_req && (q_count_q == QUEUE_CNT_W'(QUEUE_DEPTH));
-  assign submit_bad  = submit_req && !submit_full && !stage_legal_q;
-  assign submit_ok   = submit_req && !submit_full && !submit_bad;
+  // Submission, decoded in the wait state
+  // The push, the refusal and the interrupt status are decoded one clock
+  // before the transfer completes, so the queue pointers and the write pins of
+  // the queue RAM load from registers. The queue can only lose an entry in the
+  // wait state, and the staged descriptor does not change in it.
+  logic                   submit_req_q;
+  logic                   submit_ok_q;
+  logic [2:0]             submit_code_q;
+  logic                   irq_wr_q;
+  logic                   submit_wait;
+  logic                   full_wait;
+
+  assign submit_wait = complete && req_write_q && (req_addr_q == REG_SUBMIT) && req_strb_q[0] &&
+                       req_wdata_q[0];
+  assign full_wait   = (q_count_q == QUEUE_CNT_W'(QUEUE_DEPTH)) && !q_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      submit_req_q  <= 1'b0;
+      submit_ok_q   <= 1'b0;
+      submit_code_q <= '0;
+      irq_wr_q      <= 1'b0;
+    end else begin
+      submit_req_q  <= submit_wait;
+      submit_ok_q   <= submit_wait && !full_wait && stage_legal_q;
+      submit_code_q <= full_wait ? ERR_SUBMIT_FULL : (!stage_legal_q ? ERR_DESC_INVALID : ERR_NONE);
+      irq_wr_q      <= complete && req_write_q && (req_addr_q == REG_IRQ_STATUS) && req_strb_q[0];
+    end
+  end
+
+  assign submit_req  = submit_req_q;
+  assign submit_ok   = submit_ok_q;
   assign q_push      = submit_ok;
 
   tpz_ram_1r1w #(
@@ -349,7 +379,7 @@ module tpz_regs
       q_count_q <= q_count_q + QUEUE_CNT_W'(q_push) - QUEUE_CNT_W'(q_pop);
       if (submit_req) begin
         refused_q      <= !submit_ok;
-        refused_code_q <= submit_full ? ERR_SUBMIT_FULL : (submit_bad ? ERR_DESC_INVALID : ERR_NONE);
+        refused_code_q <= submit_code_q;
       end
     end
   end
@@ -457,8 +487,7 @@ module tpz_regs
     end
   end
 
-  assign err_clear = wr_access && (req_addr_q == REG_IRQ_STATUS) && req_strb_q[0] &&
-                     req_wdata_q[IRQ_ERROR];
+  assign err_clear = irq_wr_q && req_wdata_q[IRQ_ERROR];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -505,7 +534,7 @@ module tpz_regs
       irq_status_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      if (wr_access && req_addr_q == REG_IRQ_STATUS && req_strb_q[0]) begin
+      if (irq_wr_q) begin
         irq_status_q <= (irq_status_q & ~req_wdata_q[IRQ_W-1:0]) | irq_set;
       end else begin
         irq_status_q <= irq_status_q | irq_set;
@@ -721,6 +750,13 @@ module tpz_regs
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_apb_penable_after_setup, apb_penable_i && apb_psel_i |-> $past(apb_psel_i))
+  `TPZ_ASSERT(a_apb_held_to_ready, done_q |-> apb_psel_i && apb_penable_i)
+  `TPZ_ASSERT(a_submit_decode, submit_req_q == (wr_access && (req_addr_q == REG_SUBMIT) &&
+                                                req_strb_q[0] && req_wdata_q[0]))
+  `TPZ_ASSERT(a_push_decode, submit_ok_q == (submit_req_q && stage_legal_q &&
+                                             (q_count_q != QUEUE_CNT_W'(QUEUE_DEPTH))))
+  `TPZ_ASSERT(a_irq_write_decode, irq_wr_q == (wr_access && (req_addr_q == REG_IRQ_STATUS) &&
+                                               req_strb_q[0]))
   `TPZ_ASSERT(a_queue_count_range, q_count_q <= QUEUE_CNT_W'(QUEUE_DEPTH))
   `TPZ_ASSERT(a_bind_only_free, bind_state_q == BIND_LOAD |-> !bound_q[bind_ctx_q])
   `TPZ_ASSERT(a_release_only_bound, |(ctx_release_i & ~bound_q) == 1'b0)
