@@ -272,9 +272,14 @@ module tpz_heap
   logic [NUM_CTX-1:0]            window_full;
   logic [NUM_CTX-1:0]            window_clear;
   logic [NUM_CTX-1:0]            window_push;
-  logic [   PAGE_W:0]            req_ahead;
-  logic                          req_holds_triangle;
-  logic                          cap_ok;
+  logic [NUM_CTX-1:0]            ctx_binning;
+  logic [NUM_CTX-1:0]            ctx_holds_triangle;
+  logic [NUM_CTX-1:0]            window_below_cap;
+  logic [NUM_CTX-1:0]            window_at_cap;
+  logic [NUM_CTX-1:0]            count_at_cap;
+  logic [NUM_CTX-1:0]            ctx_cap_ok;
+  logic [NUM_CTX-1:0]            ctx_open;
+  logic [NUM_CTX-1:0]            ctx_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,16 +312,31 @@ module tpz_heap
     );
   end
 
-  // Every vertex page of a bound context that is not binning counts as ahead
-  assign req_ahead = (req_ctx == bin_ctx_i) ? (PAGE_W + 1)'(window_ahead[req_ctx])
-                                            : vertex_pages_o[req_ctx];
+  // Vertex grant conditions of each context
+  // They are formed for both contexts ahead of the pass lookup, which settles
+  // late, so the lookup only selects one. The cap compares come from
+  // registers, and the binning context only selects among them.
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cap
+    assign window_below_cap[ctx] = (PAGE_W + 1)'(window_ahead[ctx])
+                                 < (PAGE_W + 1)'(heap_cfg_i.vertex_cap);
+    assign window_at_cap[ctx]    = (PAGE_W + 1)'(window_ahead[ctx])
+                                 <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap);
+    assign count_at_cap[ctx] = vertex_pages_o[ctx] <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap);
 
-  // With no triangle in the replay buffer the next triangle has no record
-  // yet, and one more page is allowed for it. The window follows the anchor a
-  // few clocks late, which can only overcount.
-  assign req_holds_triangle = (req_ctx == bin_ctx_i) && oldest_valid_i && !oldest_eop_i;
-  assign cap_ok = req_holds_triangle ? (req_ahead < (PAGE_W + 1)'(heap_cfg_i.vertex_cap))
-                                     : (req_ahead <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap));
+    // Every vertex page of a bound context that is not binning counts as
+    // ahead. With no triangle in the replay buffer the next triangle has no
+    // record yet, and one more page is allowed for it. The window follows the
+    // anchor a few clocks late, which can only overcount.
+    assign ctx_binning[ctx] = (CTX_W'(ctx) == bin_ctx_i);
+    assign ctx_holds_triangle[ctx] = ctx_binning[ctx] && oldest_valid_i && !oldest_eop_i;
+    assign ctx_cap_ok[ctx]         = !ctx_binning[ctx]        ? count_at_cap[ctx]
+                                   : ctx_holds_triangle[ctx]  ? window_below_cap[ctx]
+                                   :                            window_at_cap[ctx];
+
+    assign ctx_open[ctx] = running && !ctx_hold_i[ctx] && ctx_cap_ok[ctx];
+    assign ctx_room[ctx] = !(free_busy && free_ctx == CTX_W'(ctx)) && can_append[{CTX_W'(ctx), 1'b1}]
+                        && !window_full[ctx];
+  end
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -334,7 +354,15 @@ module tpz_heap
   logic [NUM_CTX-1:0]           empty_set;
   logic [NUM_CTX-1:0]           empty_q;
   logic [NUM_CTX-1:0][PAGE_W:0] list_pages_q;
+  logic [NUM_CTX-1:0][PAGE_W:0] list_up_q;
+  logic [NUM_CTX-1:0][PAGE_W:0] list_down_q;
   logic [NUM_CTX-1:0][PAGE_W:0] vertex_pages_q;
+  logic [NUM_CTX-1:0][PAGE_W:0] vertex_up_q;
+  logic [NUM_CTX-1:0][PAGE_W:0] vertex_down_q;
+  logic [NUM_CTX-1:0]           list_inc;
+  logic [NUM_CTX-1:0]           list_dec;
+  logic [NUM_CTX-1:0]           vertex_inc;
+  logic [NUM_CTX-1:0]           vertex_dec;
   logic                         rsp_free;
 
   assign pop_avail   = stack_can_pop || push_valid;
@@ -364,11 +392,10 @@ module tpz_heap
     if (preq_valid && rsp_free && req_found) begin
       if (ctx_abort_i[req_ctx]) begin
         pp_abort = 1'b1;
-      end else if (running && !ctx_hold_i[req_ctx] && cap_ok) begin
+      end else if (ctx_open[req_ctx]) begin
         if (stack_empty) begin
           empty_set[req_ctx] = 1'b1;
-        end else if (!lp_grant && !(free_busy && free_ctx == req_ctx)
-                     && can_append[{req_ctx, 1'b1}] && !window_full[req_ctx] && pop_avail) begin
+        end else if (!lp_grant && ctx_room[req_ctx] && pop_avail) begin
           pp_grant = 1'b1;
         end
       end
@@ -390,8 +417,47 @@ module tpz_heap
   assign stack_pop_page = (pop_fire && push_fire) ? push_page : stack_top_page;
   assign rsp_page       = push_valid ? push_page : stack_top_page;
 
-  assign append     = pop_fire;
-  assign append_log = lp_grant ? {lpage_ctx_i, 1'b0} : {req_ctx, 1'b1};
+  // Response address of both candidate pages
+  // The sum is formed for the log page and for the stack page, and push_valid
+  // only selects one. The page numbers arrive late from the log and the stack
+  // cache, so each sum is split into halves whose carries are selected, and
+  // the base above the page number is incremented ahead from the
+  // configuration.
+  localparam int unsigned PAGE_ADDR_W = ADDR_W - PAGE_SHIFT;
+  localparam int unsigned LOW_W = PAGE_W / 2;
+  localparam int unsigned HIGH_W = PAGE_W - LOW_W;
+  localparam int unsigned TOP_W = PAGE_ADDR_W - PAGE_W;
+
+  logic [PAGE_ADDR_W-1:0] base_page;
+  logic [      TOP_W-1:0] base_top_next;
+  logic [PAGE_ADDR_W-1:0] push_page_addr;
+  logic [PAGE_ADDR_W-1:0] top_page_addr;
+
+  assign base_page     = heap_cfg_i.heap_base[ADDR_W-1:PAGE_SHIFT];
+  assign base_top_next = base_page[PAGE_ADDR_W-1:PAGE_W] + 1'b1;
+
+  function automatic logic [PAGE_ADDR_W-1:0] page_address(
+      logic [PAGE_ADDR_W-1:0] base, logic [TOP_W-1:0] top_next, logic [PAGE_W-1:0] page);
+    logic [ LOW_W:0] low;
+    logic [HIGH_W:0] high_no_carry;
+    logic [HIGH_W:0] high_carry;
+    logic [HIGH_W:0] high;
+
+    low = (LOW_W + 1)'(base[LOW_W-1:0]) + (LOW_W + 1)'(page[LOW_W-1:0]);
+    high_no_carry = (HIGH_W + 1)'(base[PAGE_W-1:LOW_W]) + (HIGH_W + 1)'(page[PAGE_W-1:LOW_W]);
+    high_carry = (HIGH_W + 1)'(base[PAGE_W-1:LOW_W]) + (HIGH_W + 1)'(page[PAGE_W-1:LOW_W]) + 1'b1;
+    high = low[LOW_W] ? high_carry : high_no_carry;
+    page_address = {
+      high[HIGH_W] ? top_next : base[PAGE_ADDR_W-1:PAGE_W], high[HIGH_W-1:0], low[LOW_W-1:0]
+    };
+  endfunction
+
+  assign push_page_addr = page_address(base_page, base_top_next, push_page);
+  assign top_page_addr  = page_address(base_page, base_top_next, stack_top_page);
+
+  // Log append
+  assign append         = pop_fire;
+  assign append_log     = lp_grant ? {lpage_ctx_i, 1'b0} : {req_ctx, 1'b1};
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_push
     assign window_push[ctx] = pp_grant && (req_ctx == CTX_W'(ctx));
@@ -418,8 +484,7 @@ module tpz_heap
         page_rsp_valid_o <= 1'b1;
         page_rsp_o.status <= pp_abort ? PAGE_ABORTED : PAGE_OK;
         page_rsp_o.addr   <= pp_abort ? '0 :
-            {heap_cfg_i.heap_base[ADDR_W-1:PAGE_SHIFT] + (ADDR_W - PAGE_SHIFT)'(rsp_page),
-             PAGE_SHIFT'(0)};
+            {push_valid ? push_page_addr : top_page_addr, PAGE_SHIFT'(0)};
       end else if (page_rsp_ready_i) begin
         page_rsp_valid_o <= 1'b0;
       end
@@ -427,25 +492,60 @@ module tpz_heap
   end
 
   // Accounting
+  // Each page count keeps its value plus one and minus one in registers. The
+  // grant and push decode settles late in the clock, so it only selects among
+  // the three and no adder follows it.
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_count
+    assign list_inc[ctx]   = lp_grant && (lpage_ctx_i == CTX_W'(ctx));
+    assign list_dec[ctx]   = push_fire && (push_log == {CTX_W'(ctx), 1'b0});
+    assign vertex_inc[ctx] = pp_grant && (req_ctx == CTX_W'(ctx));
+    assign vertex_dec[ctx] = push_fire && (push_log == {CTX_W'(ctx), 1'b1});
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        list_pages_q[ctx]   <= '0;
+        list_up_q[ctx]      <= (PAGE_W + 1)'(1);
+        list_down_q[ctx]    <= '1;
+        vertex_pages_q[ctx] <= '0;
+        vertex_up_q[ctx]    <= (PAGE_W + 1)'(1);
+        vertex_down_q[ctx]  <= '1;
+      end else if (clear) begin
+        list_pages_q[ctx]   <= '0;
+        list_up_q[ctx]      <= (PAGE_W + 1)'(1);
+        list_down_q[ctx]    <= '1;
+        vertex_pages_q[ctx] <= '0;
+        vertex_up_q[ctx]    <= (PAGE_W + 1)'(1);
+        vertex_down_q[ctx]  <= '1;
+      end else begin
+        if (list_inc[ctx] && !list_dec[ctx]) begin
+          list_pages_q[ctx] <= list_up_q[ctx];
+          list_up_q[ctx]    <= list_up_q[ctx] + 1'b1;
+          list_down_q[ctx]  <= list_pages_q[ctx];
+        end else if (list_dec[ctx] && !list_inc[ctx]) begin
+          list_pages_q[ctx] <= list_down_q[ctx];
+          list_up_q[ctx]    <= list_pages_q[ctx];
+          list_down_q[ctx]  <= list_down_q[ctx] - 1'b1;
+        end
+        if (vertex_inc[ctx] && !vertex_dec[ctx]) begin
+          vertex_pages_q[ctx] <= vertex_up_q[ctx];
+          vertex_up_q[ctx]    <= vertex_up_q[ctx] + 1'b1;
+          vertex_down_q[ctx]  <= vertex_pages_q[ctx];
+        end else if (vertex_dec[ctx] && !vertex_inc[ctx]) begin
+          vertex_pages_q[ctx] <= vertex_down_q[ctx];
+          vertex_up_q[ctx]    <= vertex_pages_q[ctx];
+          vertex_down_q[ctx]  <= vertex_down_q[ctx] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // An empty stack is remembered until pages are next freed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_pages_q   <= '0;
-      vertex_pages_q <= '0;
-      empty_q        <= '0;
+      empty_q <= '0;
     end else if (clear) begin
-      list_pages_q   <= '0;
-      vertex_pages_q <= '0;
-      empty_q        <= '0;
+      empty_q <= '0;
     end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        list_pages_q[ctx] <= list_pages_q[ctx]
-            + (PAGE_W + 1)'(lp_grant && lpage_ctx_i == CTX_W'(ctx))
-            - (PAGE_W + 1)'(push_fire && push_log == {CTX_W'(ctx), 1'b0});
-        vertex_pages_q[ctx] <= vertex_pages_q[ctx]
-            + (PAGE_W + 1)'(pp_grant && req_ctx == CTX_W'(ctx))
-            - (PAGE_W + 1)'(push_fire && push_log == {CTX_W'(ctx), 1'b1});
-      end
-      // An empty stack is remembered until pages are next freed
       empty_q <= push_fire ? '0 : (empty_q | empty_set);
     end
   end
@@ -590,6 +690,61 @@ module tpz_heap
       a_heap_count_total,
       running && axi_idle && !free_busy |-> free_count + list_pages_q[0] + list_pages_q[1] + vertex_pages_q[0] + vertex_pages_q[1] == heap_cfg_i.heap_pages)
   `TPZ_ASSERT_HANDSHAKE(a_heap_rsp_hold, page_rsp_valid_o, page_rsp_ready_i, page_rsp_o)
+  `TPZ_ASSERT(a_heap_rsp_addr, pp_grant |=> page_rsp_o.addr ==
+              {heap_cfg_i.heap_base[ADDR_W-1:PAGE_SHIFT] + PAGE_ADDR_W'($past(rsp_page)),
+               PAGE_SHIFT'(0)})
+
+`ifndef SYNTHESIS
+  // Reference vertex cap of the request, as first written after the lookup
+  logic [PAGE_W:0] req_ahead_ref;
+  logic            req_holds_triangle_ref;
+  logic            cap_ok_ref;
+
+  assign req_ahead_ref = (req_ctx == bin_ctx_i) ? (PAGE_W + 1)'(window_ahead[req_ctx])
+                                                : vertex_pages_o[req_ctx];
+  assign req_holds_triangle_ref = (req_ctx == bin_ctx_i) && oldest_valid_i && !oldest_eop_i;
+  assign cap_ok_ref = req_holds_triangle_ref
+      ? (req_ahead_ref < (PAGE_W + 1)'(heap_cfg_i.vertex_cap))
+      : (req_ahead_ref <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap));
+
+  `TPZ_ASSERT(a_heap_cap_ref, preq_valid && req_found |-> ctx_cap_ok[req_ctx] == cap_ok_ref)
+  `TPZ_ASSERT(a_heap_grant_ref, preq_valid && req_found |->
+              ctx_open[req_ctx] == (running && !ctx_hold_i[req_ctx] && cap_ok_ref)
+              && ctx_room[req_ctx] == (!(free_busy && free_ctx == req_ctx)
+                                       && can_append[{req_ctx, 1'b1}] && !window_full[req_ctx]))
+
+  // Reference page counts, one adder each, as the counts were first written
+  logic [NUM_CTX-1:0][PAGE_W:0] list_pages_ref_q;
+  logic [NUM_CTX-1:0][PAGE_W:0] vertex_pages_ref_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_pages_ref_q   <= '0;
+      vertex_pages_ref_q <= '0;
+    end else if (clear) begin
+      list_pages_ref_q   <= '0;
+      vertex_pages_ref_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        list_pages_ref_q[ctx] <= list_pages_ref_q[ctx]
+            + (PAGE_W + 1)'(lp_grant && lpage_ctx_i == CTX_W'(ctx))
+            - (PAGE_W + 1)'(push_fire && push_log == {CTX_W'(ctx), 1'b0});
+        vertex_pages_ref_q[ctx] <= vertex_pages_ref_q[ctx]
+            + (PAGE_W + 1)'(pp_grant && req_ctx == CTX_W'(ctx))
+            - (PAGE_W + 1)'(push_fire && push_log == {CTX_W'(ctx), 1'b1});
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_count_checks
+    `TPZ_ASSERT(a_heap_list_ref, list_pages_q[ctx] == list_pages_ref_q[ctx])
+    `TPZ_ASSERT(a_heap_vertex_ref, vertex_pages_q[ctx] == vertex_pages_ref_q[ctx])
+    `TPZ_ASSERT(a_heap_list_near, list_up_q[ctx] == list_pages_q[ctx] + 1'b1
+                                  && list_down_q[ctx] == list_pages_q[ctx] - 1'b1)
+    `TPZ_ASSERT(a_heap_vertex_near, vertex_up_q[ctx] == vertex_pages_q[ctx] + 1'b1
+                                    && vertex_down_q[ctx] == vertex_pages_q[ctx] - 1'b1)
+  end
+`endif
   `TPZ_ASSERT_KNOWN(a_heap_rsp_known, page_rsp_o, page_rsp_valid_o)
   `TPZ_ASSERT_KNOWN(a_heap_ctrl_known, {ready_o, faulted_o, heap_error_o, free_done_o, lpage_gnt_o,
                                         lpage_fail_o, page_req_ready_o})
