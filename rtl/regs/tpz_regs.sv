@@ -313,9 +313,11 @@ module tpz_regs
   // The push, the refusal and the interrupt status are decoded one clock
   // before the transfer completes, so the queue pointers and the write pins of
   // the queue RAM load from registers. The queue can only lose an entry in the
-  // wait state, and the staged descriptor does not change in it.
+  // wait state, and the staged descriptor does not change in it. The RAM write
+  // enable has a register of its own, because it drives the write pins of
+  // every macro of the queue and would otherwise slow the pointer logic.
   logic                   submit_req_q;
-  logic                   submit_ok_q;
+  logic                   ram_wr_q;
   logic [2:0]             submit_code_q;
   logic                   irq_wr_q;
   logic                   submit_wait;
@@ -328,19 +330,19 @@ module tpz_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       submit_req_q  <= 1'b0;
-      submit_ok_q   <= 1'b0;
+      ram_wr_q      <= 1'b0;
       submit_code_q <= '0;
       irq_wr_q      <= 1'b0;
     end else begin
       submit_req_q  <= submit_wait;
-      submit_ok_q   <= submit_wait && !full_wait && stage_legal_q;
+      ram_wr_q      <= submit_wait && !full_wait && stage_legal_q;
       submit_code_q <= full_wait ? ERR_SUBMIT_FULL : (!stage_legal_q ? ERR_DESC_INVALID : ERR_NONE);
       irq_wr_q      <= complete && req_write_q && (req_addr_q == REG_IRQ_STATUS) && req_strb_q[0];
     end
   end
 
   assign submit_req  = submit_req_q;
-  assign submit_ok   = submit_ok_q;
+  assign submit_ok   = submit_req_q && (submit_code_q == ERR_NONE);
   assign q_push      = submit_ok;
 
   tpz_ram_1r1w #(
@@ -352,7 +354,7 @@ module tpz_regs
     .rd_en_i   (bind_state_q == BIND_IDLE && bind_start),
     .rd_addr_i (q_rd_ptr_q),
     .rd_data_o (q_rd_data),
-    .wr_en_i   (q_push),
+    .wr_en_i   (ram_wr_q),
     .wr_addr_i (q_wr_ptr_q),
     .wr_data_i ({next_pass_q, stage_q}),
     .wr_mask_i ({ENTRY_W{1'b1}})
@@ -753,8 +755,9 @@ module tpz_regs
   `TPZ_ASSERT(a_apb_held_to_ready, done_q |-> apb_psel_i && apb_penable_i)
   `TPZ_ASSERT(a_submit_decode, submit_req_q == (wr_access && (req_addr_q == REG_SUBMIT) &&
                                                 req_strb_q[0] && req_wdata_q[0]))
-  `TPZ_ASSERT(a_push_decode, submit_ok_q == (submit_req_q && stage_legal_q &&
-                                             (q_count_q != QUEUE_CNT_W'(QUEUE_DEPTH))))
+  `TPZ_ASSERT(a_ram_write_push, ram_wr_q == q_push)
+  `TPZ_ASSERT(a_push_decode, q_push == (submit_req_q && stage_legal_q &&
+                                        (q_count_q != QUEUE_CNT_W'(QUEUE_DEPTH))))
   `TPZ_ASSERT(a_irq_write_decode, irq_wr_q == (wr_access && (req_addr_q == REG_IRQ_STATUS) &&
                                                req_strb_q[0]))
   `TPZ_ASSERT(a_queue_count_range, q_count_q <= QUEUE_CNT_W'(QUEUE_DEPTH))
