@@ -72,10 +72,6 @@ module tpz_heap_stack
   logic [CACHE-1:0][PAGE_W-1:0] cache_q;
   logic [POS_W-1:0] free_count_d, free_count_q;
   logic [LPOS_W-1:0] mem_lines_d, mem_lines_q;
-  logic [LPOS_W-1:0] lines_up_d, lines_up_q;
-  logic [LPOS_W-1:0] lines_down_d, lines_down_q;
-  logic lines_inc;
-  logic lines_dec;
   logic [SPILL_W-1:0] spills_d, spills_q;
   logic [SPILL_W-1:0] clean_d, clean_q;
   logic fill_d, fill_q;
@@ -129,21 +125,6 @@ module tpz_heap_stack
   assign touch = do_pop || do_push;
   assign touch_pos = do_pop ? free_count_q - 1'b1 : free_count_q;
 
-  // Spill lines hit by a pop or a push
-  // Both outcomes are compared from registers, and the pop or push, which
-  // settles late in the clock, only selects one of them.
-  logic [LPOS_W-1:0] pop_line;
-  logic [LPOS_W-1:0] push_line;
-  logic              pop_in_spill;
-  logic              push_in_spill;
-  logic              touch_in_spill;
-
-  assign pop_line = LPOS_W'((free_count_q - 1'b1) >> LINE_LOG);
-  assign push_line = LPOS_W'(free_count_q >> LINE_LOG);
-  assign pop_in_spill = (pop_line >= mem_lines_q) && (pop_line < spill_line);
-  assign push_in_spill = (push_line >= mem_lines_q) && (push_line < spill_line);
-  assign touch_in_spill = do_pop ? pop_in_spill : (do_push && push_in_spill);
-
   // ---------------------------------------------------------------------------
   // Memory transfers
   // ---------------------------------------------------------------------------
@@ -183,10 +164,6 @@ module tpz_heap_stack
     state_d      = state_q;
     free_count_d = free_count_q;
     mem_lines_d  = mem_lines_q;
-    lines_up_d   = lines_up_q;
-    lines_down_d = lines_down_q;
-    lines_inc    = 1'b0;
-    lines_dec    = 1'b0;
     spills_d     = spills_q;
     clean_d      = clean_q;
     fill_d       = fill_q;
@@ -201,7 +178,7 @@ module tpz_heap_stack
     // Touching a line whose spill is in flight makes that spill and every
     // later one stale, so they are dropped when their responses return.
     touched_line = LPOS_W'(touch_pos >> LINE_LOG);
-    if (touch_in_spill) begin
+    if (touch && (touched_line >= mem_lines_q) && (touched_line < spill_line)) begin
       if (SPILL_W'(touched_line - mem_lines_q) < clean_d) begin
         clean_d = SPILL_W'(touched_line - mem_lines_q);
       end
@@ -214,8 +191,8 @@ module tpz_heap_stack
       end else begin
         spills_d = spills_d - 1'b1;
         if (wr_resp_ok_i && (clean_d != '0)) begin
-          lines_inc = 1'b1;
-          clean_d   = clean_d - 1'b1;
+          mem_lines_d = mem_lines_d + 1'b1;
+          clean_d     = clean_d - 1'b1;
         end
         if (spills_d == '0) begin
           clean_d = '0;
@@ -243,21 +220,9 @@ module tpz_heap_stack
       if (rd_beat_last_i) begin
         fill_d = 1'b0;
         if (fill_ok_q && rd_beat_ok_i) begin
-          lines_dec = 1'b1;
+          mem_lines_d = mem_lines_d - 1'b1;
         end
       end
-    end
-
-    // Stored lines step to a registered neighbour, so the late clean count
-    // only selects
-    if (lines_inc && !lines_dec) begin
-      mem_lines_d  = lines_up_q;
-      lines_up_d   = lines_up_q + 1'b1;
-      lines_down_d = mem_lines_q;
-    end else if (lines_dec && !lines_inc) begin
-      mem_lines_d  = lines_down_q;
-      lines_up_d   = mem_lines_q;
-      lines_down_d = lines_down_q - 1'b1;
     end
 
     // Pop and push
@@ -286,8 +251,6 @@ module tpz_heap_stack
           state_d      = ST_IDLE;
           free_count_d = heap_pages_i;
           mem_lines_d  = init_lines;
-          lines_up_d   = init_lines + 1'b1;
-          lines_down_d = init_lines - 1'b1;
         end
       end
       default: ;
@@ -297,8 +260,6 @@ module tpz_heap_stack
       state_d      = ST_INIT_LINES;
       free_count_d = '0;
       mem_lines_d  = '0;
-      lines_up_d   = LPOS_W'(1);
-      lines_down_d = '1;
       spills_d     = '0;
       clean_d      = '0;
       fill_d       = 1'b0;
@@ -313,8 +274,6 @@ module tpz_heap_stack
       state_q      <= ST_IDLE;
       free_count_q <= '0;
       mem_lines_q  <= '0;
-      lines_up_q   <= LPOS_W'(1);
-      lines_down_q <= '1;
       spills_q     <= '0;
       clean_q      <= '0;
       fill_q       <= 1'b0;
@@ -327,8 +286,6 @@ module tpz_heap_stack
       state_q      <= state_d;
       free_count_q <= free_count_d;
       mem_lines_q  <= mem_lines_d;
-      lines_up_q   <= lines_up_d;
-      lines_down_q <= lines_down_d;
       spills_q     <= spills_d;
       clean_q      <= clean_d;
       fill_q       <= fill_d;
@@ -376,36 +333,5 @@ module tpz_heap_stack
   `TPZ_ASSERT(a_stack_mem_below_top, mem_pos <= free_count_q || state_q != ST_IDLE)
   `TPZ_ASSERT(a_stack_count_range, free_count_q <= heap_pages_i || state_q != ST_IDLE)
   `TPZ_ASSERT(a_stack_one_kind, !(fill_q && spills_q != '0))
-  `TPZ_ASSERT(a_stack_lines_near, lines_up_q == mem_lines_q + 1'b1
-                                  && lines_down_q == mem_lines_q - 1'b1)
-  `TPZ_ASSERT(a_stack_touch_ref, touch_in_spill == (touch
-                                 && (LPOS_W'(touch_pos >> LINE_LOG) >= mem_lines_q)
-                                 && (LPOS_W'(touch_pos >> LINE_LOG) < spill_line)))
-
-`ifndef SYNTHESIS
-  // Reference of the stored line count, one adder as first written
-  logic [LPOS_W-1:0] mem_lines_ref_d;
-  logic [LPOS_W-1:0] mem_lines_ref_q;
-
-  always_comb begin
-    if (start_i) begin
-      mem_lines_ref_d = '0;
-    end else if (state_q == ST_INIT_WAIT && state_d == ST_IDLE) begin
-      mem_lines_ref_d = init_lines;
-    end else begin
-      mem_lines_ref_d = mem_lines_ref_q + LPOS_W'(lines_inc) - LPOS_W'(lines_dec);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mem_lines_ref_q <= '0;
-    end else begin
-      mem_lines_ref_q <= mem_lines_ref_d;
-    end
-  end
-
-  `TPZ_ASSERT(a_stack_lines_ref, mem_lines_q == mem_lines_ref_q)
-`endif
 
 endmodule
