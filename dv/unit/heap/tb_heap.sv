@@ -534,6 +534,21 @@ module tb_heap;
     model_reset();
   endtask
 
+  // New heap size, taken in reset because the configuration is static
+  task automatic resize_heap(int unsigned size);
+    wait_cycles(500);
+    @(posedge clk);
+    rst_n = 1'b0;
+    pages                = size;
+    heap_cfg.heap_pages  = (PAGE_W + 1)'(pages);
+    heap_cfg.low_mark    = (PAGE_W + 1)'(pages / 8);
+    heap_cfg.resume_mark = (PAGE_W + 1)'(pages / 4);
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    do_init();
+  endtask
+
   // Free the binning context's vertex pages up to its oldest page, then its lists
   task automatic fence_free(int ctx);
     if (oldest_page[ctx] >= 0) do_free(ctx, FREE_VERTEX_TO, oldest_page[ctx]);
@@ -784,6 +799,57 @@ module tb_heap;
                                     pages));
       do_free(0, FREE_LIST_ALL, 0);
       check(free_count == pages, "every page back after held spills");
+    end
+
+    // Lowest held spill touched with one line in memory. The case arises only
+    // when the memory line count is not a multiple of four, so the heap is
+    // set up for it at 258 pages. Context 1 keeps 160 pages and context 0
+    // takes 50, which leaves 48 free pages, line 0 in memory and line 1 above
+    // it. Freeing context 0 with stack writes held spills lines 1 to 3, and
+    // popping 66 pages down into line 1 must make all three spills stale.
+    // The log writes of those pops wait behind the held spills, and each log
+    // takes two lines of them, so the pops are spread over both list logs
+    // and a vertex log.
+    phase = "Lowest held spill touched with one line in memory";
+    begin
+      int unsigned got;
+      int unsigned spills_seen;
+      int unsigned kept_pages;
+      longint      top_addr;
+      kept_pages = pages;
+      resize_heap(258);
+      take_list(1, 160, got);
+      take_list(0, 50, got);
+      wait_cycles(400);
+      check(free_count == 48 && u_dut.u_stack.mem_lines_q == 1,
+            $sformatf("stack at 48 pages with one line in memory (%0d pages, %0d lines)",
+                      free_count, u_dut.u_stack.mem_lines_q));
+
+      u_mem.hold_wr = 1'b1;
+      do_free(0, FREE_LIST_ALL, 0);
+      wait_cycles(20);
+      spills_seen = u_mem.pending_writes(STACK_BASE, STACK_BASE + 40'h10_0000, top_addr);
+      check(spills_seen == 3 && free_count == 98,
+            $sformatf("three spills held above one line in memory (%0d held, %0d pages)",
+                      spills_seen, free_count));
+      set_bin(0);
+      repeat (2) request_page(ctx_pass[0]);
+      take_list(1, 32, got);
+      take_list(0, 32, got);
+      wait_cycles(4);
+      check(free_count == 32, $sformatf("popped into the lowest held line (%0d pages)", free_count));
+      wait_cycles(rand_range(0, 40));
+      u_mem.hold_wr = 1'b0;
+      wait_cycles(400);
+
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+      take_list(0, pages + 1, got);
+      check(got == pages, $sformatf("every page drawn once after stale spills (%0d of %0d)", got,
+                                    pages));
+      do_free(0, FREE_LIST_ALL, 0);
+      check(free_count == pages, "every page back after stale spills");
+
+      resize_heap(kept_pages);
     end
 
     // Errors on a stack spill, a stack fill, a log write and a log read
