@@ -99,6 +99,12 @@ for entry in "${tasks[@]}"; do
   [ "$result" = PASS ] && [ "$rc" = 0 ] || failed=1
   printf '%-20s %-8s %-6s %-22s %6s %6s\n' "$proof:$task" "$result" "${mode:--}" "$detail" \
     "${wall:--}" "$cpu"
+  # The step in which each cover statement was first reached, by source line
+  if [ "$mode" = cover ]; then
+    grep -E 'Reached cover statement in step' "$log" \
+      | sed -E 's/.*in step ([0-9]+) at [^:]*: ([^:]*):([0-9]+)\..*/    step \1: \2 line \3/' \
+      | sort -u
+  fi
   if [ "$result" != PASS ]; then
     grep -E 'failed assertion|Assert failed|unreached cover|ERROR|error:' "$log" | head -5 \
       | sed 's/^/    /'

@@ -8,6 +8,10 @@ wait_bmc   twin
 wait_cover twin
 # End-of-render covers, far beyond the depth of the other tasks, run by hand
 once_deep  deep
+# The same covers with the environment answering at once, and the proof at
+# a depth that holds the end-of-render checks, run by hand
+once_deep_prompt prompt
+once_bmc_deep once
 
 [options]
 once_bmc: mode bmc
@@ -20,6 +24,10 @@ wait_cover: mode cover
 wait_cover: depth 28
 once_deep: mode cover
 once_deep: depth 70
+once_deep_prompt: mode cover
+once_deep_prompt: depth 70
+once_bmc_deep: mode bmc
+once_bmc_deep: depth 37
 
 [engines]
 once_bmc: smtbmc bitwuzla
@@ -27,10 +35,13 @@ wait_bmc: smtbmc bitwuzla
 once_cover: smtbmc yices
 wait_cover: smtbmc yices
 once_deep: smtbmc yices
+once_deep_prompt: smtbmc yices
+once_bmc_deep: smtbmc bitwuzla
 
 [script]
 once: read_slang -DSYNTHESIS -DFORMAL -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
 twin: read_slang -DSYNTHESIS -DFORMAL -DTPZ_TWIN -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
+prompt: read_slang -DSYNTHESIS -DFORMAL -DTPZ_DEEP -DTPZ_PROMPT -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
 deep: read_slang -DSYNTHESIS -DFORMAL -DTPZ_DEEP -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
 prep -top tpz_pass_formal
 # Bit-level cells, so stored-bitmap data outside the properties is dropped

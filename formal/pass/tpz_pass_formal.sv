@@ -859,13 +859,40 @@ module tpz_pass_formal
 `endif
 
 `ifdef TPZ_DEEP
-  // End of a partial render and of a final render, beyond the bounded depth
+  // End of a partial render and of a final render, and a second flush of
+  // one pass. The deep cover task shortens the traces by having the memory,
+  // the heap and the render units answer at once, which only narrows the
+  // traces the proof task searches.
+  logic [NUM_CTX-1:0] second_fence_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      second_fence_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (bind_now[c]) second_fence_q[c] <= 1'b0;
+        if (fence && bc == CTX_W'(c) && flushed_q[c]) second_fence_q[c] <= 1'b1;
+      end
+    end
+  end
+
+`ifdef TPZ_PROMPT
+  always @(*) begin
+    assume (!any_err_valid && !any_heap_error && !any_bus_err);
+    assume (any_aw_ready && any_w_ready && any_ar_ready && any_b_valid && any_r_valid);
+    assume (any_scan_ready && any_found && any_go_ready && any_ld_ready && any_st_ready);
+    assume (any_free_ready && any_free_done && any_heap_ready && any_drained);
+    assume (any_flush_done && any_lr_idle && any_ldst_idle && any_order_idle);
+  end
+`endif
+
   always @(posedge clk) begin
     if (rst_n) begin
       cover (partial_q[0] && ctx_state[0] == 4'(CS_FREEING) && partial_fence_q != '0);
       cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && count_q[0] != '0
              && mask_q[0][0] != '0);
       cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && flushed_q[0]);
+      cover (second_fence_q[0] && partial_q[0] && ctx_state[0] == 4'(CS_FREEING));
     end
   end
 `endif
