@@ -62,7 +62,7 @@ mutants:
 	@bash $(TPZ_ROOT)/dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
-# Coverage: lines, branches and test-plan cover points, Base build in Verilator
+# Coverage: lines, branches and test-plan cover points, both builds in Verilator
 # -----------------------------------------------------------------------------
 .PHONY: coverage
 coverage:

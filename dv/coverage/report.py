@@ -10,11 +10,12 @@ import os
 import re
 import sys
 
+BUILDS = ("base", "wide")
 LINE_KINDS = {"block", "if", "else", "elsif", "case"}
 BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
 ARM_KINDS = LINE_KINDS - {"block"} | BRANCH_KINDS
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-COVER_LABEL = re.compile(r"`COVER_PLAN\(\s*(\w+)\s*,")
+COVER_LABEL = re.compile(r"`COVER_(PLAN|RANGE)\(\s*(\w+)\s*,")
 
 # Units by file name, first match wins
 UNITS = [
@@ -105,13 +106,14 @@ def read_data(path, root):
 # -----------------------------------------------------------------------------
 # Exclusions
 # -----------------------------------------------------------------------------
-def read_exclusions(path, root):
-    """Rows of GLOB WHERE REASON.
+def read_exclusions(path, root, build):
+    """Rows of [BUILD:]GLOB WHERE REASON for the build measured.
 
     WHERE is * (the whole file), N or N-M (lines), "text" (every line holding
     the text) or "first".."last" (from a line holding first to the next line
     holding last, for every such pair) or last:"text" (every point whose
-    span ends on a line holding the text).
+    span ends on a line holding the text). A row with a BUILD prefix applies
+    to that build alone.
     """
     rows = []
     with open(path, encoding="utf-8") as table:
@@ -125,6 +127,13 @@ def read_exclusions(path, root):
                 raise ReportError(f"exclusion on line {number} of {path} needs a file, "
                                   f"a place and a reason")
             pattern, where, reason = match.groups()
+            only, _, rest = pattern.rpartition(":")
+            if only:
+                if only not in BUILDS:
+                    raise ReportError(f"exclusion on line {number} names build {only!r}")
+                if only != build:
+                    continue
+                pattern = rest
             files = sorted(os.path.relpath(name, root) for name in
                            glob.glob(os.path.join(root, pattern), recursive=True))
             if not files:
@@ -145,7 +154,7 @@ def read_exclusions(path, root):
                 else:
                     low, _, high = where.partition("-")
                     lines[source] = set(range(int(low), int(high or low) + 1))
-            rows.append({"text": f"{pattern} {where}", "reason": reason, "lines": lines,
+            rows.append({"text": f"{only + ':' if only else ''}{pattern} {where}", "reason": reason, "lines": lines,
                          "hit_lines": set(), "hit_arms": set()})
     return rows
 
@@ -216,24 +225,38 @@ def figures(points, rows):
     return line_state, arms, missed
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("data")
-    parser.add_argument("--root", required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--filelist", required=True, help="RTL file list that must be measured")
-    parser.add_argument("--covers", required=True, help="source of the cover points")
-    parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("--missed", required=True, help="write the missed lines and arms here")
-    args = parser.parse_args()
+def return_blocks(points, root):
+    """Line and branch points of blocks whose last statement is a return.
 
-    points, covers = read_data(args.data, args.root)
-    rows = read_exclusions(args.exclusions, args.root)
+    Verilator 5.052 counts no such block even when it runs, so these points
+    read as missed until the function is written without the return.
+    """
+    texts = {}
+    lines = set()
+    arms = set()
+    for (source, line, column, kind, comment), (count, span) in points.items():
+        if comment in ("cond_then", "cond_else"):
+            continue
+        if source not in texts:
+            with open(os.path.join(root, source), encoding="utf-8") as code:
+                texts[source] = code.read().splitlines()
+        last = max(span or {line})
+        if re.search(r"\breturn\b", texts[source][last - 1]):
+            lines.update((source, covered) for covered in (span or {line}))
+            if comment in ARM_KINDS:
+                arms.add((source, line, column, comment))
+    return len(lines), len(arms)
+
+
+def measure(build, data, filelist, args):
+    """Figures of one build: prints its table and returns its totals and covers."""
+    points, covers = read_data(data, args.root)
+    rows = read_exclusions(args.exclusions, args.root, build)
     if not points:
-        raise ReportError("no points under rtl/ in the data")
+        raise ReportError(f"no points under rtl/ in the {build} data")
 
     # Every module file of the build must be in the data
-    with open(args.filelist, encoding="utf-8") as listing:
+    with open(filelist, encoding="utf-8") as listing:
         expected = {os.path.relpath(line.strip(), args.root) for line in listing
                     if line.strip().endswith(".sv") and not line.strip().endswith("_pkg.sv")}
     measured = {key[0] for key in points}
@@ -253,6 +276,7 @@ def main():
             unit[index] += value
     total = [sum(unit[index] for unit in units.values()) for index in range(4)]
 
+    print(f"{build} build")
     print(f"{'unit':22} {'lines':>15} {'':>6}   {'branches':>13} {'':>6}")
     for name in dict.fromkeys(name for name, _ in UNITS):
         if name not in units:
@@ -264,7 +288,7 @@ def main():
     print(f"{'total':22} {line_hit:7}/{line_total:<7} {percent(line_hit, line_total)}"
           f"   {arm_hit:6}/{arm_total:<6} {percent(arm_hit, arm_total)}")
 
-    with open(args.missed, "w", encoding="utf-8") as listing:
+    with open(f"{args.missed}.{build}", "w", encoding="utf-8") as listing:
         for source, (lh, lt, ah, at) in per_file:
             listing.write(f"# {source} lines {lh}/{lt} branches {ah}/{at}\n")
         listing.write("\n".join(missed) + "\n")
@@ -274,45 +298,88 @@ def main():
     for source in absent:
         print(f"no points in {source}")
 
-    # Exclusions in use
+    # Exclusions in use, and the blocks ending in return that are measured
     print()
     for row in rows:
         print(f"excluded {row['text']}: {len(row['hit_lines'])} lines, "
               f"{len(row['hit_arms'])} branches ({row['reason']})")
         if not row["hit_lines"] and not row["hit_arms"]:
-            raise ReportError(f"exclusion {row['text']} matches no point")
+            raise ReportError(f"exclusion {row['text']} matches no point in the {build} build")
+    return_lines, return_arms = return_blocks(points, args.root)
+    print(f"blocks ending in a return statement, counted and never hit by Verilator: "
+          f"{return_lines} lines, {return_arms} branches")
+    print()
+    return total, covers
 
-    # Cover points, every label of the source read at least once
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", nargs=3, action="append", required=True,
+                        metavar=("NAME", "DATA", "FILELIST"),
+                        help="a build, its merged data and the RTL file list it must measure")
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--covers", required=True, help="source of the cover points")
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--missed", required=True,
+                        help="write the missed lines and arms of each build here, .NAME appended")
+    args = parser.parse_args()
+
+    results = {}
+    for build, data, filelist in args.build:
+        if build not in BUILDS:
+            raise ReportError(f"unknown build {build}")
+        results[build] = measure(build, data, filelist, args)
+
+    # Cover points. A parameter-range point (COVER_RANGE) must be hit in every
+    # build that declares it, any other point (COVER_PLAN) in one build.
     with open(args.covers, encoding="utf-8") as source:
         labels = COVER_LABEL.findall(source.read())
     if not labels:
         raise ReportError(f"no cover points declared in {args.covers}")
-    print()
+    builds = list(results)
+    print(f"{'cover point':36} " + " ".join(f"{build:>9}" for build in builds))
     unhit = []
-    for label in labels:
-        found = sorted((name, count) for name, count in covers.items()
-                       if name.rsplit(".", 1)[-1] == label)
-        if not found:
-            raise ReportError(f"cover point {label} not in the data")
-        for name, count in found:
-            short = name.split("u_cover_plan.", 1)[-1]
-            print(f"cover {short:36} {count:9}")
-            if count == 0:
-                unhit.append(short)
+    cover_total = 0
+    for kind, label in labels:
+        counts = {}
+        for build in builds:
+            found = [count for name, count in results[build][1].items()
+                     if name.rsplit(".", 1)[-1] == label]
+            if len(found) > 1:
+                raise ReportError(f"cover point {label} found {len(found)} times in {build}")
+            if found:
+                counts[build] = found[0]
+        if not counts:
+            # A point that only the other build declares is absent here
+            if set(builds) == set(BUILDS):
+                raise ReportError(f"cover point {label} not in the data of any build")
+            print(f"{label:36} not declared in {', '.join(builds)}")
+            continue
+        print(f"{label:36} " + " ".join(f"{counts[b]:9}" if b in counts else f"{'-':>9}"
+                                         for b in builds))
+        cover_total += 1
+        if kind == "RANGE":
+            short = [b for b, count in counts.items() if count == 0]
+            if short:
+                unhit.append(f"{label} ({', '.join(short)})")
+        elif not any(counts.values()):
+            unhit.append(label)
 
     # Summary
-    line_rate = 100.0 * line_hit / line_total
-    arm_rate = 100.0 * arm_hit / arm_total
-    cover_total = sum(1 for name in covers if name.rsplit(".", 1)[-1] in labels)
     print()
-    print(f"coverage lines {line_rate:.1f}% ({line_hit}/{line_total}), "
-          f"branches {arm_rate:.1f}% ({arm_hit}/{arm_total}), "
-          f"cover points {cover_total - len(unhit)}/{cover_total} hit, target {args.target:.0f}%")
     shortfall = []
-    if line_rate < args.target:
-        shortfall.append(f"lines {line_rate:.1f}%")
-    if arm_rate < args.target:
-        shortfall.append(f"branches {arm_rate:.1f}%")
+    for build in builds:
+        line_hit, line_total, arm_hit, arm_total = results[build][0]
+        line_rate = 100.0 * line_hit / line_total
+        arm_rate = 100.0 * arm_hit / arm_total
+        print(f"coverage {build} lines {line_rate:.1f}% ({line_hit}/{line_total}), "
+              f"branches {arm_rate:.1f}% ({arm_hit}/{arm_total}), target {args.target:.0f}%")
+        if line_rate < args.target:
+            shortfall.append(f"{build} lines {line_rate:.1f}%")
+        if arm_rate < args.target:
+            shortfall.append(f"{build} branches {arm_rate:.1f}%")
+    print(f"coverage cover points {cover_total - len(unhit)}/{cover_total} hit")
     if unhit:
         shortfall.append(f"{len(unhit)} cover points not hit ({', '.join(unhit)})")
     if shortfall:

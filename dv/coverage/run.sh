@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : line, branch and cover point coverage, Base build
+# run.sh : line, branch and cover point coverage of both builds
 # =============================================================================
-# usage: dv/coverage/run.sh [--strict] [--list FILE]
+# usage: dv/coverage/run.sh [--strict] [--list FILE] [--build base|wide] [--report]
+# --report merges and reports the data left by earlier runs without running.
 # Exit 0 when every build, test, merge and figure succeeded, 1 when one did
 # not, and 3 under --strict when a figure falls short of its target.
 set -uo pipefail
@@ -11,13 +12,17 @@ export TPZ_ROOT=$root
 here=$root/dv/coverage
 out=$root/build/coverage
 list=$here/tests.list
+builds=(base wide)
 strict=0
+report_only=0
 jobs=${JOBS:-$(nproc)}
 target=90
 while [ $# -gt 0 ]; do
   case $1 in
     --strict) strict=1; shift ;;
     --list) list=$2; shift 2 ;;
+    --build) builds=("$2"); shift 2 ;;
+    --report) report_only=1; shift ;;
     *) echo "coverage: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -83,149 +88,187 @@ build() {
 # Tests
 # -----------------------------------------------------------------------------
 # A test marked known is on the known-issues list. It runs, and when it fails
-# its data is left out of the merge and the run still succeeds.
+# its data is left out of the merge and the run still succeeds. Each test is
+# named by kind, name and build, such as scene-first_light-wide.
 units=()
 scenes=()
 tests=()
 known=()
-while read -r kind name rest; do
+while read -r kind name where rest; do
   if [ "$kind" = known ]; then
-    read -r kind name rest <<< "$name $rest"
-    known+=("$kind-$name")
+    read -r kind name where rest <<< "$name $where $rest"
+    known_test=1
+  else
+    known_test=0
   fi
-  case $kind in
-    unit)  units+=("$name|$rest"); tests+=("unit-$name") ;;
-    scene) scenes+=("$name"); tests+=("scene-$name") ;;
-    "") ;;
-    *) echo "coverage: bad line in ${list#$root/}: $kind $name $rest"; exit 1 ;;
+  [ -z "$kind" ] && continue
+  case $kind in unit|scene) ;; *)
+    echo "coverage: bad line in ${list#$root/}: $kind $name $where $rest"; exit 1 ;;
   esac
+  for build in ${where//,/ }; do
+    case $build in base|wide) ;; *)
+      echo "coverage: bad build $build in ${list#$root/}: $kind $name"; exit 1 ;;
+    esac
+    [[ " ${builds[*]} " == *" $build "* ]] || continue
+    case $kind in
+      unit)  units+=("$name|$build|$rest") ;;
+      scene) scenes+=("$name|$build") ;;
+    esac
+    tests+=("$kind-$name-$build")
+    [ $known_test = 1 ] && known+=("$kind-$name-$build")
+  done
 done < <(sed 's/#.*//' "$list")
 if [ ${#units[@]} -eq 0 ] || [ ${#scenes[@]} -eq 0 ]; then
   echo "coverage: no units or no scenes in ${list#$root/}"
   exit 1
 fi
 
-rm -rf "$out/dat" "$out/results" "$out/times.txt"
-mkdir -p "$out/dat" "$out/results"
+mkdir -p "$out/results"
+if [ $report_only = 0 ]; then
+  for build in "${builds[@]}"; do
+    rm -rf "$out/dat/$build" "$out/results"/*-"$build" "$out/$build/times.txt"
+    mkdir -p "$out/dat/$build"
+  done
+fi
 
-# run_unit NAME SEED [+args]: build and run one unit testbench
+# run_unit NAME BUILD SEED [+args]: build and run one unit testbench
 run_unit() {
-  local name=$1 seed=$2 dir=$out/unit/$1
-  shift 2
+  local name=$1 build=$2 seed=$3 dir=$out/$2/unit/$1 test=unit-$1-$2
+  shift 3
   mkdir -p "$dir"
   {
     echo "+incdir+$root/rtl/common"
     echo "+incdir+$root/dv/common"
-    echo "$root/rtl/pkg/tpz_cfg_base_pkg.sv"
+    echo "$root/rtl/pkg/tpz_cfg_${build}_pkg.sv"
     sed "s|\${TPZ_ROOT}|$root|g" "$root/dv/unit/$name/files.f"
   } > "$dir/files.f.new"
   update "$dir/files.f"
   rm -f "$dir/coverage.dat"
   local begin=$(date +%s)
   if ! build "$dir" "tb_$name" 2; then
-    echo "fail build, see ${dir#$root/}/build.log" > "$out/results/unit-$name"
+    echo "fail build, see ${dir#$root/}/build.log" > "$out/results/$test"
     return
   fi
   (cd "$dir" && "./obj/Vtb_$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$dir/coverage.dat" "$@") > "$dir/sim.log" 2>&1
   local code=$?
-  echo "unit-$name $(( $(date +%s) - begin )) s" >> "$out/times.txt"
+  echo "$test $(( $(date +%s) - begin )) s" >> "$out/$build/times.txt"
   if [ $code -ne 0 ]; then
-    echo "fail simulation (exit $code), see ${dir#$root/}/sim.log" > "$out/results/unit-$name"
+    echo "fail simulation (exit $code), see ${dir#$root/}/sim.log" > "$out/results/$test"
   elif [ ! -s "$dir/coverage.dat" ]; then
-    echo "fail no coverage data" > "$out/results/unit-$name"
+    echo "fail no coverage data" > "$out/results/$test"
   else
-    cp "$dir/coverage.dat" "$out/dat/unit-$name.dat"
-    echo pass > "$out/results/unit-$name"
+    cp "$dir/coverage.dat" "$out/dat/$build/$test.dat"
+    echo pass > "$out/results/$test"
   fi
 }
 
-# run_scene NAME: generate one scene, run it on the testbench, check the images
+# run_scene NAME BUILD: generate one scene, run it on the testbench, check the images
 run_scene() {
-  local name=$1 dir=$out/scenes/$1 seed code begin
+  local name=$1 build=$2 dir=$out/$2/scenes/$1 test=scene-$1-$2 seed code begin
   local -a plusargs
   begin=$(date +%s)
   rm -rf "$dir"
   mkdir -p "$dir"
   if ! python3 "$root/dv/model/gen_scene.py" "$root/dv/tests/cases/$name.json" \
-      --build base --out "$dir" > "$dir/gen.log" 2>&1; then
-    echo "fail scene generator, see ${dir#$root/}/gen.log" > "$out/results/scene-$name"
+      --build "$build" --out "$dir" > "$dir/gen.log" 2>&1; then
+    echo "fail scene generator, see ${dir#$root/}/gen.log" > "$out/results/$test"
     return
   fi
   mapfile -t plusargs < <(grep -v '^[[:space:]]*\(#\|$\)' "$dir/plusargs.txt" | tr -d '\r')
   seed=$(printf '%s\n' "${plusargs[@]}" | sed -n 's/^+SEED=//p' | head -1)
   seed=${seed:-1}
-  (cd "$dir" && "$out/tb/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  (cd "$dir" && "$out/$build/tb/obj/Vtb_top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+error+limit+100 +verilator+coverage+file+"$dir/coverage.dat" \
     +SCENE_DIR="$dir" +SEED="$seed" "${plusargs[@]}") > "$dir/sim.log" 2>&1
   code=$?
-  echo "scene-$name $(( $(date +%s) - begin )) s" >> "$out/times.txt"
+  echo "$test $(( $(date +%s) - begin )) s" >> "$out/$build/times.txt"
   if [ $code -ne 0 ] || [ "$(head -1 "$dir/tb_status.txt" 2>/dev/null)" != PASS ]; then
-    echo "fail simulation (exit $code), see ${dir#$root/}/sim.log" > "$out/results/scene-$name"
+    echo "fail simulation (exit $code), see ${dir#$root/}/sim.log" > "$out/results/$test"
   elif ! python3 "$root/dv/model/check_scene.py" "$dir" > "$dir/check.log" 2>&1; then
-    echo "fail memory image, see ${dir#$root/}/check.log" > "$out/results/scene-$name"
+    echo "fail memory image, see ${dir#$root/}/check.log" > "$out/results/$test"
   elif [ ! -s "$dir/coverage.dat" ]; then
-    echo "fail no coverage data" > "$out/results/scene-$name"
+    echo "fail no coverage data" > "$out/results/$test"
   else
-    cp "$dir/coverage.dat" "$out/dat/scene-$name.dat"
-    echo pass > "$out/results/scene-$name"
+    cp "$dir/coverage.dat" "$out/dat/$build/$test.dat"
+    echo pass > "$out/results/$test"
   fi
-}
-
-# Wait until fewer than LIMIT background jobs run
-throttle() {
-  while (( $(jobs -rp | wc -l) >= $1 )); do
-    wait -n
-  done
 }
 
 # -----------------------------------------------------------------------------
 # Run
 # -----------------------------------------------------------------------------
-# The top-level testbench is the longest build and the scenes wait for it, so
-# it starts first with half the cores, and the unit builds share the rest
-# until it is done. Scenes then go first, longest first as listed.
-mkdir -p "$out/tb"
-{
-  expand_list "$root/dv/tb/tb_base.f"
-  echo "$here/tb_cover_plan.sv"
-} > "$out/tb/files.f.new"
-update "$out/tb/files.f"
-echo "coverage: building and running ${#units[@]} units and ${#scenes[@]} scenes, $jobs jobs"
-tb_threads=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
-rm -f "$out/tb/result"
-( begin=$(date +%s)
-  build "$out/tb" tb_top "$tb_threads"
-  echo $? > "$out/tb/result"
-  echo "build-tb_top $(( $(date +%s) - begin )) s" >> "$out/times.txt" ) &
+# The top-level testbenches are the longest builds and the scenes wait for
+# them, so they start first with half the cores between them, and the unit
+# builds share the rest until they are done. Scenes then go first, longest
+# first as listed. A testbench build counts as its threads against JOBS.
+if [ $report_only = 0 ]; then
+echo "coverage: building and running ${#units[@]} unit runs and ${#scenes[@]} scene runs" \
+  "in ${builds[*]}, $jobs jobs"
+tb_threads=$(( jobs / (2 * ${#builds[@]}) > 1 ? jobs / (2 * ${#builds[@]}) : 1 ))
+for build in "${builds[@]}"; do
+  mkdir -p "$out/$build/tb"
+  {
+    expand_list "$root/dv/tb/tb_$build.f"
+    echo "$here/tb_cover_plan.sv"
+  } > "$out/$build/tb/files.f.new"
+  update "$out/$build/tb/files.f"
+  rm -f "$out/$build/tb/result"
+  ( begin=$(date +%s)
+    build "$out/$build/tb" tb_top "$tb_threads"
+    echo $? > "$out/$build/tb/result"
+    echo "build-tb_top $(( $(date +%s) - begin )) s" >> "$out/$build/times.txt" ) &
+done
+
+# Index of the first scene whose testbench build has ended
+next_scene() {
+  local index name build
+  for index in "${!scenes[@]}"; do
+    IFS='|' read -r name build <<< "${scenes[$index]}"
+    if [ -s "$out/$build/tb/result" ]; then
+      echo "$index"
+      return
+    fi
+  done
+}
+
+# Cores taken by the running jobs
+busy() {
+  local count build
+  count=$(jobs -rp | wc -l)
+  for build in "${builds[@]}"; do
+    [ -s "$out/$build/tb/result" ] || count=$((count + tb_threads - 1))
+  done
+  echo "$count"
+}
 
 next_unit=0
-next_scene=0
-while (( next_unit < ${#units[@]} || next_scene < ${#scenes[@]} )); do
-  if [ -s "$out/tb/result" ] && (( next_scene < ${#scenes[@]} )); then
-    throttle "$jobs"
-    name=${scenes[$next_scene]}
-    next_scene=$((next_scene + 1))
-    if [ "$(cat "$out/tb/result")" = 0 ]; then
-      run_scene "$name" &
+while (( next_unit < ${#units[@]} || ${#scenes[@]} > 0 )); do
+  if (( $(busy) >= jobs )); then
+    wait -n || sleep 1
+    continue
+  fi
+  index=$(next_scene)
+  if [ -n "$index" ]; then
+    IFS='|' read -r name build <<< "${scenes[$index]}"
+    unset "scenes[$index]"
+    scenes=("${scenes[@]}")
+    if [ "$(cat "$out/$build/tb/result")" = 0 ]; then
+      run_scene "$name" "$build" &
     else
-      echo "fail build, see build/coverage/tb/build.log" > "$out/results/scene-$name"
+      echo "fail build, see build/coverage/$build/tb/build.log" > "$out/results/scene-$name-$build"
     fi
   elif (( next_unit < ${#units[@]} )); then
-    if [ -s "$out/tb/result" ]; then
-      throttle "$jobs"
-    else
-      throttle $(( 1 + (jobs - tb_threads + 1) / 2 ))
-    fi
-    IFS='|' read -r name rest <<< "${units[$next_unit]}"
+    IFS='|' read -r name build rest <<< "${units[$next_unit]}"
     next_unit=$((next_unit + 1))
     # shellcheck disable=SC2086
-    run_unit "$name" $rest &
+    run_unit "$name" "$build" $rest &
   else
-    wait -n
+    wait -n || sleep 1
   fi
 done
 wait
+fi
 
 # -----------------------------------------------------------------------------
 # Results, merge and report
@@ -248,25 +291,28 @@ for test in "${tests[@]}"; do
 done
 echo "coverage: $passed tests passed, $failed failed, $known_failed known issues failed"
 
-set -- "$out"/dat/*.dat
-if [ ! -e "$1" ]; then
-  echo "coverage: FAIL, no coverage data written"
-  exit 1
-fi
-if ! verilator_coverage --write "$out/merged.dat" "$@" > "$out/merge.log" 2>&1; then
-  cat "$out/merge.log"
-  echo "coverage: FAIL, merge"
-  exit 1
-fi
+reports=()
+for build in "${builds[@]}"; do
+  set -- "$out/dat/$build"/*.dat
+  if [ ! -e "$1" ]; then
+    echo "coverage: FAIL, no coverage data written in $build"
+    exit 1
+  fi
+  if ! verilator_coverage --write "$out/$build/merged.dat" "$@" > "$out/$build/merge.log" 2>&1; then
+    cat "$out/$build/merge.log"
+    echo "coverage: FAIL, merge of $build"
+    exit 1
+  fi
+  expand_list "$root/rtl/tpz_$build.f" > "$out/$build/rtl.f"
+  reports+=(--build "$build" "$out/$build/merged.dat" "$out/$build/rtl.f")
+done
 
-expand_list "$root/rtl/tpz_base.f" > "$out/rtl_base.f"
-python3 "$here/report.py" "$out/merged.dat" --root "$root" \
-  --exclusions "$here/exclusions" --filelist "$out/rtl_base.f" \
-  --covers "$here/tb_cover_plan.sv" --target "$target" --missed "$out/missed.txt" \
-  | tee "$out/report.txt"
+python3 "$here/report.py" "${reports[@]}" --root "$root" \
+  --exclusions "$here/exclusions" --covers "$here/tb_cover_plan.sv" --target "$target" \
+  --missed "$out/missed" | tee "$out/report.txt"
 code=${PIPESTATUS[0]}
 
-echo "coverage: $# data files merged, missed lines and branches in build/coverage/missed.txt," \
+echo "coverage: missed lines and branches in build/coverage/missed.BUILD," \
   "$(( $(date +%s) - start )) s"
 if [ $failed -ne 0 ] || { [ $code -ne 0 ] && [ $code -ne 3 ]; }; then
   echo "coverage: FAIL"

@@ -280,54 +280,75 @@ module tb_cover_plan
   // ---------------------------------------------------------------------------
   // Parameter range, sampled when a context is bound
   // ---------------------------------------------------------------------------
-  `COVER_PLAN(cp_frame_1x1, bind_now && bind_desc.width == FRAME_W'(1)
-                            && bind_desc.height == FRAME_W'(1))
-  `COVER_PLAN(cp_frame_16384, bind_now && bind_desc.width == FRAME_W'(16384)
-                              && bind_desc.height == FRAME_W'(16384))
-  `COVER_PLAN(cp_frame_partial_tile, bind_now
-                                     && bind_part.tile_w != 0
-                                     && (bind_desc.width % FRAME_W'(bind_part.tile_w) != 0))
+  // A range point must be hit in every build that declares it. Each value has
+  // a property of its own, because the cover properties of a generate loop
+  // share one counter in Verilator. Sample and target counts above the Base
+  // limits exist only in Wide, and so does the 8x8 tile, because the largest
+  // Base pass still fits a 16x8 tile in one bank.
+  `define COVER_RANGE(name, prop) \
+    name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
-  // Values of the Base build only, because coverage is measured on Base.
-  // Every value has a property of its own, because the cover properties of
-  // a generate loop share one counter in Verilator.
-  `COVER_PLAN(cp_samples_1, bind_now && bind_desc.samples_log2 == 2'd0)
-  `COVER_PLAN(cp_samples_2, bind_now && bind_desc.samples_log2 == 2'd1)
-  `COVER_PLAN(cp_samples_4, bind_now && bind_desc.samples_log2 == 2'd2)
+  localparam int unsigned MAX_PIXEL_BYTES = 4 * (2 * MAX_TARGETS + 1) * (1 << MAX_SAMPLES_LOG);
+  localparam bit          SMALLEST_TILE   = 16 * 8 * MAX_PIXEL_BYTES > BANK_BYTES;
 
-  `COVER_PLAN(cp_targets_1, bind_now && bind_desc.num_targets == 4'd1)
-  `COVER_PLAN(cp_targets_2, bind_now && bind_desc.num_targets == 4'd2)
-  `COVER_PLAN(cp_targets_3, bind_now && bind_desc.num_targets == 4'd3)
-  `COVER_PLAN(cp_targets_4, bind_now && bind_desc.num_targets == 4'd4)
+  `COVER_RANGE(cp_frame_1x1, bind_now && bind_desc.width == FRAME_W'(1)
+                             && bind_desc.height == FRAME_W'(1))
+  `COVER_RANGE(cp_frame_16384, bind_now && bind_desc.width == FRAME_W'(16384)
+                               && bind_desc.height == FRAME_W'(16384))
+  `COVER_RANGE(cp_frame_partial_tile, bind_now
+                                      && bind_part.tile_w != 0
+                                      && (bind_desc.width % FRAME_W'(bind_part.tile_w) != 0))
 
-  `COVER_PLAN(cp_shape_32x32, bind_now && bind_part.shape == TILE_32X32)
-  `COVER_PLAN(cp_shape_32x16, bind_now && bind_part.shape == TILE_32X16)
-  `COVER_PLAN(cp_shape_16x16, bind_now && bind_part.shape == TILE_16X16)
-  `COVER_PLAN(cp_shape_16x8,  bind_now && bind_part.shape == TILE_16X8)
-  `COVER_PLAN(cp_shape_8x8,   bind_now && bind_part.shape == TILE_8X8)
+  `COVER_RANGE(cp_samples_1, bind_now && bind_desc.samples_log2 == 2'd0)
+  `COVER_RANGE(cp_samples_2, bind_now && bind_desc.samples_log2 == 2'd1)
+  `COVER_RANGE(cp_samples_4, bind_now && bind_desc.samples_log2 == 2'd2)
+  if (MAX_SAMPLES_LOG >= 3) begin : g_samples_8
+    `COVER_RANGE(cp_samples_8, bind_now && bind_desc.samples_log2 == 2'd3)
+  end
 
-  `COVER_PLAN(cp_color_rgba8,   bind_now && fmt_used[FMT_RGBA8])
-  `COVER_PLAN(cp_color_rgb10a2, bind_now && fmt_used[FMT_RGB10A2])
-  `COVER_PLAN(cp_color_rgba16f, bind_now && fmt_used[FMT_RGBA16F])
-  `COVER_PLAN(cp_color_r32f,    bind_now && fmt_used[FMT_R32F])
+  `COVER_RANGE(cp_targets_1, bind_now && bind_desc.num_targets == 4'd1)
+  `COVER_RANGE(cp_targets_2, bind_now && bind_desc.num_targets == 4'd2)
+  `COVER_RANGE(cp_targets_3, bind_now && bind_desc.num_targets == 4'd3)
+  `COVER_RANGE(cp_targets_4, bind_now && bind_desc.num_targets == 4'd4)
+  if (MAX_TARGETS >= 8) begin : g_targets_8
+    `COVER_RANGE(cp_targets_5, bind_now && bind_desc.num_targets == 4'd5)
+    `COVER_RANGE(cp_targets_6, bind_now && bind_desc.num_targets == 4'd6)
+    `COVER_RANGE(cp_targets_7, bind_now && bind_desc.num_targets == 4'd7)
+    `COVER_RANGE(cp_targets_8, bind_now && bind_desc.num_targets == 4'd8)
+  end
 
-  `COVER_PLAN(cp_ds_d16,   bind_now && bind_desc.ds.fmt == DS_D16)
-  `COVER_PLAN(cp_ds_d24s8, bind_now && bind_desc.ds.fmt == DS_D24S8)
-  `COVER_PLAN(cp_ds_d32f,  bind_now && bind_desc.ds.fmt == DS_D32F)
-  `COVER_PLAN(cp_ds_s8,    bind_now && bind_desc.ds.fmt == DS_S8)
+  `COVER_RANGE(cp_shape_32x32, bind_now && bind_part.shape == TILE_32X32)
+  `COVER_RANGE(cp_shape_32x16, bind_now && bind_part.shape == TILE_32X16)
+  `COVER_RANGE(cp_shape_16x16, bind_now && bind_part.shape == TILE_16X16)
+  `COVER_RANGE(cp_shape_16x8,  bind_now && bind_part.shape == TILE_16X8)
+  if (SMALLEST_TILE) begin : g_shape_8x8
+    `COVER_RANGE(cp_shape_8x8, bind_now && bind_part.shape == TILE_8X8)
+  end
 
-  `COVER_PLAN(cp_load_clear,    bind_now && load_used[LOAD_CLEAR])
-  `COVER_PLAN(cp_load_load,     bind_now && load_used[LOAD_LOAD])
-  `COVER_PLAN(cp_load_dontcare, bind_now && load_used[LOAD_DONTCARE])
+  `COVER_RANGE(cp_color_rgba8,   bind_now && fmt_used[FMT_RGBA8])
+  `COVER_RANGE(cp_color_rgb10a2, bind_now && fmt_used[FMT_RGB10A2])
+  `COVER_RANGE(cp_color_rgba16f, bind_now && fmt_used[FMT_RGBA16F])
+  `COVER_RANGE(cp_color_r32f,    bind_now && fmt_used[FMT_R32F])
 
-  `COVER_PLAN(cp_store_store,    bind_now && store_used[STORE_STORE])
-  `COVER_PLAN(cp_store_resolve,  bind_now && store_used[STORE_RESOLVE])
-  `COVER_PLAN(cp_store_dontcare, bind_now && store_used[STORE_DONTCARE])
+  `COVER_RANGE(cp_ds_d16,   bind_now && bind_desc.ds.fmt == DS_D16)
+  `COVER_RANGE(cp_ds_d24s8, bind_now && bind_desc.ds.fmt == DS_D24S8)
+  `COVER_RANGE(cp_ds_d32f,  bind_now && bind_desc.ds.fmt == DS_D32F)
+  `COVER_RANGE(cp_ds_s8,    bind_now && bind_desc.ds.fmt == DS_S8)
 
-  `COVER_PLAN(cp_depth_early, bind_now && bind_desc.ds.fmt != DS_NONE
-                              && bind_desc.ds.mode == DEPTH_EARLY)
-  `COVER_PLAN(cp_depth_late,  bind_now && bind_desc.ds.fmt != DS_NONE
-                              && bind_desc.ds.mode == DEPTH_LATE)
+  `COVER_RANGE(cp_load_clear,    bind_now && load_used[LOAD_CLEAR])
+  `COVER_RANGE(cp_load_load,     bind_now && load_used[LOAD_LOAD])
+  `COVER_RANGE(cp_load_dontcare, bind_now && load_used[LOAD_DONTCARE])
+
+  `COVER_RANGE(cp_store_store,    bind_now && store_used[STORE_STORE])
+  `COVER_RANGE(cp_store_resolve,  bind_now && store_used[STORE_RESOLVE])
+  `COVER_RANGE(cp_store_dontcare, bind_now && store_used[STORE_DONTCARE])
+
+  `COVER_RANGE(cp_depth_early, bind_now && bind_desc.ds.fmt != DS_NONE
+                               && bind_desc.ds.mode == DEPTH_EARLY)
+  `COVER_RANGE(cp_depth_late,  bind_now && bind_desc.ds.fmt != DS_NONE
+                               && bind_desc.ds.mode == DEPTH_LATE)
+
+  `undef COVER_RANGE
 
   // ---------------------------------------------------------------------------
   // Bus errors, one per traffic class
