@@ -86,7 +86,9 @@ def read_data(path, root):
             kind = fields["t"]
             comment = fields["o"]
             if kind == "user":
-                covers[fields["h"]] = covers.get(fields["h"], 0) + count
+                # A point inside a generate block is named block__DOT__point
+                name = fields["h"].replace("__DOT__", ".")
+                covers[name] = covers.get(name, 0) + count
                 continue
             if kind == "line" and comment not in LINE_KINDS:
                 raise ReportError(f"line point of kind {comment!r} on line {number}")

@@ -4,7 +4,7 @@
 [tasks]
 bmc: default
 cover: default
-# Unbounded, by PDR. It does not converge within ten minutes at this size,
+# Unbounded, by PDR. It did not converge within 40 minutes at this size,
 # so it is not run by default.
 prove
 
