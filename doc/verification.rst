@@ -363,8 +363,7 @@ The limitations of the model and the flow are listed in the table below.
    =========================================  ====================================
 
 8.9 Formal Proofs
-==========
-
+=================
 
 The properties that simulation finds hardest to break are proved with
 SymbiYosys on the units that hold them, at 4 tiles, 8 primitives and 6
@@ -396,10 +395,10 @@ The requirement names four properties, proved at the depths below:
 - retire order at each sample follows sequence (retire order);
 - a partial render never waits on the heap (no heap wait).
 
-The proofs are listed in the table below. Every proof is bounded. It holds
-for every input sequence up to the stated depth in clock steps, counted from
-the first step of reset, and says nothing past it. The processor time is
-that of each task in that run.
+The proofs are listed in the table below. Every proof of ``make formal`` is
+bounded. It holds for every input sequence up to the stated depth in clock
+steps, counted from the first step of reset, and says nothing past it. The
+processor time is that of each task in that run.
 
 .. table:: Proofs
 
@@ -414,6 +413,23 @@ that of each task in that run.
                                          quad a clock
    no heap wait    28     PASS    316    two pass sequencers, as above
    ==============  =====  ======  =====  ============================================
+
+Unbounded proofs of page ownership and retire order were tried by PDR
+(the ``prove`` tasks of ``formal/heap/heap.sby`` and
+``formal/order/order.sby``), with no invariant added by hand. Neither
+converged within 2400 s of wall time on the shared machine, so both
+properties remain bounded, and the ``prove`` tasks are kept out of
+``make formal``. An undecided task is no result, and neither property is
+claimed beyond the depth of its bounded task. Induction with invariants
+written by hand, tying the free stack, its cache and the logs to the shadow
+owner, and the ordering buffer's per-position chains to the issue tickets,
+has not been written.
+
+The exactly-once proof of ``make formal`` stops at step 31, before either
+end-of-render check can be reached (section 8.9.2). The same proof is run
+to step 37 by the ``once_bmc_deep`` task, outside ``make formal``, because
+a render ends at step 35 at the earliest. It passed to step 37 in one run
+on the shared machine, in 4622 s of wall time and 994 s of processor time.
 
 Page ownership is checked against a shadow owner for every page, set by a
 grant and cleared by a return. A grant must take a page in range that no log
@@ -469,6 +485,32 @@ cover task of ``make formal`` reached each one.
                 the two copies have differed
    =====  ====  ==========================================================
 
+The end-of-render checks of exactly-once rendering lie deeper than the cover
+task of ``make formal``. They are covered by the ``once_deep_prompt`` task of
+``formal/pass/pass.sby``, run by hand, in which the memory, the heap and the
+units around the sequencer answer at once and no error is injected. These
+assumptions only remove traces, so a step reached there is reachable in the
+proof harness. The task was run with a wall-clock limit of 3000 s, which
+ended it while it searched step 53. Its covers are listed in the table
+below.
+
+.. table:: Deep cover statements
+
+   =======  ==============================================================
+   Step     Cover
+   =======  ==============================================================
+   27       a final-render tile handed over
+   31       a partial-render tile below the fence handed over
+   35       end of a partial render, where its check of every pair below
+            N is made
+   36       end of a final render, where its check of every binned pair is
+            made
+   none     end of a final render of a pass that flushed (not reached by
+            step 52)
+   none     end of a second partial render of one pass (not reached by
+            step 52)
+   =======  ==============================================================
+
 8.9.3 Properties in Simulation
 ------------------------------
 
@@ -486,15 +528,17 @@ clocks once the back end is idle, whatever the heap does. A run passes when
 the simulator reports no error and every checker has seen at least one event
 of each kind it counts.
 
-The runs are listed in the table below, as measured by ``make formal``.
+The runs are listed in the table below, as measured by ``make formal``. The
+heap rows come from ``formal/sim.sh heap:base heap:wide``, run again after
+the stale-spill case of the heap testbench was added.
 
 .. table:: Simulation runs
 
    ===========  =====  ===================================================  ======
    Testbench    Build  Checked                                              Result
    ===========  =====  ===================================================  ======
-   tb_heap      base   1027 grants, 832 returns, 28 free requests           PASS
-   tb_heap      wide   1027 grants, 832 returns, 28 free requests           PASS
+   tb_heap      base   6653 grants, 6446 returns, 86 free requests          PASS
+   tb_heap      wide   6653 grants, 6446 returns, 86 free requests          PASS
    tb_order     base   16225 retire beats                                   PASS
    tb_order     wide   22626 retire beats                                   PASS
    tb_pass_seq  base   28 fences, 28 partial scans, 28 partial-render ends  PASS
@@ -520,13 +564,17 @@ bug, and failed the run. The bugs are listed in the table below.
 
 The proofs leave the following out:
 
-- The end-of-render checks of exactly-once rendering are not reached within
-  the depth of 31, so they hold vacuously, and only the per-tile check is
-  proved. A cover task for the end of each render (``once_deep``) is kept
-  out of ``make formal``, and it has not been run to completion.
-- The first partial-render tile is handed over at step 28, so within the
-  depth a pass reaches its first flush at most. More flushes of one pass
-  are exercised in simulation only.
+- Within the depth of 31 of ``make formal`` the end-of-render checks of
+  exactly-once rendering are not reached, so there they hold vacuously and
+  only the per-tile check is proved. A render ends at step 35 at the
+  earliest (section 8.9.2), so only the 37-step task ``once_bmc_deep``
+  reaches them, and it is too long for ``make formal``.
+- A final render of a pass that flushed and a second flush of one pass were
+  not reached by step 52, so the proofs check neither. Both are exercised
+  in simulation only (overflow_heap_half, flush_first_tile and
+  cover_flush_heap_empty).
+- Page ownership and retire order are proved to a bounded depth only. PDR
+  did not converge on either within 2400 s.
 - The twin proof covers the first clocks of the first partial render of a
   run, up to its scan. A tile handed over inside the window needs more than
   28 steps.
@@ -547,15 +595,21 @@ The proofs leave the following out:
 8.10 Coverage
 =============
 
-Line and branch coverage is measured on the Base build with Verilator,
+Line and branch coverage is measured on both builds with Verilator,
 because the event simulator counts neither. ``make coverage`` builds every
-unit testbench and the top-level testbench with ``--coverage-line`` and
-``--coverage-user``, runs the tests of ``dv/coverage/tests.list`` in parallel
-(``JOBS`` sets how many at once, by default one per core), merges the data
-with ``verilator_coverage`` and prints the figures of each unit and of the
-whole RTL. Only points in ``rtl/`` count, summed over every instance of a
-module, and the testbench is not measured. The target is 90% of lines and
-90% of branches after exclusions.
+unit testbench and the top-level testbench of each build with
+``--coverage-line`` and ``--coverage-user``, runs the tests of
+``dv/coverage/tests.list`` in parallel (``JOBS`` sets how many at once, by
+default one per core), merges the data of each build with
+``verilator_coverage`` and prints the figures of each unit and of the whole
+RTL, build by build. Each line of the list names the builds a test runs in.
+Only points in ``rtl/`` count, summed over every instance of a module, and
+the testbench is not measured. The target is 90% of lines and 90% of
+branches after exclusions, in each build.
+
+``dv/coverage/run.sh --build base`` (or ``wide``) measures one build, and
+``--report`` merges and reports the data that earlier runs left in
+``build/coverage`` without running a test.
 
 The terms are used as follows:
 
@@ -576,63 +630,71 @@ leaves its data out without failing the run. A figure below the target or a
 cover point that was not hit is printed on a ``coverage SHORTFALL`` line and
 leaves the exit status at 0. ``make coverage COVERAGE_STRICT=1`` exits with
 3 on a shortfall. The missed lines and branches of each file are written to
-``build/coverage/missed.txt``.
+``build/coverage/missed.base`` and ``build/coverage/missed.wide``.
 
 Figures
 -------
 
-The figures measured by ``make coverage`` on 15 unit tests and 33 scenes
-are listed in the table below. The pass-sequencer unit test fails in the
-coverage build and is marked ``known`` in ``dv/coverage/tests.list``, so its
-data is not merged and the pass sequencer is measured by the scenes alone.
+The figures are listed in the table below. The Base columns come from
+``dv/coverage/run.sh --build base``, the Base half of ``make coverage``,
+which ran 52 of its 53 tests. The 16384x16384 scene was then in the list,
+and it was stopped in its generator and has since been taken out (see the
+cover points below). The Wide columns come from ``dv/coverage/run.sh
+--build wide`` with every Wide scene of the list, in another order, merged
+when 1 of its 16 unit tests (``ldst``) had finished. They are a lower bound
+of what ``make coverage`` measures in Wide, and the other Wide unit tests
+have not been measured.
 
-.. table:: Line and branch coverage, Base build
+.. table:: Line and branch coverage
 
-   ================  ==============  ======  ==============  ======
-   Unit              Lines           %       Branches        %
-   ================  ==============  ======  ==============  ======
-   registers         363 / 364       99.7    170 / 171       99.4
-   setup             284 / 284       100.0   121 / 121       100.0
-   walker            238 / 238       100.0   77 / 78         98.7
-   list writer       563 / 566       99.5    199 / 203       98.0
-   heap manager      501 / 509       98.4    191 / 198       96.5
-   pass sequencer    683 / 736       92.8    296 / 332       89.2
-   list reader       335 / 335       100.0   118 / 120       98.3
-   rasterizer        447 / 447       100.0   237 / 238       99.6
-   depth             307 / 307       100.0   100 / 102       98.0
-   ordering buffer   303 / 305       99.3    91 / 94         96.8
-   blend             348 / 362       96.1    126 / 133       94.7
-   tile buffer       30 / 32         93.8    7 / 8           87.5
-   load and store    868 / 875       99.2    400 / 411       97.3
-   memory fabric     47 / 47         100.0   15 / 16         93.8
-   common            373 / 373       100.0   102 / 102       100.0
-   top               24 / 24         100.0   2 / 2           100.0
-   total             5714 / 5804     98.4    2252 / 2329     96.7
-   ================  ==============  ======  ==============  ======
+   ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
+   Unit              Base lines       %       Base branches    %       Wide lines       %       Wide branches    %
+   ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
+   registers         369 / 370        99.7    170 / 171        99.4    351 / 370        94.9    157 / 171        91.8
+   setup             298 / 314        94.9    121 / 132        91.7    298 / 314        94.9    121 / 132        91.7
+   walker            260 / 264        98.5    77 / 80          96.2    260 / 264        98.5    78 / 80          97.5
+   list writer       649 / 653        99.4    232 / 237        97.9    631 / 653        96.6    220 / 237        92.8
+   heap manager      514 / 519        99.0    199 / 204        97.5    506 / 519        97.5    187 / 204        91.7
+   pass sequencer    848 / 893        95.0    368 / 395        93.2    821 / 893        91.9    349 / 395        88.4
+   list reader       357 / 357        100.0   123 / 125        98.4    352 / 357        98.6    119 / 125        95.2
+   rasterizer        576 / 584        98.6    273 / 282        96.8    576 / 584        98.6    272 / 282        96.5
+   depth             319 / 337        94.7    100 / 119        84.0    319 / 337        94.7    101 / 119        84.9
+   ordering buffer   327 / 329        99.4    91 / 94          96.8    329 / 329        100.0   94 / 94          100.0
+   blend             383 / 432        88.7    126 / 155        81.3    393 / 432        91.0    127 / 155        81.9
+   tile buffer       34 / 36          94.4    7 / 8            87.5    34 / 36          94.4    7 / 8            87.5
+   load and store    888 / 916        96.9    400 / 423        94.6    894 / 917        97.5    407 / 424        96.0
+   memory fabric     47 / 53          88.7    15 / 22          68.2    41 / 53          77.4    11 / 22          50.0
+   common            393 / 393        100.0   105 / 105        100.0   390 / 393        99.2    104 / 105        99.0
+   top               24 / 24          100.0   2 / 2            100.0   24 / 24          100.0   2 / 2            100.0
+   total             6286 / 6474      97.1    2409 / 2554      94.3    6219 / 6475      96.0    2356 / 2555      92.2
+   ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
 
-A run from an empty build folder took 41 minutes of processor time, so it
-needs at least 5 minutes of wall time on 8 cores. It was timed only at
-``JOBS=3`` on a shared machine (17 minutes), not on 8 idle cores.
+Both builds meet the 90% target in total. On their own, the branches of the
+depth unit, the blend unit, the tile buffer and the memory fabric are below
+90% in both builds, and so are the Wide branches of the pass sequencer.
+These figures count the blocks that end in a ``return`` as missed (see the
+exclusions below).
 
-Both totals meet the 90% target. On their own, the branches of the pass
-sequencer and of the tile buffer are below 90%. The Wide build, its 256-bit
-port and the code that only its parameters generate are not measured.
+The Base run took 4638 s of wall time at ``JOBS=2`` on a machine shared
+with other jobs, at a load between 23 and 40 on 8 cores, and its tests took
+8678 s between them. Neither says much about 8 idle cores, and the time of
+``make coverage`` on 8 idle cores has not been measured. An earlier Base
+run took 41 minutes of processor time, and the Wide half has a similar
+list, so the whole target is expected to need about 10 minutes of wall time
+on 8 idle cores. This is derived, not measured.
 
 Exclusions
 ----------
 
 Every exclusion is one line of ``dv/coverage/exclusions`` with its reason,
-and the report prints how many lines and branches each one removed. The
-exclusions are listed in the table below.
+and a line can be limited to one build. The report prints how many lines
+and branches each one removed. The exclusions are listed in the table below.
 
 .. table:: Coverage exclusions
 
    ================================  ========================================
    Excluded                          Reason
    ================================  ========================================
-   every block whose last            Verilator 5.052 never counts such a
-   statement is a ``return``         block, even when it runs, so it cannot
-                                     be measured
    macro shape functions of          evaluated only at elaboration
    ``tpz_ram_1r1w``
    ``ifndef SYNTHESIS`` code in      checking code for assertions, not
@@ -642,18 +704,17 @@ exclusions are listed in the table below.
    machines of ``tpz_list_writer``,  state with unused encodings only left
    ``tpz_regs``, ``tpz_lr_scan``     over, has an arm of its own
    and ``tpz_pass_ctx``
-   ``default`` arm of the resolve    8 samples, taken only by the Wide
-   scale in ``tpz_ldst_resolve``     build
+   ``default`` arm of the resolve    8 samples, which the Base build never
+   scale in ``tpz_ldst_resolve``,    takes
+   Base only
    ================================  ========================================
 
-The ``return`` exclusion is the largest, at 343 lines and 95 branches, so
-about 5.6% of the instrumented lines are not measured at all. These blocks
-are arms of functions, most of them in the blend unit (72 lines), the
-rasterizer, load and store, depth, setup, the ordering buffer and the
-common arithmetic. The operator arms on those lines are still counted. A
-probe on a small module also showed Verilator dropping the points of a
-function when it optimizes. The blend unit built with ``-O0``
-gave the same points as the default build, and no other unit was compared.
+Verilator 5.052 counts no block whose last statement is a ``return``, even
+when the block runs. Such blocks are no longer excluded. They are measured,
+read as missed, and the report prints their lines and branches on a line of
+their own in each build, so the figures rise as the functions are written
+without a ``return``. In the runs of the table above they came to 355 lines and 95 branches in
+each build.
 
 Cover points
 ------------
@@ -662,10 +723,13 @@ The cover points are SystemVerilog cover properties in
 ``dv/coverage/tb_cover_plan.sv``, bound into ``tpz_core`` and observing its
 unit interfaces (chapter 4). They cover the overflow use case and its corner
 cases, overlapped contexts, ordered shading, the parameter range and bus
-errors, and the cover points of the protocol model (section 5.10). The
-parameter-range points are sampled when a context is bound, and cover only
-the values of the Base build. Only the top-level scenes contribute. The points are listed in the
-table below.
+errors, and the cover points of the protocol model (section 5.10). Only the
+top-level scenes contribute. A point of the parameter range is sampled when
+a context is bound and must be hit in every build that declares it. Each
+build declares the sample counts, target counts and tile shapes that it can
+reach: 8 samples, 5 to 8 targets and the 8x8 tile exist in Wide only,
+because the most demanding Base pass still fits a 16x8 tile. Every other
+point must be hit in one build. The points are listed in the table below.
 
 .. table:: Cover points
 
@@ -708,9 +772,9 @@ table below.
    ``cp_frame_16384``                        a 16384x16384 frame
    ``cp_frame_partial_tile``                 a frame width that is not a multiple of the tile
                                              width
-   ``cp_samples_1, _2, _4``                  1, 2 and 4 samples
-   ``cp_targets_1 to _4``                    1 to 4 colour targets
-   ``cp_shape_32x32 to _8x8``                each tile shape
+   ``cp_samples_1, _2, _4, _8``              1, 2, 4 and 8 samples (8 in Wide only)
+   ``cp_targets_1 to _8``                    1 to 8 colour targets (5 to 8 in Wide only)
+   ``cp_shape_32x32 to _8x8``                each tile shape (8x8 in Wide only)
    ``cp_color_rgba8 to _r32f``               each colour format on a target in use
    ``cp_ds_d16 to _s8``                      each depth and stencil format
    ``cp_load_clear, _load, _dontcare``       each colour load action on a target in use
@@ -719,26 +783,53 @@ table below.
    ``cp_bus_error_list_write to _rt_store``  a bus error in each of the seven traffic classes
    ========================================  ====================================================
 
-The counts are printed by ``make coverage``. The cover points that no test
-hit are listed in the table below, each with what the listed tests lack.
+The counts are printed by ``make coverage``. The scenes written for the
+points that no feature scene reached are listed in the table below. Each is
+checked against the model like every other scene.
+
+.. table:: Cover scenes
+
+   ======================  =====  ==============================================
+   Scene                   Build  Points
+   ======================  =====  ==============================================
+   cover_range             both   2 and 3 targets, 2 samples, don't-care loads
+                                  and stores, 32x16, 16x16 and 16x8 tiles in
+                                  Base, 32x16 and 16x16 in Wide
+   cover_range_wide        Wide   8 samples, 5 to 8 targets, 16x8 and 8x8
+                                  tiles
+   cover_flush_heap_empty  both   a partial render with no free page (the low
+                                  watermark is 0, so only a failed allocation
+                                  fences), a 4x resolve after a flush in Base
+   cover_heap_too_small    Base   a heap below HEAP_MIN, on the known-issues
+                                  list because the pass hangs
+   ======================  =====  ==============================================
+
+The list-write bus error is reached by error_list_write, which now passes
+and is in the list. The cover points that no test hit are listed in the
+table below, each with the reason.
 
 .. table:: Cover points not hit
 
-   =======================================  =======================================================================
-   Cover point                              Missing from the tests
-   =======================================  =======================================================================
-   ``cp_fence_marker_oldest``               no scene fences while the end-of-pass marker is the oldest replay entry
-   ``cp_partial_render_heap_empty``         no partial render runs with the free count at zero
-   ``cp_resolve_after_flush``               no Base scene resolves 4 samples in a pass that flushed
-   ``cp_heap_too_small``                    no listed scene raises the heap-too-small error
-   ``cp_frame_16384``                       no 16384x16384 scene (section 8.8)
-   ``cp_samples_2``                         no scene with 2 samples
-   ``cp_targets_2, cp_targets_3``           no scene with 2 or 3 colour targets
-   ``cp_shape_32x16 to cp_shape_8x8``       every listed scene binds 32x32 tiles
-   ``cp_load_dontcare, cp_store_dontcare``  no colour target with a don't-care action
-   ``cp_bus_error_list_write``              the list-write error scene is a known issue, not in the list
-   =======================================  =======================================================================
+   ==========================  =====================================================
+   Cover point                 Reason
+   ==========================  =====================================================
+   ``cp_fence_marker_oldest``  A fence is not started while the marker is the
+                               oldest replay entry (section 5.3), so the point
+                               can only be met in the clock or two between a
+                               wait for the older pass ending in a fence and the
+                               fence pulse, or when an abort meets the marker's
+                               one-clock report delay. No scene reaches those
+                               clocks.
+   ``cp_heap_too_small``       cover_heap_too_small hangs instead of aborting
+                               (known-issues list), and a failing test adds no
+                               data.
+   ``cp_frame_16384``          range_frame_16384 runs about 7 million clocks, and
+                               its generator took more than 6 GB before it was
+                               stopped, so it runs in ``make test-range`` only,
+                               in the event simulator, which counts no cover
+                               point.
+   ==========================  =====================================================
 
-49 of the 64 cover points were hit. ``make coverage`` reports the 15 misses
-as a shortfall.
-
+66 of the 69 cover points were hit in the runs above, every parameter-range
+point in each build that declares it except ``cp_frame_16384``. ``make
+coverage`` reports the 3 misses as a shortfall.
