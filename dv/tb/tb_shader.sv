@@ -39,6 +39,7 @@ module tb_shader
   bit          lane_busy             [QUADS_PER_CLK];
   int unsigned lane_beat             [QUADS_PER_CLK];
   longint      last_issue;
+  int unsigned ready_hold;
   longint      order_count;
 
   longint      stat_quads = 0;
@@ -123,6 +124,7 @@ module tb_shader
       foreach (in_flight[i]) in_flight[i] = 1'b0;
       foreach (lane_busy[i]) lane_busy[i] = 1'b0;
       last_issue  = 0;
+      ready_hold  = 3;
       order_count = 0;
       last_order  = 0;
     end else begin
@@ -187,7 +189,14 @@ module tb_shader
         result_o       <= next;
       end
 
-      quad_ready_o <= !rng.chance(tb_config::shader_bp);
+      // Ready is held high for the first clocks out of reset, so the clock
+      // in which the core leaves reset always sees a ready shader port
+      if (ready_hold != 0) begin
+        ready_hold--;
+        quad_ready_o <= 1'b1;
+      end else begin
+        quad_ready_o <= !rng.chance(tb_config::shader_bp);
+      end
     end
   end
 
