@@ -165,7 +165,10 @@ The steps of a fence are as follows.
 5. When the list reader has read the last chunk and the last vertex record
    of the partial render, PARTIAL ends and the context's list pages, and its
    vertex pages below the kept page, are freed. The rest of the partial
-   render continues in the back end.
+   render continues in the back end. The render reports this point when the
+   scan has ended, every tile it found has been handed to the list reader
+   (``go``), and the list reader has been idle for two clocks after the last
+   hand-off.
 6. When the frees are complete, the epoch advances (section 5.8),
    ``low_mark_off`` is set, the replay buffer is replayed from N and input
    resumes. The vertex cap then counts from N's page.
@@ -196,38 +199,53 @@ to be read could otherwise be granted to the geometry stage at once.
 At the fence the partial render starts one tile ahead of the table scan. The
 steps are as follows.
 
-1. The list writer lists its resident lines (section 3.4), and the sequencer
-   takes the first tile whose first sequence number is below N.
-2. When no resident tile is eligible, the sequencer takes the last eligible
-   evicted tile of the list writer. When that register is empty too, no tile
-   is started ahead, and the render begins with the scan.
-3. The sequencer splits the tile index into x and y, one quotient bit per
-   clock. At the render barrier (section 6.8), the partial render then
-   starts with the chosen tile, which is given a slot at once, and its load
-   action starts when its stored bit is known. On a later flush of the pass,
-   the stored-bitmap word of the chosen tile is read when the render starts
-   and never earlier, because the stored bits of the previous partial
-   render are only certain to be in memory at the barrier.
-4. The list writer writes the chosen tile's line back before every other
+1. When N is taken, the list writer lists its resident lines (section 3.4),
+   and the sequencer takes the first tile whose first sequence number is
+   below N. In the same clock it takes the last eligible evicted tile of the
+   list writer as the standby tile. The pipeline is empty from then on, so
+   that register no longer changes.
+2. The tile index of the standby tile is split into x and y while the lookup
+   runs, and that of a resident tile as soon as the lookup finds it. The
+   split starts at the top bit of the y coordinate, because the index bits
+   above it hold less than the tile count of a row, and produces two quotient
+   bits per clock, so it takes 6 clocks.
+3. When no resident tile is eligible, the standby tile is chosen. When there
+   is no standby tile either, no tile is started ahead, and the render begins
+   with the scan.
+4. On a later flush of the pass the sequencer reads the stored-bitmap word of
+   each candidate on its own, as soon as the candidate is known and the
+   previous render has completed, because only then have its stored-bit
+   writes their responses. The word of the standby tile is therefore read
+   while the lookup runs. The first flush of a pass reads no word, because no
+   tile of the pass has been stored.
+5. The partial render starts with the chosen tile once its x and y and its
+   stored bit are known and the previous render has completed. The tile is
+   given a slot at once and its load job follows. A tile whose stored bit is
+   set is reloaded, so it also waits until no render-target write of the
+   load and store unit awaits its response. A tile whose stored bit is clear
+   does not wait for those responses, because none of them covers its pixels
+   (the older passes are done, and the previous partial render did not store
+   it).
+6. The list writer writes the chosen tile's line back before every other
    line and after every eviction made before the tail flush (section 3.4),
    so an earlier eviction of the same tile never lands after it.
-5. The list reader reads the chosen tile's table entry and list once the
+7. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
-   them, have their responses (``first_ready``). A tile taken in step 2 has
-   no flush writes, and its list is read once every write queued before the
-   tail flush has its response. Because every list-writer write uses one ID,
-   one response count covers the earlier evictions and chunk writes of the
-   tile (finding M1-3).
-6. The scan of the other tiles starts after ``tail_flush_done``, and it skips
+   them, have their responses (``first_ready``). A standby tile has no flush
+   writes, and its list is read once every write queued before the tail
+   flush has its response. Because every list-writer write uses one ID, one
+   response count covers the earlier evictions and chunk writes of the tile
+   (finding M1-3).
+8. The scan of the other tiles starts after ``tail_flush_done``, and it skips
    the chosen tile (section 4.3).
 
 The render sends the list reader two scan commands. The first has
 ``first_valid`` set and names the chosen tile with its x and y, and the list
 reader reads only that entry. The second has ``skip_valid`` set and scans the
-table. The choice is held until the render barrier is reached or
-``tail_flush_done``, whichever comes first. When the barrier is not reached
-by ``tail_flush_done``, the tile's line has still been flushed first, and the
-render then starts with one plain scan.
+table. The choice is held until the tile starts or ``tail_flush_done``,
+whichever comes first. A tile that has not started by ``tail_flush_done``
+still had its line flushed first, and the render then starts with one plain
+scan at the render barrier.
 
 Every partial render writes every word of the stored bitmap, in increasing
 word order as the scan passes each word. The first partial render of a pass
@@ -256,12 +274,15 @@ fence pulse.
 Step                                                   Start    End
 =====================================================  =======  =======
 pipeline emptied, N taken                              0        3
+standby tile split into x and y                        3        10
+bitmap word of the standby tile (a later flush)        4        210
 resident lookup finds an eligible line (typical)       3        7
+resident tile split into x and y                       7        14
+first tile granted a slot, first clear write issued    14       24
+bitmap word of a resident tile (a later flush)         8        212
+first reload read issued (stored bit set)              212      225
 resident lookup with no eligible line (worst case)     3        260
-tile index split into x and y                          7        30
-first tile granted a slot, first clear write issued    30       40
-bitmap word of the first tile (a later flush)          31       235
-first reload read issued (stored bit set)              235      250
+standby tile granted a slot, first access issued       260      275
 first tile's table entry and partial beat, 3 beats     8        11
 their write responses                                  11       211
 first tile's table entry read                          212      412
@@ -354,8 +375,11 @@ State at the error                 Outcome
 IDLE                               no pass is taken until the rebuild has
                                    completed
 CLEAR, BOUND, BIN, ENDING,         input is dropped up to the marker and list
-WAIT_OLDER, FENCE                  writes already issued complete, then
+WAIT_OLDER                         writes already issued complete, then
                                    REBUILD
+FENCE                              as for BIN once the lookup of section 5.5
+                                   has ended, and a render started with the
+                                   tile ahead is ended first (below)
 PARTIAL, QUEUED, FINAL             the render is abandoned after the stores
                                    already issued, input is dropped up to the
                                    marker, then REBUILD
@@ -366,6 +390,14 @@ DONE                               every page is already back, and the pass
                                    is reported in order without waiting for
                                    the rebuild
 =================================  ==========================================
+
+A render started with the tile ahead in FENCE is ended as follows. When its
+first scan command has not been sent, the command is withdrawn, and the
+tile's slot is freed after its load job with no hand-off to the list reader.
+When the command has been sent, the tile passes through the back end with no
+load and no store, as the tiles of an aborted partial render do. The table
+scan is never sent and the render completes, so the slots, the list reader
+and the ordering buffer are empty before the context releases its pages.
 
 A free that the manager has taken is never completed after a HEAP-class
 error, because freeing stops. The rebuild returns the pages that the free had
