@@ -21,6 +21,7 @@ module tpz_pass_bitmap
     // Tile started ahead of the scan
     input  logic                         first_i,
     input  logic        [TILE_IDX_W-1:0] first_tile_i,
+    input  logic                         first_reload_i,
     output logic                         first_known_o,
     output logic                         first_reload_o,
     // Found tiles in increasing index
@@ -84,7 +85,7 @@ module tpz_pass_bitmap
     if (to_page < len) begin
       len = to_page;
     end
-    return LEN_W'(len);
+    burst_len = LEN_W'(len);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -107,22 +108,14 @@ module tpz_pass_bitmap
 
   logic      [  ADDR_W-1:0] rd_addr_q;
 
-  // The word of the first tile is read on its own, ahead of the stream
+  // The stored bit of the first tile comes with the command, because the
+  // sequencer reads its word before the render starts
   logic                  first_q;
-  logic                  first_rd_q;
-  logic                  first_known_q;
   logic                  first_reload_q;
   logic [TILE_IDX_W-1:0] first_tile_q;
-  logic                  first_issue;
-  logic                  track_first;
-
-  logic [    ADDR_W-1:0] first_addr;
-
-  assign first_issue = first_rd_q && (!ar_valid_q || ar_ready_i) && rd_track_ready;
-  assign first_addr  = rd_addr_q + ADDR_W'({first_tile_q[TILE_IDX_W-1:BM_BIT_W], 4'd0});
 
   assign rd_len = burst_len(rd_addr_q[11:4], rd_next_q, words_q);
-  assign rd_issue = active_q && read_q && !first_rd_q && (rd_next_q != words_q)
+  assign rd_issue = active_q && read_q && (rd_next_q != words_q)
                  && (!ar_valid_q || ar_ready_i) && rd_track_ready
                  && ((rd_owed_q + RD_CNT_W'(rd_len)) <= RD_CNT_W'(BM_RD_DEPTH));
 
@@ -130,12 +123,6 @@ module tpz_pass_bitmap
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
-    end else if (first_issue) begin
-      ar_valid_q <= 1'b1;
-      ar_q.id    <= axi_id(CLS_BITMAP, SUB_BITMAP);
-      ar_q.addr  <= first_addr;
-      ar_q.len   <= 8'd0;
-      ar_q.size  <= 3'($clog2(BEAT_BYTES));
     end else if (rd_issue) begin
       ar_valid_q <= 1'b1;
       ar_q.id    <= axi_id(CLS_BITMAP, SUB_BITMAP);
@@ -157,7 +144,7 @@ module tpz_pass_bitmap
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (r_valid_i && !track_first),
+      .in_valid_i (r_valid_i),
       .in_ready_o (rd_fifo_ready),
       .in_data_i  (r_i.data),
       .out_valid_o(rd_valid),
@@ -172,47 +159,34 @@ module tpz_pass_bitmap
   logic [       2:0] rd_track_count;
 
   tpz_fifo #(
-      .WIDTH(ADDR_W + 1),
+      .WIDTH(ADDR_W),
       .DEPTH(2 * BM_RD_BURSTS)
   ) u_rd_track (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rd_issue || first_issue),
+      .in_valid_i (rd_issue),
       .in_ready_o (rd_track_ready),
-      .in_data_i  ({first_issue, first_issue ? first_addr : rd_addr_q}),
+      .in_data_i  (rd_addr_q),
       .out_valid_o(rd_track_valid),
       .out_ready_i(r_valid_i && r_i.last),
-      .out_data_o ({track_first, rd_track_addr}),
+      .out_data_o (rd_track_addr),
       .count_o    (rd_track_count)
   );
 
-  // Reads return in order on one ID, so the tracker tells the first word apart
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q        <= 1'b0;
-      first_rd_q     <= 1'b0;
-      first_known_q  <= 1'b0;
       first_reload_q <= 1'b0;
       first_tile_q   <= '0;
     end else if (start_i) begin
       first_q        <= first_i;
-      first_rd_q     <= first_i && read_i;
-      first_known_q  <= first_i && !read_i;
-      first_reload_q <= 1'b0;
+      first_reload_q <= first_i && read_i && first_reload_i;
       first_tile_q   <= first_tile_i;
-    end else begin
-      if (first_issue) begin
-        first_rd_q <= 1'b0;
-      end
-      if (r_valid_i && rd_track_valid && track_first) begin
-        first_known_q  <= 1'b1;
-        first_reload_q <= r_i.data[first_tile_q[BM_BIT_W-1:0]];
-      end
     end
   end
 
-  assign first_known_o  = first_known_q;
+  assign first_known_o  = first_q;
   assign first_reload_o = first_reload_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -469,9 +443,7 @@ module tpz_pass_bitmap
   `TPZ_ASSERT(a_bm_tile_order, active_q && tile_valid_i |-> tile_word >= cur_q)
   `TPZ_ASSERT(a_bm_tile_range, active_q && tile_valid_i |-> tile_word < words_q)
   `TPZ_ASSERT(a_bm_take_ready, tile_take_i |-> tile_ready_o)
-  `TPZ_ASSERT(a_bm_rd_room, r_valid_i |-> rd_track_valid && (track_first || rd_fifo_ready))
-  `TPZ_ASSERT(a_bm_first_single, r_valid_i && track_first |-> r_i.last)
-  `TPZ_ASSERT(a_bm_first_read, first_issue |-> first_q && read_q)
+  `TPZ_ASSERT(a_bm_rd_room, r_valid_i |-> rd_track_valid && rd_fifo_ready)
   `TPZ_ASSERT(a_bm_rd_expected, r_valid_i |-> active_q && read_q)
   `TPZ_ASSERT(a_bm_b_expected, b_valid_i |-> wr_track_valid)
   `TPZ_ASSERT(a_bm_wr_claim, wd_claimed_q <= wd_count)

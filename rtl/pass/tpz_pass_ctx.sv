@@ -68,12 +68,14 @@ module tpz_pass_ctx
     input  logic                                         backend_idle_i,
     input  logic                                         render_busy_i,
     input  logic                                         render_done_i,
+    input  logic                                         render_reads_done_i,
     input  logic        [     CTX_W-1:0]                 render_ctx_i,
     output logic                                         render_start_o,
     output logic        [     CTX_W-1:0]                 render_ctx_o,
     output logic                                         render_partial_o,
     output logic                                         render_first_o,
-    input  logic                                         first_chosen_i,
+    input  logic                                         first_go_i,
+    input  logic                                         first_lookup_i,
     output logic        [   NUM_CTX-1:0][     SEQ_W-1:0] fence_seq_o,
     output logic        [   NUM_CTX-1:0]                 flushed_o,
     output logic        [   NUM_CTX-1:0]                 aborted_o,
@@ -320,9 +322,10 @@ module tpz_pass_ctx
             if (aborted_q[c]) begin
               state_d[c] = CS_ABORT_DROP;
             end else begin
-              epoch_d[c]    = epoch_q[c] + 1'b1;
-              epoch_step[c] = 1'b1;
-              state_d[c]    = CS_BIN;
+              epoch_d[c]     = epoch_q[c] + 1'b1;
+              epoch_step[c]  = 1'b1;
+              fence_seq_d[c] = '0;
+              state_d[c]     = CS_BIN;
             end
           end
         end
@@ -440,10 +443,21 @@ module tpz_pass_ctx
         // commit, because an entry committed after N was read would be neither
         // rendered nor replayed.
         CS_FENCE: begin
-          // The marker's flush can end in the two clocks before the list
-          // writer sees the fence. The marker then has committed and the pass
-          // is queued, and a replay clears the fence in setup.
-          if ((step_q[c] < 3'd3) && eop_done_i) begin
+          // An abort leaves once the lookup has asked for the tail flush, so
+          // the list writer drains it. A render started with the tile ahead
+          // ends on its own, and the drain waits for it.
+          if (aborted_q[c] && ((step_q[c] < 3'd3) || !first_lookup_i)) begin
+            fence_now[c]  = (step_q[c] == 3'd0);
+            drain_lw_d[c] = 1'b1;
+            early_d[c]    = 1'b0;
+            state_d[c]    = CS_ABORT_DROP;
+            step_d[c]     = '0;
+          end else if (aborted_q[c]) begin
+            // wait for the lookup
+          end else if ((step_q[c] < 3'd3) && eop_done_i) begin
+            // The marker's flush can end in the two clocks before the list
+            // writer sees the fence. The marker then has committed and the
+            // pass is queued, and a replay clears the fence in setup.
             replay_now[c] = (step_q[c] != 3'd0);
             drain_lw_d[c] = 1'b1;
             state_d[c]    = CS_QUEUED;
@@ -485,7 +499,7 @@ module tpz_pass_ctx
                   state_d[c] = CS_PARTIAL;
                   step_d[c]  = early_q[c] ? 3'd1 : 3'd0;
                   early_d[c] = 1'b0;
-                end else if (first_chosen_i && !early_q[c] && barrier_ok && !render_start_o) begin
+                end else if (first_go_i && !early_q[c] && !render_start_o) begin
                   render_start_o   = 1'b1;
                   render_ctx_o     = CTX_W'(c);
                   render_partial_o = 1'b1;
@@ -508,7 +522,8 @@ module tpz_pass_ctx
               partial_start    = 1'b1;
               step_d[c]        = 3'd1;
             end
-          end else if (render_done_i && (render_ctx_i == CTX_W'(c))) begin
+          end else if ((render_reads_done_i || render_done_i) && (render_ctx_i == CTX_W'(c))) begin
+            // The rest of the render runs on in the back end
             flushed_d[c]  = 1'b1;
             drain_lw_d[c] = aborted_q[c];
             state_d[c]    = aborted_q[c] ? CS_ABORT_DROP : CS_FREEING;
@@ -599,6 +614,7 @@ module tpz_pass_ctx
       // Watermark back on after the first primitive, or when binning ends
       if (low_mark_off_q && (bin_ctx_o == CTX_W'(c))
           && (((state_q[c] inside {CS_BIN, CS_ENDING}) && first_committed[c])
+              || ((state_q[c] == CS_BIN) && (state_d[c] inside {CS_ENDING, CS_ABORT_DROP}))
               || (state_d[c] inside {CS_QUEUED, CS_ABORT_DROP, CS_ABORT_DRAIN}))) begin
         low_mark_off_d = 1'b0;
       end

@@ -16,6 +16,7 @@ module tpz_pass_render
     input  logic                         reload_i,
     input  logic                         first_i,
     input  logic        [TILE_IDX_W-1:0] first_tile_i,
+    input  logic                         first_reload_i,
     input  logic      [TILE_COORD_W-1:0] first_x_i,
     input  logic      [TILE_COORD_W-1:0] first_y_i,
     input  logic                         first_ready_i,
@@ -29,7 +30,9 @@ module tpz_pass_render
     output logic        [     CTX_W-1:0] ctx_o,
     output logic                         busy_o,
     output logic                         done_o,
+    output logic                         reads_done_o,
     // List reader
+    input  logic                         lr_idle_i,
     output logic                         scan_valid_o,
     input  logic                         scan_ready_i,
     output scan_cmd_t                    scan_o,
@@ -79,11 +82,14 @@ module tpz_pass_render
   // commands. The first names that tile and goes once its flush writes have
   // their responses. The second skips it and goes after the tail flush.
   logic                  active_q;
+  logic                  scan_seen_q;
   logic      [CTX_W-1:0] ctx_q;
   logic                  scan_valid_q;
   scan_cmd_t             scan_q;
   logic                  wait_first_q;
   logic                  wait_skip_q;
+  logic                  nogo_q;
+  logic                  end_scan;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,12 +98,14 @@ module tpz_pass_render
       scan_q       <= '0;
       wait_first_q <= 1'b0;
       wait_skip_q  <= 1'b0;
+      nogo_q       <= 1'b0;
     end else begin
       if (start_i) begin
         ctx_q              <= ctx_i;
         scan_valid_q       <= !first_i;
         wait_first_q       <= first_i;
         wait_skip_q        <= 1'b0;
+        nogo_q             <= 1'b0;
         scan_q.ctx         <= ctx_i;
         scan_q.partial     <= partial_i;
         scan_q.fence_seq   <= partial_i ? fence_seq_i : '0;
@@ -112,6 +120,12 @@ module tpz_pass_render
         if (scan_ready_i) begin
           scan_valid_q <= 1'b0;
         end
+      end else if (abort_i && (wait_first_q || wait_skip_q)) begin
+        // An aborted render sends no further command. A tile whose command
+        // was never sent gets no hand-off either.
+        nogo_q       <= wait_first_q;
+        wait_first_q <= 1'b0;
+        wait_skip_q  <= 1'b0;
       end else if (wait_first_q && first_ready_i) begin
         scan_valid_q       <= 1'b1;
         wait_first_q       <= 1'b0;
@@ -126,6 +140,8 @@ module tpz_pass_render
     end
   end
 
+  assign end_scan     = active_q && !start_i && !scan_valid_q && abort_i
+                     && (wait_first_q || wait_skip_q);
   assign scan_valid_o = scan_valid_q;
   assign scan_o       = scan_q;
   assign ctx_o        = ctx_q;
@@ -141,6 +157,8 @@ module tpz_pass_render
   logic bm_busy;
   logic take;
   logic [2:0] in_flight;
+  logic go_pending;
+  logic slots_reading;
 
   // The first tile takes its slot at the start of the render, and its found
   // tile from the list reader is then dropped
@@ -186,7 +204,7 @@ module tpz_pass_render
       if (inject_q && slot_valid && slots_found_ready) begin
         inject_q <= 1'b0;
       end
-      if (absorb_q && found_valid_i) begin
+      if ((absorb_q && found_valid_i) || (end_scan && wait_first_q)) begin
         absorb_q <= 1'b0;
       end
     end
@@ -201,10 +219,11 @@ module tpz_pass_render
       .tiles_i     (tiles_i),
       .read_i      (reload_i),
       .write_i     (partial_i),
-      .scan_done_i (scan_done_i),
+      .scan_done_i (scan_done_i || end_scan),
       .busy_o      (bm_busy),
       .first_i     (first_i),
       .first_tile_i(first_tile_i),
+      .first_reload_i(first_reload_i),
       .first_known_o(first_known),
       .first_reload_o(first_reload),
       .tile_valid_i(found_valid_i && !absorb_q && !inject_q),
@@ -236,8 +255,11 @@ module tpz_pass_render
       .partial_i     (partial_i),
       .num_slots_i   (num_slots_i),
       .abort_i       (abort_i),
-      .scan_done_i   (scan_done_i),
+      .nogo_i        (nogo_q),
+      .scan_done_i   (scan_done_i || end_scan),
       .active_o      (slots_active),
+      .go_pending_o  (go_pending),
+      .reading_o     (slots_reading),
       .done_o        (slots_done),
       .found_valid_i (slot_valid),
       .found_ready_o (slots_found_ready),
@@ -271,6 +293,25 @@ module tpz_pass_render
                 && !inject_q && !absorb_q && !slots_active && !bm_busy;
   assign busy_o = active_q;
 
+  // Reads end once the scan has ended and every tile found has drained from
+  // the ordering buffer. A drained tile has passed its last primitive, so the
+  // list reader has decoded its whole list, and it must also have no read
+  // outstanding. A list reader with no read in flight can still hold
+  // undecoded entries, so idle alone is not enough.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_seen_q <= 1'b0;
+    end else if (start_i) begin
+      scan_seen_q <= 1'b0;
+    end else if (active_q && (scan_done_i || end_scan)) begin
+      scan_seen_q <= 1'b1;
+    end
+  end
+
+  assign reads_done_o = active_q && !start_i && !scan_valid_q && !wait_first_q && !wait_skip_q
+                     && !inject_q && !absorb_q && scan_seen_q && !found_valid_i && !go_pending
+                     && !slots_reading && lr_idle_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -294,6 +335,8 @@ module tpz_pass_render
   `TPZ_ASSERT(a_render_skip_after_first,
               scan_valid_o && scan_ready_i && scan_o.skip_valid |-> !absorb_q)
   `TPZ_ASSERT(a_render_scan_first, slots_active |-> active_q)
+  `TPZ_ASSERT(a_render_nogo_abort, active_q && nogo_q |-> abort_i)
+  `TPZ_ASSERT(a_render_reads_before_done, done_o |-> !scan_valid_q)
   `TPZ_ASSERT_HANDSHAKE(a_render_scan_hs, scan_valid_o, scan_ready_i, scan_o)
   `TPZ_ASSERT_KNOWN(a_render_ctrl_known, {busy_o, done_o, scan_valid_o, found_ready_o})
 

@@ -15,9 +15,12 @@ module tpz_pass_slots
     input  logic                     partial_i,
     input  logic        [       2:0] num_slots_i,
     input  logic                     abort_i,
+    input  logic                     nogo_i,
     input  logic                     scan_done_i,
     output logic                     active_o,
     output logic                     done_o,
+    output logic                     go_pending_o,
+    output logic                     reading_o,
     // Found tiles and stored bits
     input  logic                     found_valid_i,
     output logic                     found_ready_o,
@@ -110,6 +113,7 @@ module tpz_pass_slots
   // Go in tile order
   // ---------------------------------------------------------------------------
   logic              order_valid;
+  logic              drop_go;
   logic [SLOT_W-1:0] order_head;
   logic [  SLOT_W:0] order_count;
 
@@ -124,13 +128,16 @@ module tpz_pass_slots
       .in_ready_o (order_ready),
       .in_data_i  (free_slot),
       .out_valid_o(order_valid),
-      .out_ready_i(go_valid_o && go_ready_i),
+      .out_ready_i((go_valid_o && go_ready_i) || drop_go),
       .out_data_o (order_head),
       .count_o    (order_count)
   );
 
-  assign go_valid_o = order_valid && (slot_q[order_head] == SLOT_LOADED);
-  assign go_slot_o  = order_head;
+  // A withdrawn tile of an aborted render leaves its slot with no hand-off
+  assign drop_go      = nogo_i && order_valid && (slot_q[order_head] == SLOT_LOADED);
+  assign go_valid_o   = order_valid && (slot_q[order_head] == SLOT_LOADED) && !nogo_i;
+  assign go_slot_o    = order_head;
+  assign go_pending_o = order_valid;
 
   // ---------------------------------------------------------------------------
   // Stores in drain order
@@ -189,6 +196,9 @@ module tpz_pass_slots
       if (go_valid_o && go_ready_i) begin
         slot_q[order_head] <= SLOT_RENDER;
       end
+      if (drop_go) begin
+        slot_q[order_head] <= SLOT_FREE;
+      end
       if (drained_i) begin
         slot_q[drained_slot_i] <= abort_i ? SLOT_FREE : SLOT_DRAINED;
       end
@@ -202,6 +212,14 @@ module tpz_pass_slots
   end
 
   assign tile_done_o = st_done_i;
+
+  // A tile is read from the list until its slot drains
+  always_comb begin
+    reading_o = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      reading_o |= (slot_q[s] inside {SLOT_LOADING, SLOT_LOADED, SLOT_RENDER});
+    end
+  end
 
   always_comb begin
     in_flight_o = '0;
@@ -254,6 +272,7 @@ module tpz_pass_slots
   `TPZ_ASSERT(a_slots_st_done, st_done_i |-> slot_q[st_done_slot_i] == SLOT_STORING)
   `TPZ_ASSERT(a_slots_store_room, drained_i |-> store_ready)
   `TPZ_ASSERT(a_slots_in_range, in_flight_o <= num_slots_q)
+  `TPZ_ASSERT(a_slots_nogo_abort, drop_go |-> abort_i)
   `TPZ_ASSERT(a_slots_no_start_busy, start_i |-> !active_q)
   `TPZ_ASSERT(a_slots_num, start_i |-> (num_slots_i != '0) && (num_slots_i <= 3'(NUM_SLOTS)))
   `TPZ_ASSERT_HANDSHAKE(a_slots_ld_hs, ld_valid_o, ld_ready_i, ld_job_o)

@@ -336,7 +336,7 @@ module tb_pass_seq;
             check(p_abort_exp[p] || p_abort_race[p] || p_rendered[p], $sformatf(
                   "pass %0d done without render", p));
             check(
-                p_heap_abort[p] ? (p_frees[p] <= 1) : (p_frees[p] == 1 && free_wait_q.size() == 0),
+                p_heap_abort[p] ? (p_frees[p] <= 1) : (p_frees[p] == 1 && !free_pending(c)),
                 $sformatf("pass %0d released after %0d page frees", p, p_frees[p]));
             if (!pass_done.aborted) begin
               check_pairs(c, p);
@@ -503,9 +503,12 @@ module tb_pass_seq;
   int              p_lc_seq       [      $];
   longint unsigned p_lc_attr      [      $];
   bit              lm_expect      [NUM_CTX];
+  bit              lm_was_bin     [NUM_CTX];
   int              lm_after       [NUM_CTX];
   int              exp_n          [NUM_CTX];
   int              too_small_exp;
+  int              frees_early;
+  int              lm_bin_exits;
   int              too_small_seen;
 
   function automatic int bin_pass();
@@ -554,7 +557,9 @@ module tb_pass_seq;
       if (replay) begin
         check(fenced, "replay without a fence");
         fenced      = 1'b0;
-        commit_wait = $urandom_range(8, 3);
+        // Now and then the replayed primitive commits late, so the marker can
+        // be taken first and the context leaves BIN with the watermark off
+        commit_wait = ($urandom_range(3) == 0) ? $urandom_range(80, 40) : $urandom_range(8, 3);
       end
       if (bin_drop) begin
         rq.delete();
@@ -579,7 +584,11 @@ module tb_pass_seq;
         check(!bin_drop || p_abort_exp[p] || p_abort_race[p], $sformatf(
               "input of pass %0d dropped", p));
         check(bin_drop || !fenced, "input taken while fenced");
-        if ((bin_drop || rq.size() < REPLAY_MAX) && $urandom_range(2) != 0) begin
+        // A too-small pass keeps its marker back until the error, because the
+        // watermark counts again once the marker leaves BIN
+        if ((bin_drop || rq.size() < REPLAY_MAX) && $urandom_range(2) != 0
+            && !(in_next == p_beats[p] && p_ovf_mode[p] == OVF_TOO_SMALL && !bin_drop
+                 && (overflow[p_ctx[p]] || replay))) begin
           if (in_next == p_beats[p]) begin
             eop_accepted <= 1'b1;
             eop_wait_low = 1'b1;
@@ -657,9 +666,18 @@ module tb_pass_seq;
 
       // Low watermark off from the replay until the first primitive commits
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_abort[c] || !(ctx_state[c] inside {ST_BIN, ST_ENDING})) begin
+        // Leaving BIN for ENDING turns the watermark back on
+        if (lm_was_bin[c] && ctx_state[c] == ST_ENDING && bin_ctx == CTX_W'(c)) begin
+          check(!low_mark_off, "low watermark still off after the context left BIN for ENDING");
+          if (lm_expect[c]) begin
+            lm_bin_exits++;
+          end
+        end
+        if (ctx_abort[c] || !(ctx_state[c] inside {ST_BIN, ST_ENDING})
+            || (lm_was_bin[c] && ctx_state[c] == ST_ENDING)) begin
           lm_expect[c] = 1'b0;
         end
+        lm_was_bin[c] = (ctx_state[c] == ST_BIN);
         if (lm_expect[c] && bin_ctx == CTX_W'(c)) begin
           check(low_mark_off, "low watermark on before the first primitive after a flush");
         end
@@ -725,6 +743,16 @@ module tb_pass_seq;
   int overflows_raised;
 
   // A render is complete when every tile it visited is stored
+  // A free of the other context may still be under way at a release
+  function automatic bit free_pending(int c);
+    bit pending;
+    pending = 1'b0;
+    foreach (free_ctx_q[k]) begin
+      pending |= (free_ctx_q[k] == c);
+    end
+    return pending;
+  endfunction
+
   function automatic bit render_complete();
     bit ok;
     ok = !scan_active && await_go.size() == 0 && in_raster_slot.size() == 0 && ld_out == 0
@@ -733,6 +761,12 @@ module tb_pass_seq;
       ok &= (slot_state[s] inside {0, 6});
     end
     return ok;
+  endfunction
+
+  // The list reader's last read of the render: the scan has ended and every
+  // tile handed off has left the list reader
+  function automatic bit reads_complete();
+    return !scan_active && await_go.size() == 0 && in_raster_slot.size() == 0;
   endfunction
 
   function automatic bit ovf_trigger(int c, int p);
@@ -776,8 +810,8 @@ module tb_pass_seq;
             end
           end
           FREE_LIST_ALL: begin
-            check(fl_phase[c] == 4 && render_complete(), $sformatf(
-                  "list pages freed before the partial render completed (phase %0d, %0d %0d %0d %0d %0d slots %0d %0d %0d %0d abort %0d ctxabort %b)",
+            check(fl_phase[c] == 4 && reads_complete(), $sformatf(
+                  "list pages freed before the list reader's last read (phase %0d, %0d %0d %0d %0d %0d slots %0d %0d %0d %0d abort %0d ctxabort %b)",
                   fl_phase[c],
                   scan_active,
                   await_go.size(),
@@ -793,6 +827,9 @@ module tb_pass_seq;
                   ));
             fl_phase[c] = 6;
             flush_frees++;
+            if (!render_complete()) begin
+              frees_early++;
+            end
           end
           FREE_VERTEX_TO: begin
             check(fl_phase[c] == 7 && !exp_keep_all[c], $sformatf(
@@ -1761,6 +1798,9 @@ module tb_pass_seq;
           "%0d flush pulses for %0d partial renders", flushes_seen, renders_partial));
     check(too_small_seen == too_small_exp && too_small_exp > 0, $sformatf(
           "%0d heap-too-small reports, %0d expected", too_small_seen, too_small_exp));
+    check(lm_bin_exits > 0, "no context left BIN for ENDING with the low watermark off");
+    check(frees_early > 0, $sformatf(
+          "no flush freed its list pages before its render completed (%0d flushes)", flush_frees));
 
     $display(
         "tb_pass_seq: %0d passes, %0d tiles stored, %0d errors injected, %0d rebuilds, %0d frees, at most %0d tiles in flight, %0d clear beats",
