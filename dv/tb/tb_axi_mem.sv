@@ -43,14 +43,27 @@ module tb_axi_mem
   longint      last_b_order = 0;
   longint      last_r_order = 0;
 
+  // Clocks a write response waited beyond its own latency, per class
+  longint      b_wait_max            [8];
+  longint      b_wait_sum            [8];
+  longint      b_count               [8];
+
   // Injected error, logged for the scene checker
   int          error_fd = 0;
   tb_axi_burst error_burst;
   bit          error_answered = 1'b0;
 
+  // Burst trace of one class, used to place an injected error in time
+  int          trace_class = -1;
+  int          trace_fd = 0;
+
   initial begin
     tb_config::load();
     rng = new(tb_config::seed, SALT);
+    if ($value$plusargs("MEM_TRACE_CLASS=%d", trace_class)) begin
+      trace_fd = $fopen(join_path(tb_config::scene_dir, $sformatf("axi_trace_%s.txt", NAME)), "w");
+      if (trace_fd == 0) tb_error($sformatf("%s: cannot write the burst trace", NAME));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -81,6 +94,11 @@ module tb_axi_mem
   function automatic bit [1:0] response_for(tb_axi_burst burst, bit write);
     int unsigned cls = burst.id[5:3];
     memory.class_bursts[cls]++;
+    if (trace_fd != 0 && int'(cls) == trace_class) begin
+      $fdisplay(trace_fd, "%0d %s %0d %010h", cycle, write ? "W" : "R", memory.class_bursts[cls],
+                burst.addr);
+      $fflush(trace_fd);
+    end
     if (tb_config::err_class == int'(cls) && memory.class_bursts[cls] == tb_config::err_nth) begin
       $display("[%0d] %s: burst %0d of class %0d at %010h gets response %0d", cycle, NAME,
                tb_config::err_nth, cls, burst.addr, tb_config::err_resp);
@@ -162,6 +180,8 @@ module tb_axi_mem
       tb_axi_burst burst;
       w_beat_t     beat;
       int          index;
+      int unsigned b_class;
+      longint      b_waited;
 
       // Write address
       if (bus.awvalid && bus.awready) begin
@@ -229,6 +249,11 @@ module tb_axi_mem
       // taken, so a read that does not wait for it may see the old data.
       if (bus.bvalid && bus.bready) begin
         note_answer(b_current);
+        b_class  = b_current.id[5:3];
+        b_waited = cycle - b_current.ready_cycle;
+        b_count[b_class]++;
+        b_wait_sum[b_class] += b_waited;
+        if (b_waited > b_wait_max[b_class]) b_wait_max[b_class] = b_waited;
         if (b_current.resp == RESP_OKAY) apply_write(b_current);
         b_current = null;
       end
@@ -295,6 +320,10 @@ module tb_axi_mem
   final begin
     $display("%s: %0d reads, %0d writes, %0d error responses, %0d out of order", NAME, stat_reads,
              stat_writes, stat_errors, stat_out_of_order);
+    for (int cls = 0; cls < 8; cls++)
+    if (b_count[cls] > 0)
+      $display("%s: class %0d write responses %0d, wait beyond latency mean %0d max %0d", NAME, cls,
+               b_count[cls], b_wait_sum[cls] / b_count[cls], b_wait_max[cls]);
   end
 
   // ---------------------------------------------------------------------------
