@@ -114,8 +114,13 @@ module tpz_pass_bitmap
   logic                  first_reload_q;
   logic [TILE_IDX_W-1:0] first_tile_q;
 
-  assign rd_len = burst_len(rd_addr_q[11:4], rd_next_q, words_q);
-  assign rd_issue = active_q && read_q && (rd_next_q != words_q)
+  // Burst lengths are registered, so each address add starts from a register.
+  // An issue leaves one clock for the next length.
+  logic [LEN_W-1:0] rd_len_q;
+  logic             rd_len_ok_q;
+
+  assign rd_len = rd_len_q;
+  assign rd_issue = active_q && read_q && rd_len_ok_q && (rd_next_q != words_q)
                  && (!ar_valid_q || ar_ready_i) && rd_track_ready
                  && ((rd_owed_q + RD_CNT_W'(rd_len)) <= RD_CNT_W'(BM_RD_DEPTH));
 
@@ -188,6 +193,16 @@ module tpz_pass_bitmap
 
   assign first_known_o  = first_q;
   assign first_reload_o = first_reload_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_len_q    <= '0;
+      rd_len_ok_q <= 1'b0;
+    end else begin
+      rd_len_q    <= burst_len(rd_addr_q[11:4], rd_next_q, words_q);
+      rd_len_ok_q <= !(start_i || rd_issue);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,8 +319,12 @@ module tpz_pass_bitmap
 
   logic      [  ADDR_W-1:0] wr_addr_q;
 
-  assign wr_len = burst_len(wr_addr_q[11:4], wr_next_q, words_q);
-  assign wr_issue = active_q && write_q && (wr_next_q != words_q) && (!aw_valid_q || aw_ready_i)
+  logic [LEN_W-1:0] wr_len_q;
+  logic             wr_len_ok_q;
+
+  assign wr_len = wr_len_q;
+  assign wr_issue = active_q && write_q && wr_len_ok_q && (wr_next_q != words_q)
+                 && (!aw_valid_q || aw_ready_i)
                  && wr_track_ready && wlen_ready
                  && ((wd_count - wd_claimed_q) >= WR_CNT_W'(wr_len));
 
@@ -324,6 +343,16 @@ module tpz_pass_bitmap
       .out_data_o (wd_word),
       .count_o    (wd_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_len_q    <= '0;
+      wr_len_ok_q <= 1'b0;
+    end else begin
+      wr_len_q    <= burst_len(wr_addr_q[11:4], wr_next_q, words_q);
+      wr_len_ok_q <= !(start_i || wr_issue);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
