@@ -140,6 +140,7 @@ def scenes():
             "rate_bin_scattered", "Eight shuffled rounds of one triangle in each of 256 tiles",
             512, 512, scattered(16, 16, 8)),
         "flush_start": flush_scene("flush_start", 640, 448, 900),
+        "flush_start_short": flush_scene("flush_start_short", 320, 224, 300),
     }
 
 

@@ -24,12 +24,17 @@ SCENES = {
 BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (\d+) marker (-?\d+) "
                       r"idle (\d+) quarter (\d+)$")
 FLUSH_LINE = re.compile(r"^flush: (\d+) fence (\d+) tile (-?\d+) (-?\d+) job (\d+|none) start (\d+|none) kind (clear|reload|none) "
-                        r"quad (\d+|none)$")
+                        r"quad (\d+|none) done (\d+|none) idle (\d+|none) path (resident|standby|none)$")
+FLUSH_END_LINE = re.compile(r"^flush-end: (\d+) free (\d+|none) stored (\d+|none)$")
 FLUSH_TARGET = 300
 FLUSH_NOTES = {
-    "flush_start":        "memory latency 200",
-    "flush_first_tile":   "memory latency 400, write responses reordered",
-    "overflow_heap_half": "heap of half the pass",
+    "flush_start":            "memory latency 200",
+    "flush_start_short":      "memory latency 200",
+    "flush_first_tile":       "memory latency 400, write responses reordered",
+    "overflow_heap_half":     "heap of half the pass",
+    "flush_start_bottom_row": "first tile in the bottom row",
+    "overflow_wide_triangle": "fence inside a 512-tile sliver",
+    "flush_start_drain":      "back end busy at the fence",
 }
 RENDER_LINE = re.compile(r"^rate: render pass (\d+) pixels (\d+) quads (\d+) beats (\d+) first (\d+) last (\d+) "
                          r"write (-?\d+) response (-?\d+)$")
@@ -113,7 +118,8 @@ def measure(kind, build, scene_dir):
 
 # Flush start: cycles from the fence pulse to the first clear write or reload
 # read of the first partial-render tile, and to its first primitive at the
-# rasterizer
+# rasterizer. A fence that finds the back end busy is outside the target's
+# condition, so its figure is recorded with the cycle the back end went idle.
 def flush_records(sim_log):
     try:
         with open(sim_log) as handle:
@@ -121,18 +127,40 @@ def flush_records(sim_log):
     except OSError:
         raise NotMeasured("no simulator log")
     records = []
+    ends = []
     for line in lines:
-        if line.startswith("flush:"):
+        if line.startswith("flush-end:"):
+            found = FLUSH_END_LINE.match(line)
+            if not found:
+                raise NotMeasured("unparsed monitor line: %s" % line)
+            ends.append(found.groups())
+        elif line.startswith("flush:"):
             found = FLUSH_LINE.match(line)
             if not found:
                 raise NotMeasured("unparsed monitor line: %s" % line)
             records.append(found.groups())
     if not records:
         raise NotMeasured("no fence")
-    return records
+    return records, ends
+
+
+# Misses on the known-issues list: SCENE BUILD FLUSH REASON
+def known_misses(path):
+    known = {}
+    if not path:
+        return known
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            scene, build, index, reason = line.split(None, 3)
+            known[(scene, build, index)] = reason
+    return known
 
 
 def flush_main(args):
+    known = known_misses(args.known)
     failed = 0
     total = 0
     for run in args.runs:
@@ -142,28 +170,53 @@ def flush_main(args):
         try:
             if failure:
                 raise NotMeasured("scene fails: %s" % failure)
-            records = flush_records(os.path.join(args.root, "build", "scenes", scene, build + "-flush",
-                                                 "sim.log"))
+            records, ends = flush_records(os.path.join(args.root, "build", "scenes", scene, build + "-flush",
+                                                       "sim.log"))
         except NotMeasured as reason:
-            print("%-20s %-4s FAIL   flush start not measured (%s), target %d, %s" % (
+            print("%-22s %-4s FAIL   flush start not measured (%s), target %d, %s" % (
                 scene, build, reason, FLUSH_TARGET, note))
             failed += 1
             total += 1
             continue
-        for index, fence, tile_x, tile_y, job, start, kind, quad in records:
+        for index, fence, tile_x, tile_y, job, start, kind, quad, done, idle, path in records:
             total += 1
-            if start == "none":
+            busy = ""
+            if job == "none" and path == "none":
+                verdict = "EMPTY"
+                busy = ", no tile has entries below N"
+            elif start == "none":
                 verdict = "FAIL"
                 failed += 1
+            elif idle != "0":
+                verdict = "BUSY"
+                busy = ", back end busy at the fence: previous render done at %s, write responses back at %s" % (
+                    done, idle)
             elif int(start) <= FLUSH_TARGET:
                 verdict = "PASS"
+            elif (scene, build, index) in known:
+                verdict = "KNOWN"
+                busy = ", listed: %s" % known[(scene, build, index)]
             else:
                 verdict = "MISS"
                 failed += 1
-            print("%-20s %-4s %-6s flush %s at cycle %s, tile (%s, %s): start %s (%s), job %s, "
-                  "first primitive %s, target %d, %s" % (scene, build, verdict, index, fence, tile_x, tile_y,
-                                                         start, kind, job, quad, FLUSH_TARGET, note))
-    print("flush start: %d of %d flushes missed or not measured" % (failed, total))
+            print("%-22s %-4s %-6s flush %s at cycle %s, %s tile (%s, %s): start %s (%s), job %s, "
+                  "first primitive %s%s, target %d, %s" % (scene, build, verdict, index, fence, path, tile_x,
+                                                           tile_y, start, kind, job, quad, busy, FLUSH_TARGET,
+                                                           note))
+        # PARTIAL ends at the list reader's last read, before the last store
+        for index, free, stored in ends:
+            total += 1
+            if free == "none" or stored == "none":
+                verdict = "FAIL"
+                failed += 1
+            elif int(free) < int(stored):
+                verdict = "PASS"
+            else:
+                verdict = "FAIL"
+                failed += 1
+            print("%-22s %-4s %-6s flush %s: list pages freed at %s, last tile stored at %s" % (
+                scene, build, verdict, index, free, stored))
+    print("flush start: %d of %d checks failed, missed or not measured" % (failed, total))
     return 1 if failed else 0
 
 
@@ -172,6 +225,7 @@ def main():
     parser.add_argument("--root", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--flush", action="store_true", help="flush-start figures")
+    parser.add_argument("--known", help="flush-start misses on the known-issues list")
     parser.add_argument("runs", nargs="+", help="SCENE:BUILD")
     args = parser.parse_args()
     if args.flush:

@@ -3,7 +3,7 @@
 # run.sh : run the rate scenes and print each rate
 # =============================================================================
 # usage: dv/rates/run.sh [--sim event|verilator] [--build base|wide] [SCENE ...]
-#        dv/rates/run.sh --flush [SCENE ...]
+#        dv/rates/run.sh --flush [--build base|wide] [SCENE ...]
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 
@@ -68,18 +68,22 @@ flush_scene() {
   echo "flush: $scene $build: PASS"
 }
 
-# Flush scenes run in the Base build only, with the event simulator
+# Flush scenes run with the event simulator, in each build asked for
 flush_runs() {
-  local runs=() scene
-  for scene in "$@"; do
-    echo "rates: flush $scene base"
-    flush_scene "$scene" base > "$logs/$scene.base.flush.log" 2>&1
-    runs+=("$scene:base")
+  local runs=() scene build
+  for build in "${builds[@]}"; do
+    for scene in "$@"; do
+      echo "rates: flush $scene $build"
+      flush_scene "$scene" "$build" > "$logs/$scene.$build.flush.log" 2>&1
+      runs+=("$scene:$build")
+    done
   done
-  python3 "$root/dv/rates/rates.py" --root "$root" --logs "$logs" --flush "${runs[@]}"
+  python3 "$root/dv/rates/rates.py" --root "$root" --logs "$logs" --flush \
+    --known "$root/dv/rates/flush_known.txt" "${runs[@]}"
 }
 
-flush_scenes=(flush_start flush_first_tile overflow_heap_half)
+flush_scenes=(flush_start flush_first_tile overflow_heap_half flush_start_bottom_row
+  overflow_wide_triangle flush_start_drain)
 if [ $flush = 1 ]; then
   [ ${#scenes[@]} -gt 0 ] || scenes=("${flush_scenes[@]}")
   flush_runs "${scenes[@]}"

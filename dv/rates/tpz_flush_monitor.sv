@@ -15,7 +15,15 @@ module tpz_flush_monitor
     input logic                rt_ar_ready_i,
     input logic                prim_valid_i,
     input logic                prim_ready_i,
-    input raster_prim_t        prim_i
+    input raster_prim_t        prim_i,
+    input logic                backend_idle_i,
+    input logic                first_line_i,
+    input logic                first_wait_i,
+    input logic                free_valid_i,
+    input free_req_t           free_i,
+    input logic                render_busy_i,
+    input logic                render_start_i,
+    input logic                render_done_i
 );
 
   // ---------------------------------------------------------------------------
@@ -33,6 +41,16 @@ module tpz_flush_monitor
   longint            job_cycle;
   longint            start_cycle;
   longint            quad_cycle;
+  longint            idle_cycle;
+  string             path;
+
+  longint            done_cycle;
+
+  // Partial-render end: list-page frees against the last tile stored. A
+  // render can outlive the next fence, so each flush keeps its own figures.
+  longint            fence_at    [int];
+  longint            free_at     [int];
+  int                running     [$];
 
   function automatic string delta(longint at);
     return (at < 0) ? "none" : $sformatf("%0d", at - fence_cycle);
@@ -41,17 +59,25 @@ module tpz_flush_monitor
   // Reports a flush when its first tile has reached the rasterizer, when the
   // next fence comes, or at the end of the run
   function automatic void report();
-    $display("flush: %0d fence %0d tile %0d %0d job %s start %s kind %s quad %s", flush_count,
-             fence_cycle, have_job ? job_x : -1, have_job ? job_y : -1, delta(job_cycle),
-             delta(start_cycle), have_job ? (job_reload ? "reload" : "clear") : "none",
-             delta(quad_cycle));
+    $display(
+        "flush: %0d fence %0d tile %0d %0d job %s start %s kind %s quad %s done %s idle %s path %s",
+        flush_count, fence_cycle, have_job ? job_x : -1, have_job ? job_y : -1, delta(job_cycle),
+        delta(start_cycle), have_job ? (job_reload ? "reload" : "clear") : "none", delta(quad_cycle),
+        delta(done_cycle), delta(idle_cycle), path);
     open_flush = 0;
+  endfunction
+
+  function automatic void report_end(int index, longint stored);
+    $display("flush-end: %0d free %s stored %s", index,
+             free_at.exists(index) ? $sformatf("%0d", free_at[index] - fence_at[index]) : "none",
+             (stored < 0) ? "none" : $sformatf("%0d", stored - fence_at[index]));
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle      <= 0;
       open_flush = 0;
+      running.delete();
     end else begin
       cycle <= cycle + 1;
 
@@ -67,7 +93,27 @@ module tpz_flush_monitor
         job_cycle   = -1;
         start_cycle = -1;
         quad_cycle  = -1;
+        idle_cycle  = backend_idle_i ? cycle : -1;
+        done_cycle  = render_busy_i ? -1 : cycle;
+        path        = "none";
+        fence_at[flush_count] = cycle;
       end else if (open_flush) begin
+
+        // The back end drains after a fence that found it busy: the previous
+        // render completes, then its write responses return
+        if (done_cycle < 0 && !render_busy_i) begin
+          done_cycle = cycle;
+        end
+        if (idle_cycle < 0 && backend_idle_i) begin
+          idle_cycle = cycle;
+        end
+
+        // Resident line or standby tile chosen by the lookup
+        if (first_line_i) begin
+          path = "resident";
+        end else if (first_wait_i && path == "none") begin
+          path = "standby";
+        end
 
         // First tile job of the partial render
         if (!have_job && ld_valid_i && ld_ready_i && ld_job_i.partial) begin
@@ -94,12 +140,28 @@ module tpz_flush_monitor
           report();
         end
       end
+
+      // The list pages are freed at the end of PARTIAL, and the partial
+      // render completes when its last tile is stored
+      if (flush_count > 0 && free_valid_i && (free_i.kind == FREE_LIST_ALL)
+          && !free_at.exists(flush_count)) begin
+        free_at[flush_count] = cycle;
+      end
+      if (render_done_i && running.size() > 0) begin
+        report_end(running.pop_front(), cycle);
+      end
+      if (render_start_i && flush_count > 0) begin
+        running.push_back(flush_count);
+      end
     end
   end
 
   final begin
     if (open_flush) begin
       report();
+    end
+    foreach (running[k]) begin
+      report_end(running[k], -1);
     end
   end
 
@@ -117,5 +179,13 @@ bind tpz_core tpz_flush_monitor u_flush_monitor (
     .rt_ar_ready_i(rt_axi_rsp.ar_ready),
     .prim_valid_i (prim_valid),
     .prim_ready_i (prim_ready),
-    .prim_i       (prim)
+    .prim_i       (prim),
+    .backend_idle_i(!u_pass_seq.render_busy && ldst_idle && lr_idle && order_idle),
+    .first_line_i (first_line),
+    .first_wait_i (first_wait),
+    .free_valid_i (free_valid),
+    .free_i       (free_req),
+    .render_busy_i(u_pass_seq.render_busy),
+    .render_start_i(u_pass_seq.render_start && u_pass_seq.render_partial),
+    .render_done_i(u_pass_seq.render_done)
 );
