@@ -186,7 +186,9 @@ module tpz_pass_ctx
     for (int k = 0; k < NUM_ERR; k++) begin
       if (err_i[k].valid) begin
         abort_event[err_i[k].ctx] = 1'b1;
-        if (err_i[k].cls == CLS_HEAP) begin
+        // A pass too large for the heap aborts alone and frees its own
+        // pages, because the heap itself is sound and does not rebuild
+        if ((err_i[k].cls == CLS_HEAP) && (err_i[k].code != ERR_HEAP_TOO_SMALL)) begin
           heap_event = 1'b1;
         end
       end
