@@ -34,6 +34,7 @@ FLUSH_NOTES = {
     "overflow_heap_half":     "heap of half the pass",
     "flush_start_bottom_row": "first tile in the bottom row",
     "overflow_wide_triangle": "fence inside a 512-tile sliver",
+    "flush_start_standby_reload": "later fence inside a second sliver",
     "flush_start_drain":      "back end busy at the fence",
 }
 RENDER_LINE = re.compile(r"^rate: render pass (\d+) pixels (\d+) quads (\d+) beats (\d+) first (\d+) last (\d+) "
