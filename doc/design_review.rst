@@ -522,9 +522,17 @@ twenty-eight that are not listed held.
        the slot and the list reader keep a half-started render that meets the
        next pass.
      - high
-     - Not fixed. A HEAP-class error in FENCE with a tile started ahead is on
-       the known-issues list.
-     - No test.
+     - A context aborted in FENCE leaves as from BIN once the lookup has asked
+       for the tail flush. The render started with the tile ahead sends no
+       further scan command, counts its scan as ended, and frees a tile whose
+       command was never sent without a hand-off (section 5.7).
+     - abort_fence_first_tile (``make test-long``): an SLVERR on the first
+       load read of the tile started ahead aborts the pass in FENCE, then a
+       clean pass. It passes on the previous RTL too, because the list writer
+       completes its walk after an abort, so the commands of the started
+       render still go out. No test injects a HEAP-class error in this
+       window, because in the scenes tried the free stack stays on chip and
+       no heap transfer falls between the fence and the tile's store.
    * - R-4
      - The stored-bitmap word of the last eligible evicted tile is read at
        the fence, while the store and bitmap writes of the previous partial
@@ -556,9 +564,14 @@ twenty-eight that are not listed held.
        clear write comes at 282 to 292 and a reload at about 297, with no
        margin against the 300 cycles.
      - medium
-     - Not fixed. The worst case is on the known-issues list.
-     - Not measured. The measured flush starts are in the README (``make
-       rates``).
+     - The split now produces two quotient bits per clock from the top bit of
+       y, 7 clocks in all, and the evicted tile is taken as a standby tile at
+       the start of the lookup, so its split and its stored-bit read run
+       while the lookup does (section 5.5).
+     - overflow_wide_triangle and flush_start_standby_reload (``make
+       rates``) take the standby tile after a lookup with no eligible line:
+       first clear write at cycle 281, and first reload read at 274 (Base)
+       and 275 (Wide).
    * - R-7
      - The epoch change clears the last committed sequence number to zero, so
        tiles evicted by triangle 0 before it commits count as eligible. A
@@ -607,3 +620,67 @@ twenty-eight that are not listed held.
        partial render starts, and a cancelled fence reaches neither. Section
        5.4 and the register table now say so.
      - No test reaches the cancel window.
+
+5 Review of the flush-start and abort changes
+=============================================
+
+The changes to the end of PARTIAL (section 5.4), the flush start (section
+5.5) and the abort in FENCE (section 5.7) were reviewed from the
+specification alone. The cases that failed are listed in the table below,
+and five other cases held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - S-1
+     - With a list writer whose lookup walks every filled line of a tail
+       store, a pass over the store's capacity whose oldest line was evicted
+       and whose store lines all start at N walks about 4,100 lines before
+       the lookup ends, and the standby tile waits for it (about 8,450 cycles
+       for a 16384x2048 frame of 32x32 tiles).
+     - high
+     - Not fixed. The lookup only has to tell whether the standby tile is
+       resident again. A list-writer output that says so in the clock of
+       ``res_start`` would let the standby tile start at once. The port is
+       proposed and not built, and the 128-line tail cache of this release
+       ends the lookup by cycle 260.
+     - No test. The worst case of this release is measured by
+       overflow_wide_triangle (``make rates``).
+   * - S-2
+     - PARTIAL ended when the list reader had no read outstanding for two
+       clocks after the last hand-off. A list reader held by back-pressure
+       with undecoded entries of its last tile then lets the frees start,
+       and a freed vertex page can be granted and written before its records
+       are read.
+     - high
+     - PARTIAL ends when every tile found has drained from the ordering
+       buffer and the list reader has no read outstanding (section 5.4).
+     - The pass-sequencer unit test checks every list-page free against the
+       list reader model's last read. The flush monitor of ``make rates``
+       checks that the frees start before the last store.
+   * - S-3
+     - An abort in FENCE while a chosen tile waits for the previous render.
+       The held choice starts the tile in the aborted pass once the back end
+       drains, and a render with no table scan never ends.
+     - high
+     - An abort of any class drops a choice that has not started, and a
+       render whose scan command is withdrawn counts its scan as ended
+       (section 5.7).
+     - abort_fence_first_tile (``make test-long``) for a started tile. No
+       test aborts while a choice waits.
+   * - S-4
+     - The previous render completes in the clock of ``tail_flush_done``
+       while a choice is held. If the tile starts ahead and the plain scan
+       also runs, the tile is rendered twice.
+     - medium
+     - ``tail_flush_done`` wins and the render starts with one plain scan
+       (section 5.5). An assertion checks that no tile starts ahead in that
+       clock.
+     - Assertion ``a_seq_first_not_at_flush_end`` in every top-level scene.
+       No test drives the two events into one clock.

@@ -166,9 +166,11 @@ The steps of a fence are as follows.
    of the partial render, PARTIAL ends and the context's list pages, and its
    vertex pages below the kept page, are freed. The rest of the partial
    render continues in the back end. The render reports this point when the
-   scan has ended, every tile it found has been handed to the list reader
-   (``go``), and the list reader has been idle for two clocks after the last
-   hand-off.
+   scan has ended, every tile it found has drained from the ordering buffer,
+   and the list reader has no read outstanding. A drained tile has passed its
+   ``tile_end``, so its whole list has been decoded. No read outstanding alone
+   is not enough, because a list reader held by back-pressure can still have
+   entries to decode.
 6. When the frees are complete, the epoch advances (section 5.8),
    ``low_mark_off`` is set, the replay buffer is replayed from N and input
    resumes. The vertex cap then counts from N's page.
@@ -208,7 +210,7 @@ steps are as follows.
    runs, and that of a resident tile as soon as the lookup finds it. The
    split starts at the top bit of the y coordinate, because the index bits
    above it hold less than the tile count of a row, and produces two quotient
-   bits per clock, so it takes 6 clocks.
+   bits per clock, so x and y are known 7 clocks after the split starts.
 3. When no resident tile is eligible, the standby tile is chosen. When there
    is no standby tile either, no tile is started ahead, and the render begins
    with the scan.
@@ -243,9 +245,10 @@ The render sends the list reader two scan commands. The first has
 ``first_valid`` set and names the chosen tile with its x and y, and the list
 reader reads only that entry. The second has ``skip_valid`` set and scans the
 table. The choice is held until the tile starts or ``tail_flush_done``,
-whichever comes first. A tile that has not started by ``tail_flush_done``
-still had its line flushed first, and the render then starts with one plain
-scan at the render barrier.
+whichever comes first, and ``tail_flush_done`` wins when both fall in one
+clock. A tile that has not started by ``tail_flush_done`` still had its line
+flushed first, and the render then starts with one plain scan at the render
+barrier, which visits the tile once.
 
 Every partial render writes every word of the stored bitmap, in increasing
 word order as the scan passes each word. The first partial render of a pass
@@ -294,31 +297,55 @@ rest of the tail, up to 384 beats                      11       395
 =====================================================  =======  =======
 
 The measured figures are given in the table below, in cycles after the
-fence pulse. They were measured by ``make rates`` in the Base build, which
-runs each scene with the flush monitor bound into the core. The first access
-is the first clear write or reload read of the first partial-render tile.
+fence pulse. They were measured by ``make rates``, which runs each scene with
+the flush monitor bound into the core, in both builds. The first access is
+the first clear write or reload read of the first partial-render tile, and a
+range covers the flushes listed. The path is the lookup's answer: a resident
+line, the standby tile, or no tile with entries below N.
 
-===================  =======  ==============  ===============  =======================
-Scene                Flushes  First access    First primitive  Note
-===================  =======  ==============  ===============  =======================
-flush_start          1        44              854              latency 200, clear
-flush_start          2 to 6   253             925              bitmap word read first
-overflow_heap_half   1        48              956
-overflow_heap_half   2        293             1,126            bitmap word read first
-flush_first_tile     1        48              2,058            latency 400
-flush_first_tile     2 to 6   656 to 964      1,969 to 2,155   back end busy at fence
-===================  =======  ==============  ===============  =======================
+==========================  =======  ========  ======  ============  ============
+Scene                       Flushes  Path      Load    Base          Wide
+==========================  =======  ========  ======  ============  ============
+flush_start                 1        resident  clear   29            29
+flush_start                 later    resident  both    228 to 230    230
+overflow_heap_half          1, 2     resident  both    33, 269       33, 269
+flush_start_bottom_row      1, 2, 4  resident  clear   93, 226, 221  93, 226, 220
+overflow_wide_triangle      1        standby   clear   281           281
+overflow_wide_triangle      3        resident  clear   224           240
+flush_start_standby_reload  4        standby   reload  274           275
+flush_first_tile            1        resident  clear   33            33
+==========================  =======  ========  ======  ============  ============
 
-In flushes 2 to 6 of flush_first_tile the write-out stage of the load and
-store unit has render-target writes awaiting their responses when the tile is
-chosen. The choice is held, and the tile starts ahead when these responses
-are back, which is still before ``tail_flush_done`` but beyond the 300
-cycles. Why those responses are outstanding so long after the previous
-partial render was not found.
-The worst case of step 2, with no eligible resident line, has not been
-measured. The chosen tile's bitmap word is then read after the lookup ends at
-about cycle 260 and the split, so a tile with its stored bit set issues its
-first reload read at about cycle 490, beyond the 300 cycles.
+Every flush above found the back end idle at the fence. Flush 3 of
+flush_start_bottom_row, and flush 2 of overflow_wide_triangle and of
+flush_start_standby_reload, had no tile with entries below N, so no tile
+started. Flushes that found the back end busy are outside the target's
+condition and are listed in the table below, with the cycle at which the
+previous render completed and the cycle at which its last render-target
+write response returned.
+
+========================  =======  =====  ===============  ================  =============
+Scene                     Flushes  Build  Render complete  Write responses   First access
+========================  =======  =====  ===============  ================  =============
+flush_first_tile          2 to 6   Base   0 to 100         391 to 805        498 to 816
+flush_first_tile          2 to 6   Wide   0                315 to 495        506 to 621
+flush_start_drain         2 to 5   Base   69 to 557        347 to 909        358 to 920
+flush_start_drain         2 to 5   Wide   0 to 172         176 to 420        230 to 431
+flush_start               4, 5     Base   0                16, 35            230
+flush_start               3        Wide   0                34                230
+========================  =======  =====  ===============  ================  =============
+
+The first tiles of these flushes are reloads, so each waits for the last
+write response of the previous partial render and not only for its own
+stored data, because the load and store unit reports no per-tile
+acknowledgement. flush_first_tile runs its memory at a 400-cycle latency with
+up to 200 cycles added at random, and the model returns the write responses
+of one ID in order. Its response wait beyond each burst's own latency,
+counted by the memory model, is 50 cycles on average and 192 at most for the
+render-target stores, which is the ordering of one ID and not queueing in the
+fabric. The later fences of this scene come soon after the frees of the
+previous flush, which now start at the list reader's last read, so the last
+stores are still in flight at the fence.
 
 5.6 End of pass
 ===============
@@ -357,6 +384,9 @@ context does the following:
 
 The other context continues. A HEAP-class error aborts every context that
 holds a pass, including a BOUND pass, and stops allocation and freeing. The
+heap-too-small error is the exception: it is reported in the HEAP class but
+aborts only its own pass, which frees its pages as any aborted pass does,
+because the heap is sound and is not rebuilt. The
 manager rebuilds the free stack from the configured page count once every
 aborted context has its marker and no transfer outstanding, and that returns
 every page. A rebuild before the markers lets the geometry stage write vertex
@@ -391,13 +421,18 @@ DONE                               every page is already back, and the pass
                                    the rebuild
 =================================  ==========================================
 
-A render started with the tile ahead in FENCE is ended as follows. When its
+An abort of any error class in FENCE drops a choice that has not started,
+in the clock the abort is known. A render started with the tile ahead in
+FENCE is ended as follows. When its
 first scan command has not been sent, the command is withdrawn, and the
 tile's slot is freed after its load job with no hand-off to the list reader.
 When the command has been sent, the tile passes through the back end with no
 load and no store, as the tiles of an aborted partial render do. The table
-scan is never sent and the render completes, so the slots, the list reader
-and the ordering buffer are empty before the context releases its pages.
+scan is never sent, and the render counts its scan as ended in that clock.
+It then completes when every slot is free and every stored-bit write has its
+response, with no last tile from the list reader, so the slots, the list
+reader and the ordering buffer are empty before the context releases its
+pages.
 
 A free that the manager has taken is never completed after a HEAP-class
 error, because freeing stops. The rebuild returns the pages that the free had
@@ -663,10 +698,16 @@ in the clock of its write.
 5.11 Limits of this release
 ===========================
 
-The RTL of this release differs from this chapter in the points listed
-below.
+The measured limits of this release are listed below.
 
-- ``low_mark_off`` is cleared only when a triangle at or above the binning
-  context's last N commits, and not when the context leaves BIN.
-- PARTIAL ends when the last tile of the partial render has been stored, later
-  than section 5.4 requires, so the frees and the replay start later.
+- A standby tile is used only when the lookup has ended with no eligible
+  resident line. With the 128-line tail cache the lookup ends by cycle 260,
+  and the standby tile's first access follows at about cycle 281 (``make
+  rates``). A lookup that walks more lines delays it by two clocks a line.
+- On a later flush the first tile's stored bit is read when the previous
+  render has completed. When the fence finds that render still running, the
+  first tile starts one memory round trip after its completion, or after the
+  last render-target write response when the tile is reloaded. Because
+  PARTIAL ends at the list reader's last read, the next fence of a pass with
+  little heap often comes while the previous partial render is still
+  storing.

@@ -213,9 +213,12 @@ context, must have completed, and a render completes only when the store of
 every tile has freed its slot and every stored-bit write has its response.
 The back end must also be idle, with no job in the load and store unit, no
 render-target write awaiting its response, no read in the list reader and no
-quad in the ordering buffer. Every bitmap read of a render, that of a tile
-started ahead of the scan included, is issued after the render starts
-(section 5.5), so it sees every stored bit of the renders before it.
+quad in the ordering buffer. The one exception is a partial render that
+starts with a tile ahead of the scan whose stored bit is clear, which does
+not wait for render-target write responses (section 5.5). Every bitmap read
+of a render, and the read of the stored bit of a tile started ahead, is
+issued after the render before it has completed, so it sees every stored bit
+of the renders before it.
 
 6.9 Back-end Budget
 ===================
