@@ -44,12 +44,10 @@ module tpz_pass_clear
   // Entries are 32 bytes, so a range is an even number of beats. Bursts stop
   // at 256 beats and at every 4 KB boundary.
   logic                 active_q;
-  logic                 load_q;
   logic   [ ADDR_W-1:0] base_q;
-  logic   [TILE_CNT_W-1:0] first_q;
-  logic   [TILE_CNT_W-1:0] end_q;
+  logic   [ ADDR_W-1:0] offset_q;
   logic   [  CTX_W-1:0] ctx_q;
-  logic   [ ADDR_W-1:0] addr_q;
+  logic   [ ADDR_W-1:0] addr;
   logic   [BEATS_W-1:0] beats_left_q;
   logic   [        8:0] to_boundary;
   logic   [BEATS_W-1:0] burst_beats;
@@ -59,7 +57,7 @@ module tpz_pass_clear
   logic                 track_ready;
   logic                 wlen_ready;
 
-  assign to_boundary = 9'd256 - 9'(addr_q[11:4]);
+  assign to_boundary = 9'd256 - 9'(addr[11:4]);
 
   always_comb begin
     burst_beats = beats_left_q;
@@ -68,37 +66,29 @@ module tpz_pass_clear
     end
   end
 
-  assign issue = active_q && !load_q && (beats_left_q != '0) && (!aw_valid_q || aw_ready_i)
-              && track_ready;
+  // The base is added after the offset register, which keeps the context's
+  // clean-count compare out of the adder's clock
+  assign addr = base_q + offset_q;
+  assign issue  = active_q && (beats_left_q != '0) && (!aw_valid_q || aw_ready_i) && track_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
-      load_q       <= 1'b0;
       base_q       <= '0;
-      first_q      <= '0;
-      end_q        <= '0;
+      offset_q     <= '0;
       ctx_q        <= '0;
-      addr_q       <= '0;
       beats_left_q <= '0;
       aw_valid_q   <= 1'b0;
       aw_q         <= '0;
     end else begin
-      // The range is registered before the address add, which keeps the
-      // context's clean-count compare out of the adder's clock
       if (start_i) begin
-        active_q <= 1'b1;
-        load_q   <= 1'b1;
-        ctx_q    <= ctx_i;
-        base_q   <= base_i;
-        first_q  <= first_tile_i;
-        end_q    <= end_tile_i;
-      end else if (load_q) begin
-        load_q       <= 1'b0;
-        addr_q       <= base_q + ADDR_W'({first_q, 5'b0});
-        beats_left_q <= {end_q - first_q, 1'b0};
+        active_q     <= 1'b1;
+        ctx_q        <= ctx_i;
+        base_q       <= base_i;
+        offset_q     <= ADDR_W'({first_tile_i, 5'b0});
+        beats_left_q <= {end_tile_i - first_tile_i, 1'b0};
       end else if (issue) begin
-        addr_q       <= addr_q + ADDR_W'({burst_beats, 4'b0});
+        offset_q     <= offset_q + ADDR_W'({burst_beats, 4'b0});
         beats_left_q <= beats_left_q - burst_beats;
       end else if (done_o) begin
         active_q <= 1'b0;
@@ -106,7 +96,7 @@ module tpz_pass_clear
 
       if (issue) begin
         aw_valid_q <= 1'b1;
-        aw_q.addr  <= addr_q;
+        aw_q.addr  <= addr;
         aw_q.len   <= 8'(burst_beats - 1'b1);
       end else if (aw_ready_i) begin
         aw_valid_q <= 1'b0;
@@ -185,7 +175,7 @@ module tpz_pass_clear
       .flush_i    (1'b0),
       .in_valid_i (issue),
       .in_ready_o (track_ready),
-      .in_data_i  (addr_q),
+      .in_data_i  (addr),
       .out_valid_o(track_valid),
       .out_ready_i(b_valid_i),
       .out_data_o (track_addr),
@@ -193,7 +183,7 @@ module tpz_pass_clear
   );
 
   assign b_error = (b_i.resp == RESP_SLVERR) || (b_i.resp == RESP_DECERR);
-  assign done_o  = active_q && !start_i && !load_q && (beats_left_q == '0) && !aw_valid_q
+  assign done_o  = active_q && !start_i && (beats_left_q == '0) && !aw_valid_q
                 && (track_count == '0);
   assign busy_o = active_q;
 

@@ -875,6 +875,9 @@ module tpz_pass_seq
   `TPZ_ASSERT(a_seq_pre_no_render, pre_track_valid |-> !render_busy)
   `TPZ_ASSERT(a_seq_pre_single, pre_r_valid |-> axi_rsp_i.r.last)
   `TPZ_ASSERT(a_seq_first_known, render_start && render_first |-> first_known)
+  // The pipeline is empty before the lookup ends, so no eviction moves the
+  // standby register in the clock the lookup ends
+  `TPZ_ASSERT(a_seq_standby_settled, res_none |-> !standby_change)
   // The tail flush ending in the clock a tile could start ahead wins, and the
   // render then starts with one plain scan that visits the tile once
   `TPZ_ASSERT(a_seq_first_not_at_flush_end, render_start && render_first |-> !tail_flush_done_i)
