@@ -480,7 +480,9 @@ and ordering checks keep the proof's shadow state at full size. The
 sequencer check states the same two properties at the sequencer's ports: the
 fence lies above every committed triangle and at the oldest uncommitted one,
 the partial scan filters at the fence, the replay follows the epoch advance,
-and every found tile is rendered and stored. A partial render must make no
+every tile found by a partial render is handed over before PARTIAL ends, and
+every tile found by a final render is rendered and stored before RELEASE. A
+partial render must make no
 free request, keep the page port closed, and start and end within five
 clocks once the back end is idle, whatever the heap does. A run passes when
 the simulator reports no error and every checker has seen at least one event

@@ -145,9 +145,14 @@ module tpz_pass_seq_sva
       go_count_q <= found_count_q)
     else $error("%m: more go than found tiles");
 
+  // PARTIAL ends at the list reader's last read, so its stores may still run
+  a_once_partial_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q[scan_ctx_q] == 4'(CS_PARTIAL)) && (ctx_state_o[scan_ctx_q] == 4'(CS_FREEING))
+      |-> (go_count_q == found_count_q))
+    else $error("%m: partial render ended with a found tile not handed over");
+
   a_once_render_complete : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q[scan_ctx_q] inside {4'(CS_PARTIAL), 4'(CS_FINAL)})
-      && (ctx_state_o[scan_ctx_q] inside {4'(CS_FREEING), 4'(CS_RELEASE)})
+      (state_q[scan_ctx_q] == 4'(CS_FINAL)) && (ctx_state_o[scan_ctx_q] == 4'(CS_RELEASE))
       |-> (go_count_q == found_count_q) && (done_count_q == found_count_q))
     else $error("%m: render ended with a found tile not rendered or stored");
 
