@@ -165,7 +165,12 @@ The steps of a fence are as follows.
 5. When the list reader has read the last chunk and the last vertex record
    of the partial render, PARTIAL ends and the context's list pages, and its
    vertex pages below the kept page, are freed. The rest of the partial
-   render continues in the back end.
+   render continues in the back end. The render reports this point when the
+   scan has ended, every tile it found has drained from the ordering buffer,
+   and the list reader has no read outstanding. A drained tile has passed its
+   ``tile_end``, so its whole list has been decoded. No read outstanding alone
+   is not enough, because a list reader held by back-pressure can still have
+   entries to decode.
 6. When the frees are complete, the epoch advances (section 5.8),
    ``low_mark_off`` is set, the replay buffer is replayed from N and input
    resumes. The vertex cap then counts from N's page.
@@ -196,38 +201,54 @@ to be read could otherwise be granted to the geometry stage at once.
 At the fence the partial render starts one tile ahead of the table scan. The
 steps are as follows.
 
-1. The list writer lists its resident lines (section 3.4), and the sequencer
-   takes the first tile whose first sequence number is below N.
-2. When no resident tile is eligible, the sequencer takes the last eligible
-   evicted tile of the list writer. When that register is empty too, no tile
-   is started ahead, and the render begins with the scan.
-3. The sequencer splits the tile index into x and y, one quotient bit per
-   clock. At the render barrier (section 6.8), the partial render then
-   starts with the chosen tile, which is given a slot at once, and its load
-   action starts when its stored bit is known. On a later flush of the pass,
-   the stored-bitmap word of the chosen tile is read when the render starts
-   and never earlier, because the stored bits of the previous partial
-   render are only certain to be in memory at the barrier.
-4. The list writer writes the chosen tile's line back before every other
+1. When N is taken, the list writer lists its resident lines (section 3.4),
+   and the sequencer takes the first tile whose first sequence number is
+   below N. In the same clock it takes the last eligible evicted tile of the
+   list writer as the standby tile. The pipeline is empty from then on, so
+   that register no longer changes.
+2. The tile index of the standby tile is split into x and y while the lookup
+   runs, and that of a resident tile as soon as the lookup finds it. The
+   split starts at the top bit of the y coordinate, because the index bits
+   above it hold less than the tile count of a row, and produces two quotient
+   bits per clock, so x and y are known 7 clocks after the split starts.
+3. When no resident tile is eligible, the standby tile is chosen. When there
+   is no standby tile either, no tile is started ahead, and the render begins
+   with the scan.
+4. On a later flush of the pass the sequencer reads the stored-bitmap word of
+   each candidate on its own, as soon as the candidate is known and the
+   previous render has completed, because only then have its stored-bit
+   writes their responses. The word of the standby tile is therefore read
+   while the lookup runs. The first flush of a pass reads no word, because no
+   tile of the pass has been stored.
+5. The partial render starts with the chosen tile once its x and y and its
+   stored bit are known and the previous render has completed. The tile is
+   given a slot at once and its load job follows. A tile whose stored bit is
+   set is reloaded, so it also waits until no render-target write of the
+   load and store unit awaits its response. A tile whose stored bit is clear
+   does not wait for those responses, because none of them covers its pixels
+   (the older passes are done, and the previous partial render did not store
+   it).
+6. The list writer writes the chosen tile's line back before every other
    line and after every eviction made before the tail flush (section 3.4),
    so an earlier eviction of the same tile never lands after it.
-5. The list reader reads the chosen tile's table entry and list once the
+7. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
-   them, have their responses (``first_ready``). A tile taken in step 2 has
-   no flush writes, and its list is read once every write queued before the
-   tail flush has its response. Because every list-writer write uses one ID,
-   one response count covers the earlier evictions and chunk writes of the
-   tile (finding M1-3).
-6. The scan of the other tiles starts after ``tail_flush_done``, and it skips
+   them, have their responses (``first_ready``). A standby tile has no flush
+   writes, and its list is read once every write queued before the tail
+   flush has its response. Because every list-writer write uses one ID, one
+   response count covers the earlier evictions and chunk writes of the tile
+   (finding M1-3).
+8. The scan of the other tiles starts after ``tail_flush_done``, and it skips
    the chosen tile (section 4.3).
 
 The render sends the list reader two scan commands. The first has
 ``first_valid`` set and names the chosen tile with its x and y, and the list
 reader reads only that entry. The second has ``skip_valid`` set and scans the
-table. The choice is held until the render barrier is reached or
-``tail_flush_done``, whichever comes first. When the barrier is not reached
-by ``tail_flush_done``, the tile's line has still been flushed first, and the
-render then starts with one plain scan.
+table. The choice is held until the tile starts or ``tail_flush_done``,
+whichever comes first, and ``tail_flush_done`` wins when both fall in one
+clock. A tile that has not started by ``tail_flush_done`` still had its line
+flushed first, and the render then starts with one plain scan at the render
+barrier, which visits the tile once.
 
 Every partial render writes every word of the stored bitmap, in increasing
 word order as the scan passes each word. The first partial render of a pass
@@ -256,13 +277,16 @@ cycles after the fence pulse.
 Step                                                   Start    End
 =====================================================  =======  =======
 pipeline emptied, N taken                              0        3
+standby tile split into x and y                        3        10
+bitmap word of the standby tile (a later flush)        4        210
 resident lookup shows the oldest line                  3        6
 resident lookup with no eligible line                  3        7
 resident lookup, oldest line evicted (walk)            3        up to 12,738
-tile index split into x and y                          7        30
-first tile granted a slot, first clear write issued    30       40
-bitmap word of the first tile (a later flush)          31       235
-first reload read issued (stored bit set)              235      250
+resident tile split into x and y                       6        13
+first tile granted a slot, first clear write issued    13       23
+bitmap word of a resident tile (a later flush)         7        211
+first reload read issued (stored bit set)              211      224
+standby tile granted a slot, first clear write issued  10       25
 first tile's table entry and partial beat, 3 beats     8        11
 their write responses                                  11       211
 first tile's table entry read                          212      412
@@ -274,27 +298,56 @@ rest of the tail, 3T beats                             11       11 + 3T
 =====================================================  =======  =======
 
 The measured figures are given in the table below, in cycles after the
-fence pulse. They were measured by ``make rates`` in the Base build, which
-runs each scene with the flush monitor bound into the core. The first access
-is the first clear write or reload read of the first partial-render tile.
+fence pulse. They were measured by ``make rates``, which runs each scene with
+the flush monitor bound into the core, in both builds. The first access is
+the first clear write or reload read of the first partial-render tile, and a
+range covers the flushes listed. The path is the lookup's answer: a resident
+line, the standby tile, or no tile with entries below N.
 
-===================  =======  ==============  ===============  =======================
-Scene                Flushes  First access    First primitive  Note
-===================  =======  ==============  ===============  =======================
-flush_start          1        44              854              latency 200, clear
-flush_start          2 to 6   253             925              bitmap word read first
-overflow_heap_half   1        48              956
-overflow_heap_half   2        293             1,126            bitmap word read first
-flush_first_tile     1        48              2,058            latency 400
-flush_first_tile     2 to 6   656 to 964      1,969 to 2,155   back end busy at fence
-===================  =======  ==============  ===============  =======================
+==========================  =======  ========  ======  ============  ============
+Scene                       Flushes  Path      Load    Base          Wide
+==========================  =======  ========  ======  ============  ============
+flush_start                 1        resident  clear   29            29
+flush_start                 later    resident  both    228 to 230    230
+overflow_heap_half          1, 2     resident  both    33, 269       33, 269
+flush_start_bottom_row      1, 2, 4  resident  clear   93, 226, 221  93, 226, 220
+overflow_wide_triangle      1        standby   clear   281           281
+overflow_wide_triangle      3        resident  clear   224           240
+flush_start_standby_reload  4        standby   reload  274           275
+flush_first_tile            1        resident  clear   33            33
+==========================  =======  ========  ======  ============  ============
 
-In flushes 2 to 6 of flush_first_tile the write-out stage of the load and
-store unit has render-target writes awaiting their responses when the tile is
-chosen. The choice is held, and the tile starts ahead when these responses
-are back, which is still before ``tail_flush_done`` but beyond the 300
-cycles. Why those responses are outstanding so long after the previous
-partial render was not found.
+Every flush above found the back end idle at the fence. Flush 3 of
+flush_start_bottom_row, and flush 2 of overflow_wide_triangle and of
+flush_start_standby_reload, had no tile with entries below N, so no tile
+started. Flushes that found the back end busy are outside the target's
+condition and are listed in the table below, with the cycle at which the
+previous render completed and the cycle at which its last render-target
+write response returned.
+
+========================  =======  =====  ===============  ================  =============
+Scene                     Flushes  Build  Render complete  Write responses   First access
+========================  =======  =====  ===============  ================  =============
+flush_first_tile          2 to 6   Base   0 to 100         391 to 805        498 to 816
+flush_first_tile          2 to 6   Wide   0                315 to 495        506 to 621
+flush_start_drain         2 to 5   Base   69 to 557        347 to 909        358 to 920
+flush_start_drain         2 to 5   Wide   0 to 172         176 to 420        230 to 431
+flush_start               4, 5     Base   0                16, 35            230
+flush_start               3        Wide   0                34                230
+========================  =======  =====  ===============  ================  =============
+
+The first tiles of these flushes are reloads, so each waits for the last
+write response of the previous partial render and not only for its own
+stored data, because the load and store unit reports no per-tile
+acknowledgement. flush_first_tile runs its memory at a 400-cycle latency with
+up to 200 cycles added at random, and the model returns the write responses
+of one ID in order. Its response wait beyond each burst's own latency,
+counted by the memory model, is 50 cycles on average and 192 at most for the
+render-target stores, which is the ordering of one ID and not queueing in the
+fabric. The later fences of this scene come soon after the frees of the
+previous flush, which now start at the list reader's last read, so the last
+stores are still in flight at the fence.
+
 The lookup with no eligible line ends by cycle 7 while the oldest line is
 resident, which it always is in a pass within the tail store (section 3.4).
 In a pass above the store whose oldest line has been evicted, the lookup
@@ -339,6 +392,9 @@ context does the following:
 
 The other context continues. A HEAP-class error aborts every context that
 holds a pass, including a BOUND pass, and stops allocation and freeing. The
+heap-too-small error is the exception: it is reported in the HEAP class but
+aborts only its own pass, which frees its pages as any aborted pass does,
+because the heap is sound and is not rebuilt. The
 manager rebuilds the free stack from the configured page count once every
 aborted context has its marker and no transfer outstanding, and that returns
 every page. A rebuild before the markers lets the geometry stage write vertex
@@ -357,8 +413,11 @@ State at the error                 Outcome
 IDLE                               no pass is taken until the rebuild has
                                    completed
 CLEAR, BOUND, BIN, ENDING,         input is dropped up to the marker and list
-WAIT_OLDER, FENCE                  writes already issued complete, then
+WAIT_OLDER                         writes already issued complete, then
                                    REBUILD
+FENCE                              as for BIN once the lookup of section 5.5
+                                   has ended, and a render started with the
+                                   tile ahead is ended first (below)
 PARTIAL, QUEUED, FINAL             the render is abandoned after the stores
                                    already issued, input is dropped up to the
                                    marker, then REBUILD
@@ -369,6 +428,19 @@ DONE                               every page is already back, and the pass
                                    is reported in order without waiting for
                                    the rebuild
 =================================  ==========================================
+
+An abort of any error class in FENCE drops a choice that has not started,
+in the clock the abort is known. A render started with the tile ahead in
+FENCE is ended as follows. When its
+first scan command has not been sent, the command is withdrawn, and the
+tile's slot is freed after its load job with no hand-off to the list reader.
+When the command has been sent, the tile passes through the back end with no
+load and no store, as the tiles of an aborted partial render do. The table
+scan is never sent, and the render counts its scan as ended in that clock.
+It then completes when every slot is free and every stored-bit write has its
+response, with no last tile from the list reader, so the slots, the list
+reader and the ordering buffer are empty before the context releases its
+pages.
 
 A free that the manager has taken is never completed after a HEAP-class
 error, because freeing stops. The rebuild returns the pages that the free had
@@ -634,10 +706,16 @@ in the clock of its write.
 5.11 Limits of this release
 ===========================
 
-The RTL of this release differs from this chapter in the points listed
-below.
+The measured limits of this release are listed below.
 
-- ``low_mark_off`` is cleared only when a triangle at or above the binning
-  context's last N commits, and not when the context leaves BIN.
-- PARTIAL ends when the last tile of the partial render has been stored, later
-  than section 5.4 requires, so the frees and the replay start later.
+- A standby tile is used only when the lookup has ended with no eligible
+  resident line. With the 128-line tail cache the lookup ends by cycle 260,
+  and the standby tile's first access follows at about cycle 281 (``make
+  rates``). A lookup that walks more lines delays it by two clocks a line.
+- On a later flush the first tile's stored bit is read when the previous
+  render has completed. When the fence finds that render still running, the
+  first tile starts one memory round trip after its completion, or after the
+  last render-target write response when the tile is reloaded. Because
+  PARTIAL ends at the list reader's last read, the next fence of a pass with
+  little heap often comes while the previous partial render is still
+  storing.

@@ -226,6 +226,7 @@ def scenes():
         "rate_shape_wide_8x8": shape_scene("rate_shape_wide_8x8", "8x8", 64, 64, 8, ["RGBA16F"] * 7,
                                            "RGBA16F"),
         "rate_one_quad": one_quad_scene("rate_one_quad", 128, 64),
+        "flush_start_short": flush_scene("flush_start_short", 320, 224, 300),
     }
 
 
