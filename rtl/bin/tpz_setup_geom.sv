@@ -58,17 +58,17 @@ module tpz_setup_geom
   // Tile size as a shift of the 8-pixel minimum
   function automatic shift_t shift_x(tile_shape_e shape);
     unique case (shape)
-      TILE_32X32, TILE_32X16: return 2'd2;
-      TILE_16X16, TILE_16X8:  return 2'd1;
-      default:                return 2'd0;
+      TILE_32X32, TILE_32X16: shift_x = 2'd2;
+      TILE_16X16, TILE_16X8:  shift_x = 2'd1;
+      default:                shift_x = 2'd0;
     endcase
   endfunction
 
   function automatic shift_t shift_y(tile_shape_e shape);
     unique case (shape)
-      TILE_32X32:             return 2'd2;
-      TILE_32X16, TILE_16X16: return 2'd1;
-      default:                return 2'd0;
+      TILE_32X32:             shift_y = 2'd2;
+      TILE_32X16, TILE_16X16: shift_y = 2'd1;
+      default:                shift_y = 2'd0;
     endcase
   endfunction
 
@@ -184,20 +184,22 @@ module tpz_setup_geom
   // ===========================================================================
   function automatic coord_t pick_min(coord_t [2:0] v, logic [2:0] less);
     if (less[0] && less[1]) begin
-      return v[0];
+      pick_min = v[0];
     end else if (!less[0] && less[2]) begin
-      return v[1];
+      pick_min = v[1];
+    end else begin
+      pick_min = v[2];
     end
-    return v[2];
   endfunction
 
   function automatic coord_t pick_max(coord_t [2:0] v, logic [2:0] less);
     if (!less[0] && !less[1]) begin
-      return v[0];
+      pick_max = v[0];
     end else if (less[0] && !less[2]) begin
-      return v[1];
+      pick_max = v[1];
+    end else begin
+      pick_max = v[2];
     end
-    return v[2];
   endfunction
 
   logic         s3_valid_q;
@@ -300,11 +302,11 @@ module tpz_setup_geom
   function automatic logic [PIX_W-1:0] tile_floor(logic [PIX_W-1:0] pixel, shift_t shift);
     logic [PIX_W-1:0] mask;
     mask = ~((PIX_W'(8) << shift) - PIX_W'(1));
-    return pixel & mask;
+    tile_floor = pixel & mask;
   endfunction
 
   function automatic logic [TILE_COORD_W-1:0] tile_index(logic [PIX_W-1:0] pixel, shift_t shift);
-    return TILE_COORD_W'(pixel >> (3 + shift));
+    tile_index = TILE_COORD_W'(pixel >> (3 + shift));
   endfunction
 
   always_comb begin
@@ -463,15 +465,16 @@ module tpz_setup_geom
   offset_t [2:0] p2_min_y_q;
 
   function automatic m_t positive(step_t value);
-    return value[STEP_W-1] ? '0 : m_t'(value);
+    positive = value[STEP_W-1] ? '0 : m_t'(value);
   endfunction
 
   // Offset from a block's first tile to its smallest corner, per axis
   function automatic offset_t min_term(step_t value);
     if (value > 0) begin
-      return -offset_t'(value);
+      min_term = -offset_t'(value);
+    end else begin
+      min_term = offset_t'(value) <<< 2;
     end
-    return offset_t'(value) <<< 2;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

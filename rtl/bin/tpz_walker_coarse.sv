@@ -70,7 +70,7 @@ module tpz_walker_coarse
   assign take = prim_valid_i && prim_ready_o;
 
   function automatic walk_t block_step(logic signed [STEP_W-1:0] step);
-    return walk_t'(step) <<< 2;
+    block_step = walk_t'(step) <<< 2;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,7 +163,7 @@ module tpz_walker_coarse
     result.min_hi   = value.hi + min_off[WALK_W-1:WALK_LO_W] + WALK_HI_W'(value.cy);
     result.first_hi = value.hi + WALK_HI_W'(value.cy);
     result.first_lo = value.lo;
-    return result;
+    corner_terms    = result;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,7 +194,7 @@ module tpz_walker_coarse
   // Block test, second half
   // ===========================================================================
   function automatic logic non_negative(logic signed [WALK_HI_W-1:0] hi, logic carry);
-    return !hi[WALK_HI_W-1] || (carry && hi == '1);
+    non_negative = !hi[WALK_HI_W-1] || (carry && hi == '1);
   endfunction
 
   localparam int unsigned HI_LIMIT = FINE_LIMIT - WALK_LO_W;
@@ -202,11 +202,12 @@ module tpz_walker_coarse
   function automatic logic signed [FINE_W-1:0] fine_start(logic signed [WALK_HI_W-1:0] hi,
                                                           logic [WALK_LO_W-1:0] lo);
     if (hi >= $signed(WALK_HI_W'(1) << HI_LIMIT)) begin
-      return FINE_W'(1) << FINE_LIMIT;
+      fine_start = FINE_W'(1) << FINE_LIMIT;
     end else if (hi < -$signed(WALK_HI_W'(1) << HI_LIMIT)) begin
-      return -(FINE_W'(1) << FINE_LIMIT);
+      fine_start = -(FINE_W'(1) << FINE_LIMIT);
+    end else begin
+      fine_start = {hi[FINE_W-WALK_LO_W-1:0], lo};
     end
-    return {hi[FINE_W-WALK_LO_W-1:0], lo};
   endfunction
 
   logic [2:0] edge_pass;

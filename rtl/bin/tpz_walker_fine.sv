@@ -34,7 +34,7 @@ module tpz_walker_fine
         mask[r*BLOCK_TILES+c] = (r <= int'(rows_m1)) && (c <= int'(cols_m1));
       end
     end
-    return mask;
+    range_mask = mask;
   endfunction
 
   // ===========================================================================

@@ -67,10 +67,10 @@ package tpz_walker_pkg;
 
   function automatic split_t split_load(logic signed [WALK_W-1:0] value);
     split_t result;
-    result.hi = value[WALK_W-1:WALK_LO_W];
-    result.lo = value[WALK_LO_W-1:0];
-    result.cy = 1'b0;
-    return result;
+    result.hi  = value[WALK_W-1:WALK_LO_W];
+    result.lo  = value[WALK_LO_W-1:0];
+    result.cy  = 1'b0;
+    split_load = result;
   endfunction
 
   function automatic split_t split_add(split_t value, logic signed [WALK_W-1:0] step);
@@ -80,7 +80,7 @@ package tpz_walker_pkg;
     result.lo = low[WALK_LO_W-1:0];
     result.cy = low[WALK_LO_W];
     result.hi = value.hi + step[WALK_W-1:WALK_LO_W] + WALK_HI_W'(value.cy);
-    return result;
+    split_add = result;
   endfunction
 
 endpackage

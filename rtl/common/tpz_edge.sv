@@ -95,15 +95,15 @@ module tpz_edge
     partial_t result;
     logic signed [HIGH_W-1:0] left_high, right_high;
     logic signed [LOW_W:0] left_low, right_low;
-    left_high    = left[DIFF_W-1:LOW_W];
-    right_high   = right[DIFF_W-1:LOW_W];
-    left_low     = {1'b0, left[LOW_W-1:0]};
-    right_low    = {1'b0, right[LOW_W-1:0]};
-    result.high  = left_high * right_high;
-    result.mid_a = left_high * right_low;
-    result.mid_b = left_low * right_high;
-    result.low   = left[LOW_W-1:0] * right[LOW_W-1:0];
-    return result;
+    left_high        = left[DIFF_W-1:LOW_W];
+    right_high       = right[DIFF_W-1:LOW_W];
+    left_low         = {1'b0, left[LOW_W-1:0]};
+    right_low        = {1'b0, right[LOW_W-1:0]};
+    result.high      = left_high * right_high;
+    result.mid_a     = left_high * right_low;
+    result.mid_b     = left_low * right_high;
+    result.low       = left[LOW_W-1:0] * right[LOW_W-1:0];
+    partial_products = result;
   endfunction
 
   partial_t [NUM_CROSS-1:0] s2_pos_q, s2_neg_q;

@@ -40,7 +40,7 @@ module tpz_fifo #(
 
   // Pointers
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
-    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+    next_ptr = (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   always_comb begin

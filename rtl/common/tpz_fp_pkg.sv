@@ -29,16 +29,16 @@ package tpz_fp_pkg;
   // Operand classes after subnormal flush
   // ---------------------------------------------------------------------------
   function automatic logic fp_is_nan(logic [30:0] magnitude);
-    return (magnitude[30:23] == FP_EXP_MAX) && (magnitude[22:0] != '0);
+    fp_is_nan = (magnitude[30:23] == FP_EXP_MAX) && (magnitude[22:0] != '0);
   endfunction
 
   function automatic logic fp_is_inf(logic [30:0] magnitude);
-    return (magnitude[30:23] == FP_EXP_MAX) && (magnitude[22:0] == '0);
+    fp_is_inf = (magnitude[30:23] == FP_EXP_MAX) && (magnitude[22:0] == '0);
   endfunction
 
   // Subnormal inputs count as zero of the same sign
   function automatic logic fp_is_zero(logic [7:0] exponent);
-    return exponent == '0;
+    fp_is_zero = exponent == '0;
   endfunction
 
   // Leading zeros of a 32-bit word, 32 for zero
@@ -50,7 +50,7 @@ package tpz_fp_pkg;
         count = 6'(31 - i);
       end
     end
-    return count;
+    fp_lzc32 = count;
   endfunction
 
 endpackage

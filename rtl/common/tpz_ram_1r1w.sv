@@ -33,25 +33,25 @@ module tpz_ram_1r1w #(
   // Shapes in order: fakeregfile 128x64, 64x64 and 32x46
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
+      0:       shape_depth = 128;
+      1:       shape_depth = 64;
+      default: shape_depth = 32;
     endcase
   endfunction
 
   function automatic int unsigned shape_width(int unsigned shape);
     case (shape)
-      0, 1:    return 64;
-      default: return 46;
+      0, 1:    shape_width = 64;
+      default: shape_width = 46;
     endcase
   endfunction
 
   // Liberty cell area in thousandths of a square micron
   function automatic longint unsigned shape_area(int unsigned shape);
     case (shape)
-      0:       return 275188;
-      1:       return 229324;
-      default: return 82413;
+      0:       shape_area = 275188;
+      1:       shape_area = 229324;
+      default: shape_area = 82413;
     endcase
   endfunction
 
@@ -68,7 +68,7 @@ module tpz_ram_1r1w #(
         best      = shape;
       end
     end
-    return best;
+    pick_shape = best;
   endfunction
 
   if (MACROS && WIDTH * DEPTH > FLOP_MAX_BITS) begin : g_macro

@@ -32,38 +32,38 @@ module tpz_ram_1rw #(
   // 128x64, 64x21, 64x25 and 64x28
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
-      0, 2, 3: return 256;
-      4:       return 2048;
-      5:       return 128;
-      default: return 64;
+      0, 2, 3: shape_depth = 256;
+      4:       shape_depth = 2048;
+      5:       shape_depth = 128;
+      default: shape_depth = 64;
     endcase
   endfunction
 
   function automatic int unsigned shape_width(int unsigned shape);
     case (shape)
-      0, 1:    return 256;
-      2:       return 32;
-      3:       return 34;
-      4:       return 39;
-      5:       return 64;
-      6:       return 21;
-      7:       return 25;
-      default: return 28;
+      0, 1:    shape_width = 256;
+      2:       shape_width = 32;
+      3:       shape_width = 34;
+      4:       shape_width = 39;
+      5:       shape_width = 64;
+      6:       shape_width = 21;
+      7:       shape_width = 25;
+      default: shape_width = 28;
     endcase
   endfunction
 
   // Liberty cell area in thousandths of a square micron
   function automatic longint unsigned shape_area(int unsigned shape);
     case (shape)
-      0:       return 2751883;
-      1:       return 1517411;
-      2:       return 343985;
-      3:       return 365484;
-      4:       return 3353857;
-      5:       return 343985;
-      6:       return 56435;
-      7:       return 67185;
-      default: return 75247;
+      0:       shape_area = 2751883;
+      1:       shape_area = 1517411;
+      2:       shape_area = 343985;
+      3:       shape_area = 365484;
+      4:       shape_area = 3353857;
+      5:       shape_area = 343985;
+      6:       shape_area = 56435;
+      7:       shape_area = 67185;
+      default: shape_area = 75247;
     endcase
   endfunction
 
@@ -80,7 +80,7 @@ module tpz_ram_1rw #(
         best      = shape;
       end
     end
-    return best;
+    pick_shape = best;
   endfunction
 
   if (MACROS && WIDTH * DEPTH > FLOP_MAX_BITS) begin : g_macro

@@ -82,12 +82,12 @@ module tpz_axi_fabric
   // Response routing by the class field of the ID
   function automatic logic [IDX_W-1:0] class_client(logic [AXI_CLASS_W-1:0] cls);
     unique case (axi_class_e'(cls))
-      CLS_LIST_WRITE: return IDX_W'(C_LW);
-      CLS_HEAP:       return IDX_W'(C_HEAP);
-      CLS_LIST_READ:  return IDX_W'(C_LR);
-      CLS_VERTEX:     return IDX_W'(C_VTX);
-      CLS_BITMAP:     return IDX_W'(C_BM);
-      default:        return IDX_W'(C_RT);
+      CLS_LIST_WRITE: class_client = IDX_W'(C_LW);
+      CLS_HEAP:       class_client = IDX_W'(C_HEAP);
+      CLS_LIST_READ:  class_client = IDX_W'(C_LR);
+      CLS_VERTEX:     class_client = IDX_W'(C_VTX);
+      CLS_BITMAP:     class_client = IDX_W'(C_BM);
+      default:        class_client = IDX_W'(C_RT);
     endcase
   endfunction
 

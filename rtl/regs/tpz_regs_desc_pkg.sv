@@ -60,7 +60,7 @@ package tpz_regs_desc_pkg;
         end
       end
     endcase
-    return word;
+    desc_read = word;
   endfunction
 
   // Mapped staging offsets
@@ -72,14 +72,15 @@ package tpz_regs_desc_pkg;
       DESC_BLEND_CONST + 12'h8, DESC_BLEND_CONST + 12'hC, DESC_DS_BASE_LO,
       DESC_DS_BASE_HI, DESC_DS_PITCH, DESC_DS_FORMAT, DESC_DS_CLEAR, DESC_DS_CONTROL,
       DESC_STENCIL_FRONT, DESC_STENCIL_FRONT_MASK, DESC_STENCIL_BACK,
-      DESC_STENCIL_BACK_MASK: return 1'b1;
+      DESC_STENCIL_BACK_MASK: desc_hit = 1'b1;
       default: begin
         if (addr >= DESC_RT_BASE &&
             addr < DESC_RT_BASE + APB_ADDR_W'(MAX_TARGETS) * DESC_RT_STRIDE) begin
           rt_offset = (addr - DESC_RT_BASE) & (DESC_RT_STRIDE - 1'b1);
-          return rt_offset <= RT_RESOLVE_PITCH && rt_offset[1:0] == 2'b00;
+          desc_hit = rt_offset <= RT_RESOLVE_PITCH && rt_offset[1:0] == 2'b00;
+        end else begin
+          desc_hit = 1'b0;
         end
-        return 1'b0;
       end
     endcase
   endfunction
@@ -174,15 +175,15 @@ package tpz_regs_desc_pkg;
         end
       end
     endcase
-    return n;
+    desc_write = n;
   endfunction
 
   function automatic logic [31:0] face_ops(stencil_face_t f);
-    return {17'd0, f.zpass_op, 1'b0, f.zfail_op, 1'b0, f.fail_op, 1'b0, f.func};
+    face_ops = {17'd0, f.zpass_op, 1'b0, f.zfail_op, 1'b0, f.fail_op, 1'b0, f.func};
   endfunction
 
   function automatic logic [31:0] face_masks(stencil_face_t f);
-    return {8'd0, f.write_mask, f.read_mask, f.ref_value};
+    face_masks = {8'd0, f.write_mask, f.read_mask, f.ref_value};
   endfunction
 
   function automatic stencil_face_t set_face_ops(stencil_face_t f, logic [31:0] word);
@@ -192,7 +193,7 @@ package tpz_regs_desc_pkg;
     n.fail_op  = stencil_op_e'(word[6:4]);
     n.zfail_op = stencil_op_e'(word[10:8]);
     n.zpass_op = stencil_op_e'(word[14:12]);
-    return n;
+    set_face_ops = n;
   endfunction
 
   function automatic stencil_face_t set_face_masks(stencil_face_t f, logic [31:0] word);
@@ -201,7 +202,7 @@ package tpz_regs_desc_pkg;
     n.ref_value  = word[7:0];
     n.read_mask  = word[15:8];
     n.write_mask = word[23:16];
-    return n;
+    set_face_masks = n;
   endfunction
 
   // Submission checks
@@ -222,7 +223,7 @@ package tpz_regs_desc_pkg;
              (d.rt[t].load <= LOAD_DONTCARE) && (d.rt[t].store <= STORE_DONTCARE);
       end
     end
-    return ok;
+    desc_valid = ok;
   endfunction
 
 endpackage

@@ -40,12 +40,12 @@ module tpz_blend_lane
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic logic [31:0] flush(logic [31:0] value);
-    return fp_is_zero(value[30:23]) ? {value[31], 31'h0} : value;
+    flush = fp_is_zero(value[30:23]) ? {value[31], 31'h0} : value;
   endfunction
 
   // Numeric order with -0 below +0
   function automatic logic [31:0] order_key(logic [31:0] value);
-    return value[31] ? ~value : {1'b1, value[30:0]};
+    order_key = value[31] ? ~value : {1'b1, value[30:0]};
   endfunction
 
   function automatic logic [31:0] min_max(logic [31:0] a, logic [31:0] b, logic take_max);
@@ -53,12 +53,13 @@ module tpz_blend_lane
     logic [31:0] fb;
     logic        a_below;
     if (fp_is_nan(a[30:0]) || fp_is_nan(b[30:0])) begin
-      return FP_QNAN;
+      min_max = FP_QNAN;
+    end else begin
+      fa      = flush(a);
+      fb      = flush(b);
+      a_below = order_key(fa) < order_key(fb);
+      min_max = (a_below ^ take_max) ? fa : fb;
     end
-    fa      = flush(a);
-    fb      = flush(b);
-    a_below = order_key(fa) < order_key(fb);
-    return (a_below ^ take_max) ? fa : fb;
   endfunction
 
   // Operand that a factor reads, before any 1 - x
@@ -66,21 +67,21 @@ module tpz_blend_lane
                                                  logic [3:0][31:0] src, logic [3:0][31:0] dst,
                                                  logic [3:0][31:0] konst);
     unique case (factor)
-      BF_SRC_COLOR, BF_ONE_MINUS_SRC_COLOR:     return src[channel];
-      BF_DST_COLOR, BF_ONE_MINUS_DST_COLOR:     return dst[channel];
-      BF_SRC_ALPHA, BF_ONE_MINUS_SRC_ALPHA:     return src[3];
-      BF_DST_ALPHA, BF_ONE_MINUS_DST_ALPHA:     return dst[3];
-      BF_SRC_ALPHA_SATURATE:                    return dst[3];
-      BF_CONST_COLOR, BF_ONE_MINUS_CONST_COLOR: return konst[channel];
-      BF_CONST_ALPHA, BF_ONE_MINUS_CONST_ALPHA: return konst[3];
-      default:                                  return 32'h0;
+      BF_SRC_COLOR, BF_ONE_MINUS_SRC_COLOR:     factor_operand = src[channel];
+      BF_DST_COLOR, BF_ONE_MINUS_DST_COLOR:     factor_operand = dst[channel];
+      BF_SRC_ALPHA, BF_ONE_MINUS_SRC_ALPHA:     factor_operand = src[3];
+      BF_DST_ALPHA, BF_ONE_MINUS_DST_ALPHA:     factor_operand = dst[3];
+      BF_SRC_ALPHA_SATURATE:                    factor_operand = dst[3];
+      BF_CONST_COLOR, BF_ONE_MINUS_CONST_COLOR: factor_operand = konst[channel];
+      BF_CONST_ALPHA, BF_ONE_MINUS_CONST_ALPHA: factor_operand = konst[3];
+      default:                                  factor_operand = 32'h0;
     endcase
   endfunction
 
   function automatic logic is_one_minus(blend_factor_e factor);
-    return factor inside {BF_ONE_MINUS_SRC_COLOR, BF_ONE_MINUS_DST_COLOR,
-                          BF_ONE_MINUS_SRC_ALPHA, BF_ONE_MINUS_DST_ALPHA,
-                          BF_ONE_MINUS_CONST_COLOR, BF_ONE_MINUS_CONST_ALPHA};
+    is_one_minus = factor inside {BF_ONE_MINUS_SRC_COLOR, BF_ONE_MINUS_DST_COLOR,
+                                  BF_ONE_MINUS_SRC_ALPHA, BF_ONE_MINUS_DST_ALPHA,
+                                  BF_ONE_MINUS_CONST_COLOR, BF_ONE_MINUS_CONST_ALPHA};
   endfunction
 
   // Factor code 15 is reserved and reads as zero
@@ -88,20 +89,20 @@ module tpz_blend_lane
                                                logic [31:0] operand, logic [31:0] complement,
                                                logic [31:0] src_alpha);
     unique case (factor)
-      BF_ZERO: return 32'h0;
-      BF_ONE:  return FP_ONE;
+      BF_ZERO: factor_value = 32'h0;
+      BF_ONE:  factor_value = FP_ONE;
       BF_SRC_ALPHA_SATURATE: begin
-        return (channel == 3) ? FP_ONE : min_max(src_alpha, complement, 1'b0);
+        factor_value = (channel == 3) ? FP_ONE : min_max(src_alpha, complement, 1'b0);
       end
       default: begin
         if (is_one_minus(factor)) begin
-          return complement;
+          factor_value = complement;
+        end else if (factor inside {BF_SRC_COLOR, BF_DST_COLOR, BF_SRC_ALPHA, BF_DST_ALPHA,
+                                    BF_CONST_COLOR, BF_CONST_ALPHA}) begin
+          factor_value = operand;
+        end else begin
+          factor_value = 32'h0;
         end
-        if (factor inside {BF_SRC_COLOR, BF_DST_COLOR, BF_SRC_ALPHA, BF_DST_ALPHA,
-                           BF_CONST_COLOR, BF_CONST_ALPHA}) begin
-          return operand;
-        end
-        return 32'h0;
       end
     endcase
   endfunction

@@ -70,7 +70,7 @@ package tpz_blend_pkg;
         bits = '0;
       end
     endcase
-    return bits;
+    channel_bits = bits;
   endfunction
 
 endpackage

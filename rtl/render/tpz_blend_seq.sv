@@ -60,11 +60,11 @@ module tpz_blend_seq
   logic     [MAX_SAMPLES_LOG:0] last_sample;
 
   function automatic logic [QUAD_POS_W-1:0] group_of(logic [QUAD_POS_W-1:0] pos);
-    return QUAD_POS_W'(int'(pos) / QUADS_PER_CLK);
+    group_of = QUAD_POS_W'(int'(pos) / QUADS_PER_CLK);
   endfunction
 
   function automatic int half_of(logic [QUAD_POS_W-1:0] pos);
-    return int'(pos) % HALVES;
+    half_of = int'(pos) % HALVES;
   endfunction
 
   always_comb begin

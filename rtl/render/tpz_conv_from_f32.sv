@@ -28,9 +28,10 @@ module tpz_conv_from_f32
   // Code width of each channel
   function automatic int unsigned code_bits(color_fmt_e fmt, int channel);
     if (fmt == FMT_RGB10A2) begin
-      return (channel == 3) ? 2 : 10;
+      code_bits = (channel == 3) ? 2 : 10;
+    end else begin
+      code_bits = 8;
     end
-    return 8;
   endfunction
 
   // ---------------------------------------------------------------------------

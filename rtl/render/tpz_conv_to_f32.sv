@@ -27,24 +27,26 @@ module tpz_conv_to_f32
     logic [7:0] exponent;
 
     if ((code & 10'((1 << bits) - 1)) == '0) begin
-      return 32'h0;
-    end
-    for (int i = 0; i < 64; i++) begin
-      pattern[63-i] = code[bits-1-(i%bits)];
-    end
-    lead = 0;
-    for (int i = 0; i < bits; i++) begin
-      if (code[i]) begin
-        lead = bits - 1 - i;
+      unorm_to_f32 = 32'h0;
+    end else begin
+      for (int i = 0; i < 64; i++) begin
+        pattern[63-i] = code[bits-1-(i%bits)];
+      end
+      lead = 0;
+      for (int i = 0; i < bits; i++) begin
+        if (code[i]) begin
+          lead = bits - 1 - i;
+        end
+      end
+      window   = pattern[(63-lead)-:25];
+      rounded  = {1'b0, window[24:1]} + 25'(window[0]);
+      exponent = 8'(126 - lead);
+      if (rounded[24]) begin
+        unorm_to_f32 = {1'b0, exponent + 8'd1, 23'h0};
+      end else begin
+        unorm_to_f32 = {1'b0, exponent, rounded[22:0]};
       end
     end
-    window   = pattern[(63-lead)-:25];
-    rounded  = {1'b0, window[24:1]} + 25'(window[0]);
-    exponent = 8'(126 - lead);
-    if (rounded[24]) begin
-      return {1'b0, exponent + 8'd1, 23'h0};
-    end
-    return {1'b0, exponent, rounded[22:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -53,22 +55,22 @@ module tpz_conv_to_f32
   // ---------------------------------------------------------------------------
   function automatic logic [31:0] half_to_f32(logic [15:0] half);
     if (half[14:10] == 5'h00) begin
-      return {half[15], 31'h0};
+      half_to_f32 = {half[15], 31'h0};
+    end else if (half[14:10] == 5'h1f) begin
+      half_to_f32 = (half[9:0] == '0) ? {half[15], FP_EXP_MAX, 23'h0} : FP_QNAN;
+    end else begin
+      half_to_f32 = {half[15], 8'(half[14:10]) + 8'd112, half[9:0], 13'h0};
     end
-    if (half[14:10] == 5'h1f) begin
-      return (half[9:0] == '0) ? {half[15], FP_EXP_MAX, 23'h0} : FP_QNAN;
-    end
-    return {half[15], 8'(half[14:10]) + 8'd112, half[9:0], 13'h0};
   endfunction
 
   function automatic logic [31:0] f32_read(logic [31:0] value);
     if (fp_is_nan(value[30:0])) begin
-      return FP_QNAN;
+      f32_read = FP_QNAN;
+    end else if (fp_is_zero(value[30:23])) begin
+      f32_read = {value[31], 31'h0};
+    end else begin
+      f32_read = value;
     end
-    if (fp_is_zero(value[30:23])) begin
-      return {value[31], 31'h0};
-    end
-    return value;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -156,7 +156,7 @@ package tpz_ldst_pkg;
                                                                : PX_W'(right);
     geom.h_px = (bottom >= ((FRAME_W + 1)'(1) << geom.h_log2)) ? (PX_W'(1) << geom.h_log2)
                                                                 : PX_W'(bottom);
-    return geom;
+    tile_geom = geom;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -188,7 +188,7 @@ package tpz_ldst_pkg;
       fmt.bw_log2 = 2'd2;
       fmt.first_slice = fmt.first_slice + SLICE_IDX_W'(part.att_base[att[TGT_IDX_W-1:0]]);
     end
-    return fmt;
+    att_format = fmt;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -196,17 +196,17 @@ package tpz_ldst_pkg;
   // ---------------------------------------------------------------------------
   function automatic region_t depth_region(ds_fmt_e fmt);
     unique case (fmt)
-      DS_D16, DS_D32F: return 2'b11;
-      DS_D24S8:        return 2'b01;
-      default:         return 2'b00;
+      DS_D16, DS_D32F: depth_region = 2'b11;
+      DS_D24S8:        depth_region = 2'b01;
+      default:         depth_region = 2'b00;
     endcase
   endfunction
 
   function automatic region_t stencil_region(ds_fmt_e fmt);
     unique case (fmt)
-      DS_S8:    return 2'b11;
-      DS_D24S8: return 2'b10;
-      default:  return 2'b00;
+      DS_S8:    stencil_region = 2'b11;
+      DS_D24S8: stencil_region = 2'b10;
+      default:  stencil_region = 2'b00;
     endcase
   endfunction
 
@@ -231,7 +231,7 @@ package tpz_ldst_pkg;
       if (act == LOAD_CLEAR) clear = 2'b11;
       if (act == LOAD_LOAD) load = 2'b11;
     end
-    return {clear, load};
+    load_regions = {clear, load};
   endfunction
 
   // Byte strobes of one stored word, or zero for no store. Depth and
@@ -251,13 +251,13 @@ package tpz_ldst_pkg;
       if (partial || desc.rt[att[TGT_IDX_W-1:0]].store != STORE_DONTCARE) strobe = 4'hf;
       resolve = !partial && (desc.rt[att[TGT_IDX_W-1:0]].store == STORE_RESOLVE);
     end
-    return {resolve, strobe};
+    store_plan = {resolve, strobe};
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [31:0] region_mask(region_t region);
-    return {{8{region[1]}}, {24{region[0]}}};
+    region_mask = {{8{region[1]}}, {24{region[0]}}};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -265,15 +265,15 @@ package tpz_ldst_pkg;
   // ---------------------------------------------------------------------------
   // Lane l holds pixel (col, row) of its group, quads left to right
   function automatic int unsigned lane_row(int unsigned lane);
-    return (lane >> 1) & 1;
+    lane_row = (lane >> 1) & 1;
   endfunction
 
   function automatic int unsigned lane_col(int unsigned lane);
-    return ((lane >> 2) << 1) | (lane & 1);
+    lane_col = ((lane >> 2) << 1) | (lane & 1);
   endfunction
 
   function automatic int unsigned col_lane(int unsigned row, int unsigned col);
-    return ((col >> 1) << 2) | (row << 1) | (col & 1);
+    col_lane = ((col >> 1) << 2) | (row << 1) | (col & 1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -285,31 +285,31 @@ package tpz_ldst_pkg;
   // Tile row i, lane l maps to beat slot and word by beat_slot / beat_word,
   // and beat slot j, word w back to tile row and lane by tb_row / tb_lane.
   function automatic int unsigned fwd_u(int unsigned i, int unsigned lane, int unsigned se);
-    return ((GROUP_W * (i >> se) + lane_col(lane)) << se) | (i & ((1 << se) - 1));
+    fwd_u = ((GROUP_W * (i >> se) + lane_col(lane)) << se) | (i & ((1 << se) - 1));
   endfunction
 
   function automatic int unsigned beat_slot(int unsigned i, int unsigned lane, int unsigned se);
     int unsigned col;
     col = (se < L_LOG2) ? (fwd_u(i, lane, se) >> L_LOG2) : lane_col(lane);
-    return lane_row(lane) * GROUP_W + col;
+    beat_slot = lane_row(lane) * GROUP_W + col;
   endfunction
 
   function automatic int unsigned beat_word(int unsigned i, int unsigned lane, int unsigned se);
-    return (se < L_LOG2) ? (fwd_u(i, lane, se) & (LANES - 1)) : i;
+    beat_word = (se < L_LOG2) ? (fwd_u(i, lane, se) & (LANES - 1)) : i;
   endfunction
 
   function automatic int unsigned tb_row(int unsigned j, int unsigned word, int unsigned se);
     int unsigned u;
     u = (j % GROUP_W) * LANES + word;
-    return (se < L_LOG2) ? (((u >> (GW_LOG2 + se)) << se) | (u & ((1 << se) - 1))) : word;
+    tb_row = (se < L_LOG2) ? (((u >> (GW_LOG2 + se)) << se) | (u & ((1 << se) - 1))) : word;
   endfunction
 
   function automatic int unsigned tb_lane(int unsigned j, int unsigned word, int unsigned se);
     int unsigned u;
     int unsigned col;
-    u   = (j % GROUP_W) * LANES + word;
+    u = (j % GROUP_W) * LANES + word;
     col = (se < L_LOG2) ? ((u >> se) & (GROUP_W - 1)) : (j % GROUP_W);
-    return col_lane(j / GROUP_W, col);
+    tb_lane = col_lane(j / GROUP_W, col);
   endfunction
 
   // Beat of a block inside its pixel row, in logical beats
@@ -317,11 +317,12 @@ package tpz_ldst_pkg;
                                                  logic [L_LOG2-1:0] col);
     logic [2:0] extra;
     if (se < SE_W'(L_LOG2)) begin
-      return (block << GW_LOG2) + NL_W'(col);
+      block_beat = (block << GW_LOG2) + NL_W'(col);
+    end else begin
+      extra = 3'(se - SE_W'(L_LOG2));
+      block_beat = ((((block >> extra) << GW_LOG2) + NL_W'(col)) << extra)
+           | (block & ((NL_W'(1) << extra) - 1'b1));
     end
-    extra = 3'(se - SE_W'(L_LOG2));
-    return ((((block >> extra) << GW_LOG2) + NL_W'(col)) << extra)
-         | (block & ((NL_W'(1) << extra) - 1'b1));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -341,11 +342,11 @@ package tpz_ldst_pkg;
     burst.len_a   = 8'(((SEG_W + 1)'(addr[BEAT_LOG2-1:0]) + (SEG_W + 1)'(burst.bytes_a)
                        + (SEG_W + 1)'(BEAT_BYTES - 1)) >> BEAT_LOG2) - 8'd1;
     burst.len_b = 8'(((SEG_W + 1)'(bytes_b) + (SEG_W + 1)'(BEAT_BYTES - 1)) >> BEAT_LOG2) - 8'd1;
-    return burst;
+    row_bursts = burst;
   endfunction
 
   function automatic logic [ADDR_W-1:0] page_after(logic [ADDR_W-13:0] page);
-    return {page + 1'b1, 12'h0};
+    page_after = {page + 1'b1, 12'h0};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -354,9 +355,10 @@ package tpz_ldst_pkg;
   // Clamp before the scale multiply: NaN and values at or below zero give +0
   function automatic logic [31:0] depth_clamp(logic [31:0] z);
     if (z[31] || (z[30:23] == 8'hff && z[22:0] != '0)) begin
-      return 32'h0;
+      depth_clamp = 32'h0;
+    end else begin
+      depth_clamp = (z > 32'h3f80_0000) ? 32'h3f80_0000 : z;
     end
-    return (z > 32'h3f80_0000) ? 32'h3f80_0000 : z;
   endfunction
 
   // Round a binary32 below 2^24 to an integer, ties to even; negative
@@ -368,17 +370,17 @@ package tpz_ldst_pkg;
     logic        half;
     logic        sticky;
     if (value[31] || value[30:23] < 8'd102) begin
-      return '0;
+      rint24 = '0;
+    end else if (value[30:23] >= 8'd150) begin
+      rint24 = {1'b1, value[22:0]};
+    end else begin
+      shift  = 8'd150 - value[30:23];
+      wide   = {1'b1, value[22:0], 24'h0} >> shift;
+      whole  = wide[47:24];
+      half   = wide[23];
+      sticky = (wide[22:0] != '0);
+      rint24 = whole + 24'(half && (sticky || whole[0]));
     end
-    if (value[30:23] >= 8'd150) begin
-      return {1'b1, value[22:0]};
-    end
-    shift  = 8'd150 - value[30:23];
-    wide   = {1'b1, value[22:0], 24'h0} >> shift;
-    whole  = wide[47:24];
-    half   = wide[23];
-    sticky = (wide[22:0] != '0);
-    return whole + 24'(half && (sticky || whole[0]));
   endfunction
 
 endpackage

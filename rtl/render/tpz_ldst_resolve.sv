@@ -79,34 +79,34 @@ module tpz_ldst_resolve
     int unsigned lead;
     logic [22:0] rounded;
     if (code == '0) begin
-      return 32'h0;
-    end
-    if (code == 10'((1 << bits) - 1)) begin
-      return FP_ONE;
-    end
-    pattern = '0;
-    for (int k = 0; k < 40; k++) begin
-      pattern[39-k] = code[bits-1-(k%bits)];
-    end
-    lead = 0;
-    for (int k = bits - 1; k >= 0; k--) begin
-      if (code[k] && lead == 0) begin
-        lead = bits - k;
+      unorm_to_f32 = 32'h0;
+    end else if (code == 10'((1 << bits) - 1)) begin
+      unorm_to_f32 = FP_ONE;
+    end else begin
+      pattern = '0;
+      for (int k = 0; k < 40; k++) begin
+        pattern[39-k] = code[bits-1-(k%bits)];
       end
+      lead = 0;
+      for (int k = bits - 1; k >= 0; k--) begin
+        if (code[k] && lead == 0) begin
+          lead = bits - k;
+        end
+      end
+      window = 24'((pattern << lead) >> 16);
+      rounded = window[23:1] + 23'(window[0]);
+      unorm_to_f32 = {1'b0, 8'(127 - lead), rounded};
     end
-    window  = 24'((pattern << lead) >> 16);
-    rounded = window[23:1] + 23'(window[0]);
-    return {1'b0, 8'(127 - lead), rounded};
   endfunction
 
   function automatic logic [31:0] half_to_f32(logic [15:0] half);
     if (half[14:10] == '0) begin
-      return {half[15], 31'h0};
+      half_to_f32 = {half[15], 31'h0};
+    end else if (half[14:10] == 5'h1f) begin
+      half_to_f32 = (half[9:0] == '0) ? {half[15], 8'hff, 23'h0} : FP_QNAN;
+    end else begin
+      half_to_f32 = {half[15], 8'(32'(half[14:10]) + 112), half[9:0], 13'h0};
     end
-    if (half[14:10] == 5'h1f) begin
-      return (half[9:0] == '0) ? {half[15], 8'hff, 23'h0} : FP_QNAN;
-    end
-    return {half[15], 8'(32'(half[14:10]) + 112), half[9:0], 13'h0};
   endfunction
 
   function automatic logic [15:0] f32_to_half(logic [31:0] value);
@@ -114,31 +114,32 @@ module tpz_ldst_resolve
     logic        up;
     int          exponent;
     if (value[30:23] == '0) begin
-      return {value[31], 15'h0};
+      f32_to_half = {value[31], 15'h0};
+    end else if (value[30:23] == 8'hff) begin
+      f32_to_half = (value[22:0] == '0) ? {value[31], 15'h7c00} : 16'h7e00;
+    end else begin
+      up       = value[12] && ((value[11:0] != '0) || value[13]);
+      rounded  = {1'b0, 1'b1, value[22:13]} + 12'(up);
+      exponent = 32'(value[30:23]) - 127 + 32'(rounded[11]);
+      if (exponent >= 16) begin
+        f32_to_half = {value[31], 15'h7c00};
+      end else if (exponent < -14) begin
+        f32_to_half = {value[31], 15'h0};
+      end else begin
+        f32_to_half = {value[31], 5'(exponent + 15), rounded[11] ? rounded[10:1] : rounded[9:0]};
+      end
     end
-    if (value[30:23] == 8'hff) begin
-      return (value[22:0] == '0) ? {value[31], 15'h7c00} : 16'h7e00;
-    end
-    up       = value[12] && ((value[11:0] != '0) || value[13]);
-    rounded  = {1'b0, 1'b1, value[22:13]} + 12'(up);
-    exponent = 32'(value[30:23]) - 127 + 32'(rounded[11]);
-    if (exponent >= 16) begin
-      return {value[31], 15'h7c00};
-    end
-    if (exponent < -14) begin
-      return {value[31], 15'h0};
-    end
-    return {value[31], 5'(exponent + 15), rounded[11] ? rounded[10:1] : rounded[9:0]};
   endfunction
 
   // Channel ch of one stored word as binary32
   function automatic logic [31:0] channel_in(logic [31:0] word, color_fmt_e fmt, logic [1:0] ch);
     unique case (fmt)
-      FMT_RGBA8: return unorm_to_f32(10'(word[8*ch+:8]), 8);
+      FMT_RGBA8: channel_in = unorm_to_f32(10'(word[8*ch+:8]), 8);
       FMT_RGB10A2:
-      return (ch == 2'd3) ? unorm_to_f32(10'(word[31:30]), 2) : unorm_to_f32(word[10*ch+:10], 10);
-      FMT_RGBA16F: return half_to_f32(word[16*ch[0]+:16]);
-      default: return word;
+      channel_in = (ch == 2'd3) ? unorm_to_f32(10'(word[31:30]), 2) :
+          unorm_to_f32(word[10*ch+:10], 10);
+      FMT_RGBA16F: channel_in = half_to_f32(word[16*ch[0]+:16]);
+      default: channel_in = word;
     endcase
   endfunction
 

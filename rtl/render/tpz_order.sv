@@ -57,20 +57,21 @@ module tpz_order
   // In the Wide build lane l holds the quads at positions with pos mod 2 = l,
   // so every per-lane table sees at most one access of each kind per clock.
   function automatic int lane_of(logic [QUAD_POS_W-1:0] pos);
-    return int'(pos) % ORD_LANES;
+    lane_of = int'(pos) % ORD_LANES;
   endfunction
 
   function automatic logic [TAIL_ADDR_W-1:0] tail_addr(logic [SLOT_W-1:0] slot,
                                                        logic [QUAD_POS_W-1:0] pos);
-    return TAIL_ADDR_W'(int'(slot) * LANE_POSITIONS + (int'(pos) / ORD_LANES) % LANE_POSITIONS);
+    tail_addr = TAIL_ADDR_W'(int'(slot) * LANE_POSITIONS
+                            + (int'(pos) / ORD_LANES) % LANE_POSITIONS);
   endfunction
 
   function automatic logic [TAG_W-1:0] tag_of(logic [GROUP_W-1:0] group, int lane);
-    return TAG_W'(int'(group) * ORD_LANES + lane);
+    tag_of = TAG_W'(int'(group) * ORD_LANES + lane);
   endfunction
 
   function automatic logic [GROUP_W-1:0] group_of(logic [TAG_W-1:0] tag);
-    return GROUP_W'(int'(tag) / ORD_LANES);
+    group_of = GROUP_W'(int'(tag) / ORD_LANES);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -34,7 +34,7 @@ module tpz_order_pick #(
     for (int span = 1; span < BLOCK; span = span * 2) begin
       prefix = prefix | (prefix << span);
     end
-    return prefix;
+    block_below = prefix;
   endfunction
 
   function automatic logic [BLOCKS-1:0] blocks_below(logic [BLOCKS-1:0] value);
@@ -43,7 +43,7 @@ module tpz_order_pick #(
     for (int span = 1; span < BLOCKS; span = span * 2) begin
       prefix = prefix | (prefix << span);
     end
-    return prefix;
+    blocks_below = prefix;
   endfunction
 
   function automatic logic [BLOCK_IDX_W-1:0] block_index(logic [BLOCK-1:0] onehot);
@@ -52,7 +52,7 @@ module tpz_order_pick #(
     for (int i = 0; i < BLOCK; i++) begin
       index = index | (onehot[i] ? BLOCK_IDX_W'(i) : '0);
     end
-    return index;
+    block_index = index;
   endfunction
 
   function automatic logic [BLOCKS_IDX_W-1:0] blocks_index(logic [BLOCKS-1:0] onehot);
@@ -61,7 +61,7 @@ module tpz_order_pick #(
     for (int i = 0; i < BLOCKS; i++) begin
       index = index | (onehot[i] ? BLOCKS_IDX_W'(i) : '0);
     end
-    return index;
+    blocks_index = index;
   endfunction
 
   // ---------------------------------------------------------------------------

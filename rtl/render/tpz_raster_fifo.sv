@@ -84,7 +84,7 @@ module tpz_raster_fifo #(
   assign pop        = out_valid_o && out_ready_i;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
-    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+    next_ptr = (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

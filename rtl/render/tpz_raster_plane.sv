@@ -25,7 +25,7 @@ module tpz_raster_plane
   localparam logic [31:0] FP_256 = 32'h4380_0000;
 
   function automatic logic [31:0] negate(logic [31:0] value);
-    return {~value[31], value[30:0]};
+    negate = {~value[31], value[30:0]};
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -245,9 +245,13 @@ module tpz_raster_setup
     a_b = (a <= b);
     a_c = (a <= c);
     b_c = (b <= c);
-    if (a_b && a_c) return a;
-    if (!a_b && b_c) return b;
-    return c;
+    if (a_b && a_c) begin
+      min3 = a;
+    end else if (!a_b && b_c) begin
+      min3 = b;
+    end else begin
+      min3 = c;
+    end
   endfunction
 
   function automatic logic signed [COORD_W-1:0] max3(
@@ -256,15 +260,23 @@ module tpz_raster_setup
     a_b = (a >= b);
     a_c = (a >= c);
     b_c = (b >= c);
-    if (a_b && a_c) return a;
-    if (!a_b && b_c) return b;
-    return c;
+    if (a_b && a_c) begin
+      max3 = a;
+    end else if (!a_b && b_c) begin
+      max3 = b;
+    end else begin
+      max3 = c;
+    end
   endfunction
 
   function automatic logic signed [RAST_TILE_W-1:0] clamp_tile(logic signed [EDGE_C_W-1:0] value);
-    if (value > EDGE_C_W'(TILE_CLAMP)) return TILE_CLAMP;
-    if (value < -EDGE_C_W'(TILE_CLAMP)) return -TILE_CLAMP;
-    return RAST_TILE_W'(value);
+    if (value > EDGE_C_W'(TILE_CLAMP)) begin
+      clamp_tile = TILE_CLAMP;
+    end else if (value < -EDGE_C_W'(TILE_CLAMP)) begin
+      clamp_tile = -TILE_CLAMP;
+    end else begin
+      clamp_tile = RAST_TILE_W'(value);
+    end
   endfunction
 
   rast_prim_t s9_rec_d;

@@ -98,21 +98,21 @@ module tpz_raster_walk
 
   // Steps of the bound per block row (2 pixels) and per block column
   function automatic bound_t row_step(logic signed [RAST_AB_W-1:0] b);
-    return bound_t'(b) <<< 1;
+    row_step = bound_t'(b) <<< 1;
   endfunction
 
   function automatic bound_t col_step(logic signed [RAST_AB_W-1:0] a);
-    return bound_t'(a) <<< BLOCK_W_LOG2;
+    col_step = bound_t'(a) <<< BLOCK_W_LOG2;
   endfunction
 
   // Dropping the low 8 bits keeps the sign of the origin value plus any
   // whole multiple of 256
   function automatic bound_t origin_bound(logic signed [RAST_TILE_W-1:0] c);
-    return bound_t'(c >>> 8);
+    origin_bound = bound_t'(c >>> 8);
   endfunction
 
   function automatic bound_t positive(bound_t value);
-    return (value > 0) ? value : '0;
+    positive = (value > 0) ? value : '0;
   endfunction
 
   logic   [RAST_BLK_W-1:0] rec_first_row;
@@ -201,7 +201,7 @@ module tpz_raster_walk
     for (int j = 0; j < COLS; j++) begin
       columns[j] = (j >= int'(px0) >> QUAD_SHIFT) && (j <= int'(px1) >> QUAD_SHIFT);
     end
-    return columns;
+    box_columns = columns;
   endfunction
 
   always_comb begin
@@ -381,9 +381,13 @@ module tpz_raster_walk
     upper = (RAST_TILE_W - 8)'(tile_value >>> 9) + (RAST_TILE_W - 8)'(step);
     value = {upper, tile_value[8:0]};
     sign  = value[RAST_TILE_W];
-    if (!sign && (|value[RAST_TILE_W-1:34])) return QUAD_CLAMP;
-    if (sign && !(&value[RAST_TILE_W-1:34])) return -QUAD_CLAMP;
-    return RAST_QUAD_W'(value);
+    if (!sign && (|value[RAST_TILE_W-1:34])) begin
+      quad_value = QUAD_CLAMP;
+    end else if (sign && !(&value[RAST_TILE_W-1:34])) begin
+      quad_value = -QUAD_CLAMP;
+    end else begin
+      quad_value = RAST_QUAD_W'(value);
+    end
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -420,7 +424,7 @@ module tpz_raster_walk
       default: offset = PIX_W'(a) + PIX_W'(b);
     endcase
     upper = PIX_W'(value >>> 8) + offset;
-    return UPPER_W'({upper, value[7:4]});
+    pixel_upper = UPPER_W'({upper, value[7:4]});
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -453,7 +457,7 @@ module tpz_raster_walk
     logic signed [UPPER_W-1:0] upper;
     upper = pixel + UPPER_W'(offset);
     // Value > 0, or value == 0 on an inclusive edge
-    return !upper[UPPER_W-1] && ((upper != '0) || !low_zero || inclusive);
+    edge_pass = !upper[UPPER_W-1] && ((upper != '0) || !low_zero || inclusive);
   endfunction
 
   always_ff @(posedge clk_i) begin

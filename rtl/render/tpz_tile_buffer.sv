@@ -154,7 +154,7 @@ module tpz_tile_buffer
         end
       end
     end
-    return clash;
+    shared_slice = clash;
   endfunction
 
   logic [NUM_CLIENTS-1:0][SLICE_IDX_W-1:0] rd_slice;
