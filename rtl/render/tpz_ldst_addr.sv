@@ -20,14 +20,17 @@ module tpz_ldst_addr
 
   localparam int unsigned PROD_W = FRAME_W + 12;
 
-  // The 15x24 multiply is split into two 15x12 halves to keep one
-  // multiplier per stage.
+  // The inputs are registered before the multiply because the attachment
+  // select in front of this unit takes a third of the clock. The 15x24
+  // multiply is split into two 15x12 halves, and the last stage adds the
+  // corner and both halves at once, so the latency stays three clocks.
   logic [         2:0] valid_q;
-  logic [  PROD_W-1:0] prod_lo_q;
-  logic [  PROD_W-1:0] prod_hi_q;
+  logic [ FRAME_W-1:0] y_q;
+  logic [        23:0] pitch_q;
   logic [  ADDR_W-1:0] base_q;
   logic [XBYTES_W-1:0] xbytes_q;
-  logic [  ADDR_W-1:0] offset_q;
+  logic [  PROD_W-1:0] prod_lo_q;
+  logic [  PROD_W-1:0] prod_hi_q;
   logic [  ADDR_W-1:0] corner_q;
   logic [  ADDR_W-1:0] addr_q;
 
@@ -40,18 +43,19 @@ module tpz_ldst_addr
   end
 
   always_ff @(posedge clk_i) begin
-    // Stage 1: partial products
-    prod_lo_q <= PROD_W'(y_i) * PROD_W'(pitch_i[11:0]);
-    prod_hi_q <= PROD_W'(y_i) * PROD_W'(pitch_i[23:12]);
+    // Stage 1: inputs
+    y_q       <= y_i;
+    pitch_q   <= pitch_i;
     base_q    <= base_i;
     xbytes_q  <= xbytes_i;
 
-    // Stage 2: row offset and column corner
-    offset_q  <= ADDR_W'(prod_lo_q) + (ADDR_W'(prod_hi_q) << 12);
+    // Stage 2: partial products and column corner
+    prod_lo_q <= PROD_W'(y_q) * PROD_W'(pitch_q[11:0]);
+    prod_hi_q <= PROD_W'(y_q) * PROD_W'(pitch_q[23:12]);
     corner_q  <= base_q + ADDR_W'(xbytes_q);
 
     // Stage 3: sum
-    addr_q    <= corner_q + offset_q;
+    addr_q    <= corner_q + ADDR_W'(prod_lo_q) + (ADDR_W'(prod_hi_q) << 12);
   end
 
   assign valid_o = valid_q[2];

@@ -134,6 +134,7 @@ module tpz_ldst_store
   logic        [          9:0] words;
   logic        [     NL_W-1:0] nl;
   logic        [    SEG_W-1:0] seg_bytes;
+  logic        [    SEG_W-1:0] seg_bytes_q;
   logic        [BEAT_LOG2-1:0] offset;
   logic                        row1_valid;
   logic                        row1_next;
@@ -195,7 +196,39 @@ module tpz_ldst_store
   assign strip_ok = sb_room && wo_in_ready && drain_in_ready
                  && (resolve_q || (res_idle_i && !res_pending));
   assign att_next = (att_q + 4'd1 >= desc_i.num_targets) ? 4'(MAX_TARGETS) : att_q + 4'd1;
-  assign push_next = (state_q == S_READ);
+  // The row length only changes at the decode, at least four clocks before
+  // the first strip push, so the bursts are split from a registered copy
+  always_ff @(posedge clk_i) begin
+    seg_bytes_q <= seg_bytes;
+  end
+
+  // The strip push selects 80 address bits, so its state decode is kept in a
+  // register of its own
+  logic in_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_read_q <= 1'b0;
+    end else begin
+      in_read_q <= (state_d == S_READ);
+    end
+  end
+
+  assign push_next = in_read_q;
+
+  // Row address steps. Each sum is formed from registers alone, so the state
+  // decode selects the results instead of sitting in front of one shared adder.
+  logic [ADDR_W-1:0] row0_plus1;
+  logic [ADDR_W-1:0] row0_plus2;
+  logic [ADDR_W-1:0] row0_plus3;
+  logic [ADDR_W-1:0] next0_plus2;
+  logic [ADDR_W-1:0] next1_plus2;
+
+  assign row0_plus1  = row0_q + ADDR_W'(pitch_q);
+  assign row0_plus2  = row0_q + (ADDR_W'(pitch_q) << 1);
+  assign row0_plus3  = row0_q + ADDR_W'(pitch3_q);
+  assign next0_plus2 = next0_q + (ADDR_W'(pitch_q) << 1);
+  assign next1_plus2 = next1_q + (ADDR_W'(pitch_q) << 1);
 
   // Reads of a direct store wait for the resolver to empty, so that
   // transpose blocks are claimed in strip order.
@@ -233,9 +266,9 @@ module tpz_ldst_store
         end
       end
       S_ROW1: begin
-        row1_d  = row0_q + ADDR_W'(pitch_q);
-        next0_d = row0_q + (ADDR_W'(pitch_q) << 1);
-        next1_d = row0_q + ADDR_W'(pitch3_q);
+        row1_d  = row0_plus1;
+        next0_d = row0_plus2;
+        next1_d = row0_plus3;
         strip_d = '0;
         state_d = S_STRIP;
       end
@@ -255,8 +288,8 @@ module tpz_ldst_store
             strip_d = strip_q + 4'd1;
             row0_d  = next0_q;
             row1_d  = next1_q;
-            next0_d = next0_q + (ADDR_W'(pitch_q) << 1);
-            next1_d = next1_q + (ADDR_W'(pitch_q) << 1);
+            next0_d = next0_plus2;
+            next1_d = next1_plus2;
             if (last_strip) begin
               att_d   = att_next;
               state_d = (att_q == 4'(MAX_TARGETS)) ? S_DONE : S_DECODE;
@@ -361,8 +394,8 @@ module tpz_ldst_store
   always_comb begin
     wo_in.sb_base        = sb_alloc_q[SB_ADDR_W-1:0];
     wo_in.row_beats_log2 = row_beats_log2;
-    wo_in.row[0]         = row_bursts(push_next ? next0_q : row0_q, seg_bytes, bw_log2_q);
-    wo_in.row[1]         = row_bursts(push_next ? next1_q : row1_q, seg_bytes, bw_log2_q);
+    wo_in.row[0]         = row_bursts(push_next ? next0_q : row0_q, seg_bytes_q, bw_log2_q);
+    wo_in.row[1]         = row_bursts(push_next ? next1_q : row1_q, seg_bytes_q, bw_log2_q);
     wo_in.row1_valid     = push_next ? row1_next : row1_valid;
     wo_in.nl             = nl;
     wo_in.first_slot     = 2'(offset >> (L_LOG2 + 32'(bw_log2_q)));
@@ -647,6 +680,8 @@ module tpz_ldst_store
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_st_ds_no_resolve, state_q == S_DECODE && fmt_now.is_ds |-> !plan_now[4])
+  `TPZ_ASSERT(a_st_read_decode, in_read_q == (state_q == S_READ))
+  `TPZ_ASSERT(a_st_seg_settled, strip_push |-> seg_bytes_q == seg_bytes)
   `TPZ_ASSERT(a_st_strip_range, state_q == S_READ |-> 32'(strip_q) < (1 << (geom_q.h_log2 - 1)))
   `TPZ_ASSERT(a_st_drain_before_write, 32'(drain_count) <= 32'(wo_count))
   `TPZ_ASSERT(a_st_claim_once, !(claim && res_claim_i))
