@@ -42,6 +42,44 @@ module tpz_raster
   end
 
   // ---------------------------------------------------------------------------
+  // Pass settings
+  // ---------------------------------------------------------------------------
+  // The descriptor is selected by the render context in front of every render
+  // unit, so its fields are registered here before they reach the multipliers.
+  // The render context changes many clocks before the first primitive of its
+  // tile arrives, which the check below holds.
+  typedef struct packed {
+    logic signed [FRAME_W:0] clip_x0;
+    logic signed [FRAME_W:0] clip_x1;
+    logic signed [FRAME_W:0] clip_y0;
+    logic signed [FRAME_W:0] clip_y1;
+    logic                    front_ccw;
+    logic [1:0]              samples_log2;
+    sample_pos_t [7:0]       sample_pos;
+    logic [5:0]              tile_w;
+    logic [5:0]              tile_h;
+  } settings_t;
+
+  settings_t settings;
+  settings_t settings_q;
+
+  always_comb begin
+    settings.clip_x0      = clip_x0;
+    settings.clip_x1      = clip_x1;
+    settings.clip_y0      = clip_y0;
+    settings.clip_y1      = clip_y1;
+    settings.front_ccw    = desc_i.front_ccw;
+    settings.samples_log2 = desc_i.samples_log2;
+    settings.sample_pos   = desc_i.sample_pos;
+    settings.tile_w       = part_i.tile_w;
+    settings.tile_h       = part_i.tile_h;
+  end
+
+  always_ff @(posedge clk_i) begin
+    settings_q <= settings;
+  end
+
+  // ---------------------------------------------------------------------------
   // Setup and walk
   // ---------------------------------------------------------------------------
   logic         rec_valid;
@@ -51,13 +89,13 @@ module tpz_raster
   tpz_raster_setup u_setup (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .front_ccw_i (desc_i.front_ccw),
-      .clip_x0_i   (clip_x0),
-      .clip_x1_i   (clip_x1),
-      .clip_y0_i   (clip_y0),
-      .clip_y1_i   (clip_y1),
-      .tile_w_i    (part_i.tile_w),
-      .tile_h_i    (part_i.tile_h),
+      .front_ccw_i (settings_q.front_ccw),
+      .clip_x0_i   (settings_q.clip_x0),
+      .clip_x1_i   (settings_q.clip_x1),
+      .clip_y0_i   (settings_q.clip_y0),
+      .clip_y1_i   (settings_q.clip_y1),
+      .tile_w_i    (settings_q.tile_w),
+      .tile_h_i    (settings_q.tile_h),
       .prim_valid_i(prim_valid_i),
       .prim_ready_o(prim_ready_o),
       .prim_i      (prim_i),
@@ -69,9 +107,9 @@ module tpz_raster
   tpz_raster_walk u_walk (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .samples_log2_i(desc_i.samples_log2),
-      .sample_pos_i  (desc_i.sample_pos),
-      .tile_w_i      (part_i.tile_w),
+      .samples_log2_i(settings_q.samples_log2),
+      .sample_pos_i  (settings_q.sample_pos),
+      .tile_w_i      (settings_q.tile_w),
       .rec_valid_i   (rec_valid),
       .rec_ready_o   (rec_ready),
       .rec_i         (rec),
@@ -89,6 +127,7 @@ module tpz_raster
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT_HANDSHAKE(a_raster_prim_hold, prim_valid_i, prim_ready_o, prim_i)
   `TPZ_ASSERT_HANDSHAKE(a_raster_quad_hold, quad_valid_o, quad_ready_i, quad_o)
+  `TPZ_ASSERT(a_raster_settings_settled, (prim_valid_i || rec_valid) |-> settings_q == settings)
   if (MAX_SAMPLES_LOG < 3) begin : g_sample_check
     `TPZ_ASSERT(a_raster_samples, desc_i.samples_log2 <= 2'(MAX_SAMPLES_LOG))
   end

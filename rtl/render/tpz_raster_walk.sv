@@ -77,7 +77,7 @@ module tpz_raster_walk
 
   // Block bounds: the edge at the block corner that maximizes it, so a block
   // whose bound is negative on any edge holds no covered sample
-  bound_t [2:0] r1_base_q, r1_first_q, r1_second_q;
+  bound_t [2:0] r1_base_q, r1_first_q, r1_step_q;
   bound_t [2:0] r1_a_corner_q;
   col_bounds_t r1_col_q;
   bound_t [2:0] r2_row_q, r2_next_q;
@@ -154,7 +154,7 @@ module tpz_raster_walk
         end
         r1_base_q[k] <= rec_origin[k] + positive(rec_row_step[k]);
         r1_first_q[k] <= rec_row_step[k] * $signed({1'b0, rec_first_row});
-        r1_second_q[k] <= rec_row_step[k] * $signed({1'b0, rec_first_row} + 6'd1);
+        r1_step_q[k] <= rec_row_step[k];
         r1_a_corner_q[k] <= positive(rec_col_step[k]);
         for (int j = 0; j < COLS; j++) begin
           r1_col_q[k][j] <= rec_col_step[k] * $signed(7'(j));
@@ -170,7 +170,9 @@ module tpz_raster_walk
               RAST_K_W'($signed(r1_b_part_q[k][s]));
         end
         r2_row_q[k]  <= r1_base_q[k] + r1_first_q[k];
-        r2_next_q[k] <= r1_base_q[k] + r1_second_q[k];
+        // The second row's product is the first plus one step, which spares
+        // a multiplier on the first-row operand
+        r2_next_q[k] <= r1_base_q[k] + r1_first_q[k] + r1_step_q[k];
         for (int j = 0; j < COLS; j++) begin
           r2_col_q[k][j] <= r1_col_q[k][j] + r1_a_corner_q[k];
         end
