@@ -416,11 +416,13 @@ module tpz_order
         end
       end
 
-      // Results
-      for (int l = 0; l < ORD_LANES; l++) begin
-        if (res_valid_q[l]) begin
-          beats_q[res_q[l].tag]    <= beats_q[res_q[l].tag] + 1'b1;
-          complete_q[res_q[l].tag] <= (beats_q[res_q[l].tag] + 1'b1) == beats_per_quad_q;
+      // Results. A result comes back on the lane of its tag, so each tag
+      // compares against that lane alone and counts its own beats, with no
+      // select of the counter by tag.
+      for (int t = 0; t < TAGS; t++) begin
+        if (res_valid_q[t%ORD_LANES] && res_q[t%ORD_LANES].tag == TAG_W'(t)) begin
+          beats_q[t]    <= beats_q[t] + 1'b1;
+          complete_q[t] <= (beats_q[t] + 1'b1) == beats_per_quad_q;
         end
       end
 
