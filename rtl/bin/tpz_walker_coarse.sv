@@ -57,11 +57,17 @@ module tpz_walker_coarse
   tile_coord_t       cols_left;
   tile_coord_t       rows_left;
 
+  // The tiles left in the row and in the box are kept as counts, so the
+  // input ready does not wait on a subtract
+  tile_coord_t       span_q;
+  tile_coord_t       cols_left_q;
+  tile_coord_t       rows_left_q;
+
   assign room      = (QUEUE_CNT_W + 1)'(queue_count_i) + (QUEUE_CNT_W + 1)'(t1_valid_q)
                      < (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
   assign issue = busy_q && room;
-  assign cols_left = x1_q - bx_q;
-  assign rows_left = y1_q - by_q;
+  assign cols_left = cols_left_q;
+  assign rows_left = rows_left_q;
   assign last_col = none_q || (cols_left < tile_coord_t'(BLOCK_TILES));
   assign last_row = none_q || (rows_left < tile_coord_t'(BLOCK_TILES));
   assign final_block = last_col && last_row;
@@ -91,16 +97,19 @@ module tpz_walker_coarse
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      none_q     <= prim_i.eop || prim_i.culled;
-      info_q.eop <= prim_i.eop;
-      info_q.ctx <= prim_i.ctx;
-      info_q.seq <= prim_i.seq;
-      info_q.rec <= prim_i.rec;
-      x0_q       <= prim_i.tile_x0;
-      x1_q       <= prim_i.tile_x1;
-      y1_q       <= prim_i.tile_y1;
-      bx_q       <= prim_i.tile_x0;
-      by_q       <= prim_i.tile_y0;
+      none_q      <= prim_i.eop || prim_i.culled;
+      info_q.eop  <= prim_i.eop;
+      info_q.ctx  <= prim_i.ctx;
+      info_q.seq  <= prim_i.seq;
+      info_q.rec  <= prim_i.rec;
+      x0_q        <= prim_i.tile_x0;
+      x1_q        <= prim_i.tile_x1;
+      y1_q        <= prim_i.tile_y1;
+      bx_q        <= prim_i.tile_x0;
+      by_q        <= prim_i.tile_y0;
+      span_q      <= prim_i.tile_x1 - prim_i.tile_x0;
+      cols_left_q <= prim_i.tile_x1 - prim_i.tile_x0;
+      rows_left_q <= prim_i.tile_y1 - prim_i.tile_y0;
       for (int k = 0; k < 3; k++) begin
         value_q[k]           <= split_load(prim_i.edges[k].start);
         row_q[k]             <= split_load(prim_i.edges[k].start);
@@ -112,12 +121,15 @@ module tpz_walker_coarse
       end
     end else if (issue && !last_col) begin
       bx_q <= bx_q + tile_coord_t'(BLOCK_TILES);
+      cols_left_q <= cols_left_q - tile_coord_t'(BLOCK_TILES);
       for (int k = 0; k < 3; k++) begin
         value_q[k] <= split_add(value_q[k], block_step(const_q[k].step_x));
       end
     end else if (issue && !last_row) begin
       bx_q <= x0_q;
       by_q <= by_q + tile_coord_t'(BLOCK_TILES);
+      cols_left_q <= span_q;
+      rows_left_q <= rows_left_q - tile_coord_t'(BLOCK_TILES);
       for (int k = 0; k < 3; k++) begin
         value_q[k] <= split_add(row_q[k], block_step(const_q[k].step_y));
         row_q[k]   <= split_add(row_q[k], block_step(const_q[k].step_y));
@@ -250,6 +262,8 @@ module tpz_walker_coarse
   // ===========================================================================
   `TPZ_ASSERT(a_coarse_room, block_valid_o |-> queue_count_i < QUEUE_CNT_W'(QUEUE_DEPTH))
   `TPZ_ASSERT(a_coarse_range, busy_q && !none_q |-> bx_q <= x1_q && by_q <= y1_q)
+  `TPZ_ASSERT(a_coarse_left_counts,
+              busy_q |-> cols_left_q == x1_q - bx_q && rows_left_q == y1_q - by_q)
   `TPZ_ASSERT(a_coarse_no_take_busy, take |-> !busy_q || final_block)
   `TPZ_ASSERT_KNOWN(a_coarse_block_known, block_o, block_valid_o)
   `TPZ_ASSERT_KNOWN(a_coarse_ready_known, prim_ready_o)
