@@ -46,13 +46,25 @@ module tpz_ram_1r1w #(
     endcase
   endfunction
 
-  // Liberty cell area in thousandths of a square micron
+  // Footprint with the 2 um placement halo on each side, in thousandths of a
+  // square micron. The halo is counted because a grid of many small macros
+  // costs more floorplan than its cell area shows.
   function automatic longint unsigned shape_area(int unsigned shape);
     case (shape)
-      0:       shape_area = 275188;
-      1:       shape_area = 229324;
-      default: shape_area = 82413;
+      0:       shape_area = 464736;
+      1:       shape_area = 395520;
+      default: shape_area = 209664;
     endcase
+  endfunction
+
+  // Flop storage with its write enable and its share of the read select
+  localparam longint unsigned FLOP_BIT_AREA = 600;
+
+  function automatic longint unsigned grid_area(int unsigned shape, int unsigned width,
+                                                int unsigned depth);
+    int unsigned rows = (depth + shape_depth(shape) - 1) / shape_depth(shape);
+    int unsigned cols = (width + shape_width(shape) - 1) / shape_width(shape);
+    grid_area = 64'(rows * cols) * shape_area(shape);
   endfunction
 
   // Smallest total macro area over a grid of one shape
@@ -60,28 +72,33 @@ module tpz_ram_1r1w #(
     longint unsigned best_area = '1;
     int unsigned     best = 0;
     for (int unsigned shape = 0; shape < NUM_SHAPES; shape++) begin
-      int unsigned     rows = (depth + shape_depth(shape) - 1) / shape_depth(shape);
-      int unsigned     cols = (width + shape_width(shape) - 1) / shape_width(shape);
-      longint unsigned area = 64'(rows * cols) * shape_area(shape);
-      if (area < best_area) begin
-        best_area = area;
+      if (grid_area(shape, width, depth) < best_area) begin
+        best_area = grid_area(shape, width, depth);
         best      = shape;
       end
     end
     pick_shape = best;
   endfunction
 
-  if (MACROS && WIDTH * DEPTH > FLOP_MAX_BITS) begin : g_macro
+  // Macro grid
+  localparam int unsigned SHAPE = pick_shape(WIDTH, DEPTH);
+  localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
+  localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
+  localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+
+  // A shallow array of wide words, such as a queue of a few descriptors, is
+  // smaller in flops than in a grid of macros that are mostly empty
+  localparam longint unsigned MACRO_AREA = grid_area(SHAPE, WIDTH, DEPTH);
+  localparam longint unsigned FLOP_AREA = 64'(WIDTH) * 64'(DEPTH) * FLOP_BIT_AREA;
+  localparam bit USE_MACROS = MACROS && (WIDTH * DEPTH > FLOP_MAX_BITS) && (MACRO_AREA < FLOP_AREA);
+
+  if (USE_MACROS) begin : g_macro
 
     // -------------------------------------------------------------------------
-    // Macro grid
+    // Macro instances
     // -------------------------------------------------------------------------
-    localparam int unsigned SHAPE = pick_shape(WIDTH, DEPTH);
-    localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
-    localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned FULL_ADDR_W = TILE_ADDR_W + ROW_W;
     localparam int unsigned FULL_W = COLS * TILE_WIDTH;
@@ -181,22 +198,32 @@ module tpz_ram_1r1w #(
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
-
     // Read data appears one clock after rd_en_i. A read of the address being
-    // written in the same clock returns the old contents.
-    logic [WIDTH-1:0] mem_q     [DEPTH];
-    logic [WIDTH-1:0] rd_data_q;
+    // written in the same clock returns the old contents. The array is cut
+    // into column slices of at most FLOP_MAX_BITS, the largest array that
+    // synthesis builds from flops.
+    localparam int unsigned SLICE_W = (FLOP_MAX_BITS / DEPTH > 0) ? FLOP_MAX_BITS / DEPTH : 1;
+    localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
 
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      localparam int unsigned LOW = slice * SLICE_W;
+      localparam int unsigned BITS = (WIDTH - LOW < SLICE_W) ? WIDTH - LOW : SLICE_W;
+
+      logic [BITS-1:0] mem_q     [DEPTH];
+      logic [BITS-1:0] rd_data_q;
+
+      always_ff @(posedge clk_i) begin
+        if (wr_en_i) begin
+          mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i[LOW+:BITS])
+                            | (wr_data_i[LOW+:BITS] & wr_mask_i[LOW+:BITS]);
+        end
+        if (rd_en_i) begin
+          rd_data_q <= mem_q[rd_addr_i];
+        end
       end
-      if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
-      end
+
+      assign rd_data_o[LOW+:BITS] = rd_data_q;
     end
-
-    assign rd_data_o = rd_data_q;
 
   end
 

@@ -18,8 +18,6 @@ module tb_ram_1r1w_pair #(
   // them made the C++ build take six minutes
   /* verilator no_inline_module */
 
-  localparam bit EXPECT_MACROS = WIDTH * DEPTH > 4096;
-
   logic              rd_en;
   logic [ADDR_W-1:0] rd_addr;
   logic              wr_en;
@@ -70,10 +68,12 @@ module tb_ram_1r1w_pair #(
     end
   end
 
-  if (EXPECT_MACROS) begin : g_shape
-    initial begin
-      $display("%m: %0dx%0d as %0d x %0d tiles of %0dx%0d", DEPTH, WIDTH, u_mapped.g_macro.ROWS,
-               u_mapped.g_macro.COLS, u_mapped.g_macro.TILE_DEPTH, u_mapped.g_macro.TILE_WIDTH);
+  initial begin
+    if (u_mapped.USE_MACROS) begin
+      $display("%m: %0dx%0d as %0d x %0d tiles of %0dx%0d", DEPTH, WIDTH, u_mapped.ROWS,
+               u_mapped.COLS, u_mapped.TILE_DEPTH, u_mapped.TILE_WIDTH);
+    end else begin
+      $display("%m: %0dx%0d as flops", DEPTH, WIDTH);
     end
   end
 
