@@ -125,6 +125,8 @@ module tpz_ldst_load
   logic       [          9:0]       words;
   logic       [     NL_W-1:0]       nl;
   logic       [    SEG_W-1:0]       seg_bytes;
+  logic       [    SEG_W-1:0]       seg_bytes_q;
+  logic                             in_ar1_q;
   logic       [BEAT_LOG2-1:0]       offset;
   logic                             row1_valid;
   logic                             last_strip;
@@ -167,8 +169,8 @@ module tpz_ldst_load
     nl             = NL_W'((words + 10'(LANES - 1)) >> L_LOG2);
     seg_bytes      = SEG_W'(words) << bw_log2_q;
     offset         = row0_q[BEAT_LOG2-1:0];
-    row_addr       = (state_q == F_AR1) ? row1_q : row0_q;
-    burst          = row_bursts(row_addr, seg_bytes, bw_log2_q);
+    row_addr       = in_ar1_q ? row1_q : row0_q;
+    burst          = row_bursts(row_addr, seg_bytes_q, bw_log2_q);
     row1_valid     = (PX_W'({strip_q, 1'b1}) < geom_q.h_px);
     last_strip     = ((PX_W'(strip_q) + PX_W'(1)) << 1 >= geom_q.h_px);
   end
@@ -219,15 +221,25 @@ module tpz_ldst_load
   end
 
   always_comb begin
-    rdesc_in.sb_addr    = strip_base_q + ((state_q == F_AR1) ? row_beats[SB_ADDR_W-1:0] : '0)
+    rdesc_in.sb_addr    = strip_base_q + (in_ar1_q ? row_beats[SB_ADDR_W-1:0] : '0)
                         + (part_q ? SB_ADDR_W'(burst.nl_first) : '0);
     rdesc_in.nl = part_q ? (nl - burst.nl_first) : burst.split ? burst.nl_first : nl;
     rdesc_in.first_slot = part_q ? 2'd0 : 2'(offset >> (L_LOG2 + 32'(bw_log2_q)));
     rdesc_in.bw_log2 = bw_log2_q;
-    rdesc_in.seg_bytes = part_q ? (seg_bytes - burst.bytes_a) : burst.bytes_a;
+    rdesc_in.seg_bytes = part_q ? (seg_bytes_q - burst.bytes_a) : burst.bytes_a;
     rdesc_in.offset = part_q ? '0 : offset;
-    rdesc_in.strip_end = (part_q || !burst.split) && ((state_q == F_AR1) || !row1_valid);
+    rdesc_in.strip_end = (part_q || !burst.split) && (in_ar1_q || !row1_valid);
   end
+
+  // Row address steps, each formed from registers alone so the state decode
+  // selects the results
+  logic [ADDR_W-1:0] row0_plus1;
+  logic [ADDR_W-1:0] row0_plus2;
+  logic [ADDR_W-1:0] row1_plus2;
+
+  assign row0_plus1 = row0_q + ADDR_W'(pitch_q);
+  assign row0_plus2 = row0_q + (ADDR_W'(pitch_q) << 1);
+  assign row1_plus2 = row1_q + (ADDR_W'(pitch_q) << 1);
 
   always_comb begin
     state_d  = state_q;
@@ -268,7 +280,7 @@ module tpz_ldst_load
         end
       end
       F_ROW1: begin
-        row1_d  = row0_q + ADDR_W'(pitch_q);
+        row1_d  = row0_plus1;
         strip_d = '0;
         state_d = F_STRIP;
       end
@@ -288,8 +300,8 @@ module tpz_ldst_load
             state_d = F_AR1;
           end else begin
             strip_d = strip_q + 4'd1;
-            row0_d  = row0_q + (ADDR_W'(pitch_q) << 1);
-            row1_d  = row1_q + (ADDR_W'(pitch_q) << 1);
+            row0_d  = row0_plus2;
+            row1_d  = row1_plus2;
             state_d = last_strip ? F_NEXT : F_STRIP;
           end
         end
@@ -313,6 +325,22 @@ module tpz_ldst_load
       end
       default: state_d = F_IDLE;
     endcase
+  end
+
+  // The row select of the bursts drives 40 address bits, so the second-row
+  // state is decoded into a register of its own. The row length only changes
+  // at the decode, several clocks before the first burst, so the bursts are
+  // split from a registered copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ar1_q <= 1'b0;
+    end else begin
+      in_ar1_q <= (state_d == F_AR1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    seg_bytes_q <= seg_bytes;
   end
 
   // The first-row address may land while a clear is still queued
@@ -665,6 +693,8 @@ module tpz_ldst_load
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT_HANDSHAKE(a_ld_ar_stable, ar_valid_o, ar_ready_i, ar_o)
+  `TPZ_ASSERT(a_ld_ar1_decode, in_ar1_q == (state_q == F_AR1))
+  `TPZ_ASSERT(a_ld_seg_settled, ar_load |-> seg_bytes_q == seg_bytes)
   `TPZ_ASSERT(a_ld_r_expected, r_valid_i |-> rdesc_valid)
   `TPZ_ASSERT(a_ld_r_last, r_take |-> (r_i.last == last_logical))
   `TPZ_ASSERT(a_ld_r_id, r_valid_i |-> r_i.id == axi_id(CLS_RT_LOAD, '0))
