@@ -6,6 +6,9 @@
 #   SYNTH_TOP      top module, tpz_top_BUILD if unset (a unit for a trial run)
 #   SYNTH_THREADS  threads, all cores if unset
 #   SYNTH_TIMEOUT  wall-clock limit in seconds, 3600 if unset
+#   SYNTH_MARGIN   slack in ps under which near.rpt lists an endpoint, 150 if
+#                  unset
+#   SYNTH_UNITS    0 skips the second run that counts cells by unit
 set -euo pipefail
 build=$1
 filelist=$2
@@ -14,6 +17,7 @@ out=$4
 top=${SYNTH_TOP:-tpz_top_$build}
 threads=${SYNTH_THREADS:-$(nproc)}
 limit=${SYNTH_TIMEOUT:-3600}
+margin=${SYNTH_MARGIN:-150}
 
 platform=${FLOW_HOME:?FLOW_HOME must point to the flow scripts}/platforms/asap7
 lib_dir=$platform/lib/NLDM
@@ -49,7 +53,7 @@ expand_list() {
 expand_list "$filelist"
 
 mkdir -p "$out"
-rm -f "$out/run.json" "$out"/*.rpt
+rm -f "$out"/*.json "$out"/*.rpt
 script="
 foreach lib {${libs[*]}} { read_liberty \$lib }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
@@ -65,6 +69,7 @@ report_memories > $out/memories.rpt
 report_cell_usage -flat > $out/cells.rpt
 report_checks -path_count 20 > $out/paths.rpt
 report_checks -path_count 5000 -slack_max 0 -format end > $out/violators.rpt
+report_checks -path_count 5000 -slack_max $margin -format end > $out/near.rpt
 write_netlist $out/$top.v
 
 # Worst path into each unit
@@ -79,23 +84,47 @@ foreach unit [lsort [dict keys \$units]] {
 }
 "
 
+# The same design with every module kept apart but optimised across its
+# borders, written flat with each cell named by its module path, for the
+# count of cells by unit. The flat run above gives every other figure.
+unit_script="
+foreach lib {${libs[*]}} { read_liberty \$lib }
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count $threads
+set_memory_limit 4096
+set_design_rules -same_polarity
+set_keep_hierarchy -all -across
+read_rtl -top $top -define TPZ_MACROS ${read_words[*]}
+read_sdc $sdc
+synthesize
+report_results > $out/unit_results.rpt
+write_netlist -flat -paths $out/units.v
+"
+
 # A run past the limit is stopped, so a stuck run fails instead of stalling
 # the flow
-start=$(date +%s)
-status=0
-timeout "$limit" gatesyn --run-record "$out/run.json" -e "$script" > "$out/synth.log" 2>&1 \
-  || status=$?
-elapsed=$(( $(date +%s) - start ))
-echo "synth: $top ran $elapsed s on $threads threads" | tee "$out/time.rpt"
-if (( status != 0 )); then
-  tail -20 "$out/synth.log" >&2
-  echo "synth: $top failed with status $status" >&2
-  exit 1
+run_gatesyn() {
+  local record=$1 log=$2 text=$3 begin status=0
+  begin=$(date +%s)
+  timeout "$limit" gatesyn --run-record "$record" -e "$text" > "$log" 2>&1 || status=$?
+  echo "synth: $top $(basename "$log" .log) ran $(( $(date +%s) - begin )) s on $threads threads" \
+    | tee -a "$out/time.rpt"
+  if (( status != 0 )); then
+    tail -20 "$log" >&2
+    echo "synth: $top failed with status $status ($log)" >&2
+    exit 1
+  fi
+}
+
+rm -f "$out/time.rpt" "$out/units.v"
+run_gatesyn "$out/run.json" "$out/synth.log" "$script"
+if [[ ${SYNTH_UNITS:-1} == 1 ]]; then
+  run_gatesyn "$out/unit_run.json" "$out/unit_synth.log" "$unit_script"
 fi
 
 # Worst slack of each unit with its path, and its count of failing endpoints
 unit_of='function unit_of(name,   part, n) {
-           n = split(name, part, ".")
+           n = split(name, part, /[.\/]/)
            return (n > 2 && part[1] == "u_core") ? part[1] "." part[2] : (n > 1) ? part[1] : "(top)"
          }'
 awk "$unit_of"'
@@ -108,6 +137,32 @@ awk "$unit_of"'
            for (u in failing) if (!(u in slack)) printf "%-26s %10s %6d\n", u, "-", failing[u] }' \
   "$out/violators.rpt" "$out/unit_paths.rpt" | sort -k2,2g > "$out/units.rpt"
 
+# Cells, registers and macros of each unit
+if [[ -f $out/units.v ]]; then
+  awk "$unit_of"'
+       /^  [A-Za-z0-9_]+ [^ ]+ +\($/ {
+         type = $1; name = $2; sub(/^\\/, "", name)
+         unit = unit_of(name); cells[unit]++; total++
+         if (type ~ /^(DFF|DHL|DLL|SDF)/) { regs[unit]++; all_regs++ }
+         if (type ~ /^fake(ram|regfile)/) { macros[unit]++; all_macros++; shape[unit, type]++; types[type] = 1 }
+       }
+       END {
+         printf "%-26s %10s %10s %7s  %s\n", "unit", "cells", "registers", "macros", "macro shapes"
+         printf "%-26s %10d %10d %7d\n", "total", total, all_regs + 0, all_macros + 0
+         for (u in cells) {
+           list = ""
+           for (t in types) if ((u, t) in shape) list = list sprintf("%s%d %s", list == "" ? "" : ", ", shape[u, t], t)
+           printf "%-26s %10d %10d %7d  %s\n", u, cells[u], regs[u] + 0, macros[u] + 0, list
+         }
+       }' "$out/units.v" | { read -r header; read -r total; echo "$header"; sort -k2,2nr; echo "$total"; } \
+    > "$out/unit_cells.rpt"
+  rm -f "$out/units.v"
+fi
+
 cat "$out/results.rpt"
 echo "units (worst slack, failing endpoints, worst path):"
 cat "$out/units.rpt"
+if [[ -f $out/unit_cells.rpt ]]; then
+  echo "units (cells, registers, macros):"
+  cat "$out/unit_cells.rpt"
+fi
