@@ -72,6 +72,16 @@ module tpz_setup_replay
 
   assign full_o = (count == CNT_W'(DEPTH));
 
+  // The write address of the RAMs loads the pins of 14 macros, so it comes
+  // from a copy of the tail pointer and keeps that load off the count and
+  // full logic. The copy has no reset, so synthesis does not join it with
+  // the pointer; it follows the pointer from the first clock in reset.
+  logic [PTR_W-1:0] wr_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    wr_ptr_q <= tail_d[PTR_W-1:0];
+  end
+
   // ===========================================================================
   // Beat storage and replay reads
   // ===========================================================================
@@ -123,7 +133,7 @@ module tpz_setup_replay
       .rd_addr_i(read_q[PTR_W-1:0]),
       .rd_data_o(rd_data),
       .wr_en_i  (push_i),
-      .wr_addr_i(tail_q[PTR_W-1:0]),
+      .wr_addr_i(wr_ptr_q),
       .wr_data_i({push_ctx_i, push_beat_i}),
       .wr_mask_i('1)
   );
@@ -157,7 +167,7 @@ module tpz_setup_replay
       .rd_addr_i(head_d[PTR_W-1:0]),
       .rd_data_o(tag_rd_data),
       .wr_en_i  (push_i),
-      .wr_addr_i(tail_q[PTR_W-1:0]),
+      .wr_addr_i(wr_ptr_q),
       .wr_data_i(push_tag),
       .wr_mask_i('1)
   );
@@ -228,6 +238,7 @@ module tpz_setup_replay
   // ===========================================================================
   `TPZ_ASSERT(a_replay_commit_nonempty, commit_i && !clear_i |-> count != '0)
   `TPZ_ASSERT(a_replay_push_not_full, push_i |-> !full_o)
+  `TPZ_ASSERT(a_replay_write_pointer, wr_ptr_q == tail_q[PTR_W-1:0])
   `TPZ_ASSERT(a_replay_no_push_in_clear, clear_i |-> !push_i)
   `TPZ_ASSERT(a_replay_count_range, count <= CNT_W'(DEPTH))
   `TPZ_ASSERT(a_replay_no_push_in_replay, busy_q |-> !push_i)
