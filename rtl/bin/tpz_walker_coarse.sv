@@ -57,11 +57,17 @@ module tpz_walker_coarse
   tile_coord_t       cols_left;
   tile_coord_t       rows_left;
 
+  // The tiles left in the row and in the box are kept as counts, so the
+  // input ready does not wait on a subtract
+  tile_coord_t       span_q;
+  tile_coord_t       cols_left_q;
+  tile_coord_t       rows_left_q;
+
   assign room      = (QUEUE_CNT_W + 1)'(queue_count_i) + (QUEUE_CNT_W + 1)'(t1_valid_q)
                      < (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
   assign issue = busy_q && room;
-  assign cols_left = x1_q - bx_q;
-  assign rows_left = y1_q - by_q;
+  assign cols_left = cols_left_q;
+  assign rows_left = rows_left_q;
   assign last_col = none_q || (cols_left < tile_coord_t'(BLOCK_TILES));
   assign last_row = none_q || (rows_left < tile_coord_t'(BLOCK_TILES));
   assign final_block = last_col && last_row;
@@ -70,7 +76,7 @@ module tpz_walker_coarse
   assign take = prim_valid_i && prim_ready_o;
 
   function automatic walk_t block_step(logic signed [STEP_W-1:0] step);
-    return walk_t'(step) <<< 2;
+    block_step = walk_t'(step) <<< 2;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,16 +97,19 @@ module tpz_walker_coarse
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      none_q     <= prim_i.eop || prim_i.culled;
-      info_q.eop <= prim_i.eop;
-      info_q.ctx <= prim_i.ctx;
-      info_q.seq <= prim_i.seq;
-      info_q.rec <= prim_i.rec;
-      x0_q       <= prim_i.tile_x0;
-      x1_q       <= prim_i.tile_x1;
-      y1_q       <= prim_i.tile_y1;
-      bx_q       <= prim_i.tile_x0;
-      by_q       <= prim_i.tile_y0;
+      none_q      <= prim_i.eop || prim_i.culled;
+      info_q.eop  <= prim_i.eop;
+      info_q.ctx  <= prim_i.ctx;
+      info_q.seq  <= prim_i.seq;
+      info_q.rec  <= prim_i.rec;
+      x0_q        <= prim_i.tile_x0;
+      x1_q        <= prim_i.tile_x1;
+      y1_q        <= prim_i.tile_y1;
+      bx_q        <= prim_i.tile_x0;
+      by_q        <= prim_i.tile_y0;
+      span_q      <= prim_i.tile_x1 - prim_i.tile_x0;
+      cols_left_q <= prim_i.tile_x1 - prim_i.tile_x0;
+      rows_left_q <= prim_i.tile_y1 - prim_i.tile_y0;
       for (int k = 0; k < 3; k++) begin
         value_q[k]           <= split_load(prim_i.edges[k].start);
         row_q[k]             <= split_load(prim_i.edges[k].start);
@@ -112,12 +121,15 @@ module tpz_walker_coarse
       end
     end else if (issue && !last_col) begin
       bx_q <= bx_q + tile_coord_t'(BLOCK_TILES);
+      cols_left_q <= cols_left_q - tile_coord_t'(BLOCK_TILES);
       for (int k = 0; k < 3; k++) begin
         value_q[k] <= split_add(value_q[k], block_step(const_q[k].step_x));
       end
     end else if (issue && !last_row) begin
       bx_q <= x0_q;
       by_q <= by_q + tile_coord_t'(BLOCK_TILES);
+      cols_left_q <= span_q;
+      rows_left_q <= rows_left_q - tile_coord_t'(BLOCK_TILES);
       for (int k = 0; k < 3; k++) begin
         value_q[k] <= split_add(row_q[k], block_step(const_q[k].step_y));
         row_q[k]   <= split_add(row_q[k], block_step(const_q[k].step_y));
@@ -163,7 +175,7 @@ module tpz_walker_coarse
     result.min_hi   = value.hi + min_off[WALK_W-1:WALK_LO_W] + WALK_HI_W'(value.cy);
     result.first_hi = value.hi + WALK_HI_W'(value.cy);
     result.first_lo = value.lo;
-    return result;
+    corner_terms    = result;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,7 +206,7 @@ module tpz_walker_coarse
   // Block test, second half
   // ===========================================================================
   function automatic logic non_negative(logic signed [WALK_HI_W-1:0] hi, logic carry);
-    return !hi[WALK_HI_W-1] || (carry && hi == '1);
+    non_negative = !hi[WALK_HI_W-1] || (carry && hi == '1);
   endfunction
 
   localparam int unsigned HI_LIMIT = FINE_LIMIT - WALK_LO_W;
@@ -202,11 +214,12 @@ module tpz_walker_coarse
   function automatic logic signed [FINE_W-1:0] fine_start(logic signed [WALK_HI_W-1:0] hi,
                                                           logic [WALK_LO_W-1:0] lo);
     if (hi >= $signed(WALK_HI_W'(1) << HI_LIMIT)) begin
-      return FINE_W'(1) << FINE_LIMIT;
+      fine_start = FINE_W'(1) << FINE_LIMIT;
     end else if (hi < -$signed(WALK_HI_W'(1) << HI_LIMIT)) begin
-      return -(FINE_W'(1) << FINE_LIMIT);
+      fine_start = -(FINE_W'(1) << FINE_LIMIT);
+    end else begin
+      fine_start = {hi[FINE_W-WALK_LO_W-1:0], lo};
     end
-    return {hi[FINE_W-WALK_LO_W-1:0], lo};
   endfunction
 
   logic [2:0] edge_pass;
@@ -249,6 +262,8 @@ module tpz_walker_coarse
   // ===========================================================================
   `TPZ_ASSERT(a_coarse_room, block_valid_o |-> queue_count_i < QUEUE_CNT_W'(QUEUE_DEPTH))
   `TPZ_ASSERT(a_coarse_range, busy_q && !none_q |-> bx_q <= x1_q && by_q <= y1_q)
+  `TPZ_ASSERT(a_coarse_left_counts,
+              busy_q |-> cols_left_q == x1_q - bx_q && rows_left_q == y1_q - by_q)
   `TPZ_ASSERT(a_coarse_no_take_busy, take |-> !busy_q || final_block)
   `TPZ_ASSERT_KNOWN(a_coarse_block_known, block_o, block_valid_o)
   `TPZ_ASSERT_KNOWN(a_coarse_ready_known, prim_ready_o)

@@ -57,20 +57,21 @@ module tpz_order
   // In the Wide build lane l holds the quads at positions with pos mod 2 = l,
   // so every per-lane table sees at most one access of each kind per clock.
   function automatic int lane_of(logic [QUAD_POS_W-1:0] pos);
-    return int'(pos) % ORD_LANES;
+    lane_of = int'(pos) % ORD_LANES;
   endfunction
 
   function automatic logic [TAIL_ADDR_W-1:0] tail_addr(logic [SLOT_W-1:0] slot,
                                                        logic [QUAD_POS_W-1:0] pos);
-    return TAIL_ADDR_W'(int'(slot) * LANE_POSITIONS + (int'(pos) / ORD_LANES) % LANE_POSITIONS);
+    tail_addr = TAIL_ADDR_W'(int'(slot) * LANE_POSITIONS
+                            + (int'(pos) / ORD_LANES) % LANE_POSITIONS);
   endfunction
 
   function automatic logic [TAG_W-1:0] tag_of(logic [GROUP_W-1:0] group, int lane);
-    return TAG_W'(int'(group) * ORD_LANES + lane);
+    tag_of = TAG_W'(int'(group) * ORD_LANES + lane);
   endfunction
 
   function automatic logic [GROUP_W-1:0] group_of(logic [TAG_W-1:0] tag);
-    return GROUP_W'(int'(tag) / ORD_LANES);
+    group_of = GROUP_W'(int'(tag) / ORD_LANES);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -415,11 +416,13 @@ module tpz_order
         end
       end
 
-      // Results
-      for (int l = 0; l < ORD_LANES; l++) begin
-        if (res_valid_q[l]) begin
-          beats_q[res_q[l].tag]    <= beats_q[res_q[l].tag] + 1'b1;
-          complete_q[res_q[l].tag] <= (beats_q[res_q[l].tag] + 1'b1) == beats_per_quad_q;
+      // Results. A result comes back on the lane of its tag, so each tag
+      // compares against that lane alone and counts its own beats, with no
+      // select of the counter by tag.
+      for (int t = 0; t < TAGS; t++) begin
+        if (res_valid_q[t%ORD_LANES] && res_q[t%ORD_LANES].tag == TAG_W'(t)) begin
+          beats_q[t]    <= beats_q[t] + 1'b1;
+          complete_q[t] <= (beats_q[t] + 1'b1) == beats_per_quad_q;
         end
       end
 
