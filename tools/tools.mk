@@ -12,3 +12,12 @@ ELAB_CMD  = gatesyn lint --top tpz_top_$(1) --rules chip --no-latches -f $(TPZ_R
 # Synthesis of one build at the slow corner with the RAM macros: BUILD FILELIST
 # SDC OUTDIR
 SYNTH_CMD = $(TPZ_ROOT)/tools/synth.sh $(1) $(2) $(3) $(4)
+
+# Synthesis and layout of one unit: UNIT OUTDIR
+PNR_CMD     = $(TPZ_ROOT)/tools/pnr.sh $(1) $(2)
+
+# Equivalence of a routed unit with its RTL: UNIT OUTDIR (of PNR_CMD)
+EQCHECK_CMD = $(TPZ_ROOT)/tools/eqcheck.sh $(1) $(2)
+
+# Reset check and one scene on a synthesized Base netlist: NETLIST OUTDIR
+GATESIM_CMD = $(TPZ_ROOT)/tools/gatesim.sh $(1) $(2)
