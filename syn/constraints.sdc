@@ -7,7 +7,6 @@
 # Clock
 # -----------------------------------------------------------------------------
 set clock_port   clk_i
-set reset_port   rst_ni
 set clock_period 3000
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
@@ -15,26 +14,30 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
+# Every port but the clock gets a late and an early figure. The same figures
+# hold when one unit is laid out alone, whose ports then face the registers of
+# its neighbours, and the reset input of a unit is the released output of the
+# synchronizer, so it is budgeted like data.
 set input_max  [expr {0.4 * $clock_period}]
 set input_min  0
 set output_max [expr {0.4 * $clock_period}]
 set output_min 0
 
-set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports $clock_port]]
-set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports $reset_port]]
+set timed_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports $clock_port]]
 
-set_input_delay  -clock core_clk -max $input_max  $data_inputs
-set_input_delay  -clock core_clk -min $input_min  $data_inputs
+set_input_delay  -clock core_clk -max $input_max  $timed_inputs
+set_input_delay  -clock core_clk -min $input_min  $timed_inputs
 set_output_delay -clock core_clk -max $output_max [all_outputs]
 set_output_delay -clock core_clk -min $output_min [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
-# The reset input is asynchronous and its release is synchronized inside the
-# core, so no path from the port is timed. The reset tree is left unbuffered
-# until placement, which is why it is also kept out of synthesis timing.
-set_false_path -from [get_ports $reset_port]
+# Recovery and removal at the asynchronous clear pins are not timed before
+# placement, because the reset net is one unbuffered net to every register
+# until layout buffers it. The layout removes this exception before the clock
+# tree is built (syn/pnr/time_resets.tcl), so routed timing covers them.
+set_false_path -to [all_registers -async_pins]
 
 # -----------------------------------------------------------------------------
 # Design rules
