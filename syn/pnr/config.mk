@@ -1,0 +1,56 @@
+# =============================================================================
+# config.mk : layout of one unit on ASAP7 with the SRAM macros
+# =============================================================================
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+ifeq ($(strip $(PNR_UNIT)),)
+  $(error PNR_UNIT must name the module to lay out)
+endif
+ifeq ($(strip $(PNR_NETLIST)),)
+  $(error PNR_NETLIST must name the synthesized netlist of $(PNR_UNIT))
+endif
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_UNIT)
+export DESIGN_NICKNAME     = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(abspath $(PNR_DIR)/../constraints.sdc)
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
+# Every macro that the RAM wrappers can choose is listed, so one setting
+# serves every unit. The macros have a single Liberty view, used at both
+# corners.
+PNR_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+             fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256   \
+             fakeram7_64x28 fakeregfile_128x64 fakeregfile_32x46               \
+             fakeregfile_64x64
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Timing hooks
+# -----------------------------------------------------------------------------
+export PRE_CTS_TCL           = $(PNR_DIR)/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
