@@ -91,6 +91,37 @@ synth:
 	done
 
 # -----------------------------------------------------------------------------
+# Layout of each unit, equivalence of the routed netlists, outside CI
+# -----------------------------------------------------------------------------
+PNR_UNITS ?= tpz_regs tpz_walker tpz_setup
+
+.PHONY: pnr
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@cat $(addprefix $(BUILD)/pnr/,$(addsuffix /signoff.txt,$(PNR_UNITS)))
+
+pnr-%:
+	@echo "pnr $*"
+	@rm -f $(BUILD)/pnr/$*/signoff.txt
+	@bash $(call PNR_CMD,$*,$(BUILD)/pnr/$*)
+	@status=0; \
+	python3 $(TPZ_ROOT)/syn/pnr/check_reports.py $* $(BUILD)/pnr/$*/flow \
+	  --summary $(BUILD)/pnr/$*/signoff.txt || status=1; \
+	if bash $(call EQCHECK_CMD,$*,$(BUILD)/pnr/$*); then \
+	  echo "$* routed netlist equivalent to its RTL" >> $(BUILD)/pnr/$*/signoff.txt; \
+	else \
+	  echo "$* routed netlist not proved equivalent" >> $(BUILD)/pnr/$*/signoff.txt; status=1; \
+	fi; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Synthesized Base netlist in the simulator, outside CI
+# -----------------------------------------------------------------------------
+.PHONY: gatesim
+gatesim:
+	@bash $(call SYNTH_CMD,base,$(TPZ_ROOT)/rtl/tpz_base.f,$(TPZ_ROOT)/syn/constraints.sdc,$(BUILD)/gatesim/synth)
+	@bash $(call GATESIM_CMD,$(BUILD)/gatesim/synth/tpz_top_base.v,$(BUILD)/gatesim)
+
+# -----------------------------------------------------------------------------
 # Protocol models, outside CI
 # -----------------------------------------------------------------------------
 model:
