@@ -12,7 +12,7 @@ set -euo pipefail
 unit=$1
 out=$(cd "$2" && pwd)
 root=${TPZ_ROOT:?TPZ_ROOT must point to the project}
-flow=${FLOW_HOME:-/opt/orfs/flow}
+flow=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}
 filelist=${PNR_FILELIST:-$root/rtl/tpz_base.f}
 cores=${PNR_CORES:-3}
 wall=${EQ_WALL:-3600}

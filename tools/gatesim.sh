@@ -12,7 +12,7 @@ mkdir -p "$2"
 out=$(cd "$2" && pwd)
 scene=${3:-frame_1x1}
 root=${TPZ_ROOT:?TPZ_ROOT must point to the project}
-flow=${FLOW_HOME:-/opt/orfs/flow}
+flow=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}
 limit=${GATESIM_TIMEOUT:-3600}
 cells=$flow/platforms/asap7/verilog/stdcell
 
