@@ -49,6 +49,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
+# Some units have more ports than a die of their cell area has pin slots on
+# two layers, so pins take every track of four layers
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
 # -----------------------------------------------------------------------------
 # Timing hooks
 # -----------------------------------------------------------------------------
