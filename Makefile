@@ -93,7 +93,9 @@ synth:
 # -----------------------------------------------------------------------------
 # Layout of each unit, equivalence of the routed netlists, outside CI
 # -----------------------------------------------------------------------------
-PNR_UNITS ?= tpz_regs tpz_walker tpz_setup
+PNR_UNITS ?= tpz_regs tpz_setup tpz_walker tpz_list_writer tpz_heap tpz_pass_seq \
+             tpz_list_reader tpz_raster tpz_depth tpz_order tpz_blend           \
+             tpz_tile_buffer tpz_ldst tpz_axi_fabric
 
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
