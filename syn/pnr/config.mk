@@ -47,6 +47,14 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
+
+# The render units take wide input buses straight into registers, whose hold
+# padding at the fast corner (some 12,000 buffers in the depth unit) left
+# global routing overflowed at 40%, so these get more room
+PNR_SPARSE_UNITS = tpz_depth tpz_raster tpz_blend
+ifneq ($(filter $(PNR_UNIT),$(PNR_SPARSE_UNITS)),)
+  export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY    ?= 0.60
 
 # Some units have more ports than a die of their cell area has pin slots on
