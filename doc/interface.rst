@@ -257,7 +257,8 @@ Offset   Name               Access  Contents
                                     finished since reset
 0x040    HEAP_BASE_LO       RW      heap base bits 31:12 (bits 11:0 read zero)
 0x044    HEAP_BASE_HI       RW      heap base bits 39:32
-0x048    HEAP_PAGES         RW      [20:0] pages in the heap
+0x048    HEAP_PAGES         RW      [20:0] pages in the heap, at most 2^20, because list
+                                    chunks hold 20-bit page numbers (section 3.4)
 0x04C    STACK_BASE_LO      RW      free-stack base bits 31:6
 0x050    STACK_BASE_HI      RW      bits 39:32
 0x054    LOW_MARK           RW      [20:0] low watermark in pages
