@@ -10,9 +10,10 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tpz_model import program, scene as scene_mod  # noqa: E402
-from tpz_model.regs import (ERR_BUS, REG_DEPTH_REJECTS, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,  # noqa: E402
-                            REG_ERR_INFO, REG_FENCE_COUNT, REG_FENCE_LOG, REG_FLUSHES, REG_RT_RD_HI,
-                            REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO, REG_TILES)
+from tpz_model.regs import (ERR_BUS, ERR_HEAP_TOO_SMALL, REG_DEPTH_REJECTS, REG_DONE_PASS,  # noqa: E402
+                            REG_ERR_ADDR_HI, REG_ERR_ADDR_LO, REG_ERR_INFO, REG_FENCE_COUNT, REG_FENCE_LOG,
+                            REG_FLUSHES, REG_HEAP_FREE, REG_RT_RD_HI, REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO,
+                            REG_TILES)
 
 MAX_REPORTED = 8
 
@@ -149,7 +150,7 @@ def check_tiles(report, scene, fences, last):
     when no pass fenced, none was aborted or reset, and every pass stores an
     attachment, as the counter's rule for a pass that stores nothing is open.
     """
-    if REG_TILES not in last or fences or scene.error or scene.reset:
+    if REG_TILES not in last or fences or scene.abort or scene.reset:
         return
     if not all(stores_something(p) for p in scene.passes):
         return
@@ -389,6 +390,31 @@ def check_rebuild(report, directory, scene, meta, injection):
                  "%d records written after the rebuild began at %d" % (len(late), start) if late else "")
 
 
+def check_too_small(report, directory, scene, meta):
+    """The heap-too-small report, the aborted pass's DONE_PASS and every page back, from the register log."""
+    try:
+        pairs = read_pairs(os.path.join(directory, "apb_log.txt"))
+    except (OSError, ValueError) as error_text:
+        report.check(False, "register log", str(error_text))
+        return
+    aborted = scene.too_small.pass_id
+    first = next((data for addr, data in pairs if addr == REG_ERR_INFO and data & 1), None)
+    if not report.check(first is not None, "heap-too-small report", "ERR_INFO never read valid"):
+        return
+    # Passes section 5.7: the HEAP class, for the aborted pass and its context
+    fields = [("code", first >> 1 & 7, ERR_HEAP_TOO_SMALL), ("class", first >> 4 & 7, TRAFFIC_HEAP),
+              ("pass", first >> 16 & 0xFF, aborted & 0xFF), ("context", first >> 24 & 1, aborted % 2)]
+    for name, seen, expected in fields:
+        report.check(seen == expected, "ERR_INFO %s" % name, "read %d, expected %d" % (seen, expected))
+    reported = [data for addr, data in pairs if addr == REG_DONE_PASS and data >> 16 == aborted + 1]
+    report.check(any(data & 0x1FF == 1 << 8 | aborted for data in reported), "pass %d reported aborted" % aborted,
+                 "DONE_PASS read %s" % ", ".join("%08x" % d for d in reported) if reported else "never read")
+    free = [data & 0x1FFFFF for addr, data in pairs if addr == REG_HEAP_FREE]
+    pages = meta["heap"]["pages"]
+    report.check(len(free) >= 2 and all(count == pages for count in free), "every page returned",
+                 "HEAP_FREE read %s, heap of %d pages" % (free, pages))
+
+
 # -----------------------------------------------------------------------------
 # Reset in mid-traffic
 # -----------------------------------------------------------------------------
@@ -435,6 +461,12 @@ def main():
         return 1
     report = Report(meta["scene"])
     scene = scene_mod.load(os.path.join(directory, "scene.json"), meta["build"])
+    try:
+        scene.settle_heap(meta["heap"]["pages"], meta["heap"]["vertex_cap"])
+    except scene_mod.SceneError as error:
+        report.check(False, "heap-too-small verdict", str(error))
+        print("%s: %d passed, %d failed" % (report.name, report.passed, report.failed))
+        return 1
     for name, surface in scene.surfaces.items():
         if surface.dump:
             surface.base = meta["surfaces"][name]["base"]
@@ -445,6 +477,8 @@ def main():
     check_traffic(report, directory, scene, expected)
     if scene.reset:
         check_reset(report, directory, scene)
+    if scene.too_small:
+        check_too_small(report, directory, scene, meta)
     if scene.error:
         injection = check_error_capture(report, directory, scene, meta)
         if injection is not None and scene.error.traffic_class == TRAFFIC_HEAP:

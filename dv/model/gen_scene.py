@@ -84,11 +84,7 @@ def heap_need(scene):
 
 
 def heap_min(scene, vertex_cap):
-    tiles = 0
-    for p in scene.passes:
-        x0, y0, x1, y1 = p.clip
-        tiles = max(tiles, (-(-x1 // p.tile_w) - x0 // p.tile_w) * (-(-y1 // p.tile_h) - y0 // p.tile_h))
-    return -(-tiles // 64) + 2 * vertex_cap + 3
+    return max(scene_mod.heap_min(p, vertex_cap) for p in scene.passes)
 
 
 def heap_size(scene, spec, vertex_cap):
@@ -223,7 +219,7 @@ def heap_setup(program, cfg, wait_ready=True):
 
 
 def submit(program, scene, cfg, p):
-    error = scene.error
+    error = scene.abort
     alone = p.epoch is not None or (error is not None and p.pass_id in (error.pass_id, error.last + 1))
     if alone:
         # Every earlier pass finished, so the count cannot step past the polled value
@@ -241,14 +237,20 @@ def submit(program, scene, cfg, p):
 
 def aborted_report(program, scene, cfg):
     """Check the aborted pass's report, then clear the error and the counters."""
-    error = scene.error
+    error = scene.abort
     done = error.last + 1
     program.read(REG_DONE_PASS, done << 16 | 1 << 8 | error.last, 0xFFFF01FF)
-    info = (1 | ERR_BUS << 1 | error.traffic_class << 4 | error.resp << 7
-            | error.pass_id << 16 | (error.pass_id % 2) << 24)
-    # The owner of a heap transfer and the failed address are known only after the run, so
-    # check_scene.py compares them with the burst that the memory model failed
-    mask = 0x000001FF if error.traffic_class == TRAFFIC_HEAP else 0x01FF01FF
+    if scene.too_small:
+        # Reported in the HEAP class for the aborted pass and its context (passes
+        # section 5.7). No burst failed, so the response and ERR_ADDR are not compared.
+        info = 1 | ERR_HEAP_TOO_SMALL << 1 | TRAFFIC_HEAP << 4 | error.pass_id << 16 | (error.pass_id % 2) << 24
+        mask = 0x01FF007F
+    else:
+        info = (1 | ERR_BUS << 1 | error.traffic_class << 4 | error.resp << 7
+                | error.pass_id << 16 | (error.pass_id % 2) << 24)
+        # The owner of a heap transfer and the failed address are known only after the run, so
+        # check_scene.py compares them with the burst that the memory model failed
+        mask = 0x000001FF if error.traffic_class == TRAFFIC_HEAP else 0x01FF01FF
     program.read(REG_ERR_INFO, info, mask)
     program.read(REG_ERR_ADDR_LO)
     program.read(REG_ERR_ADDR_HI)
@@ -353,7 +355,7 @@ def apb_program(scene, cfg):
         program.read(REG_FENCE_LOG)
     if scene.depth_rejects:
         program.read(REG_DEPTH_REJECTS)
-    if scene.error or scene.no_error:
+    if scene.abort or scene.no_error:
         program.read(REG_ERR_INFO, 0, 1)
     program.lines.append("END")
     return program.lines
@@ -387,6 +389,7 @@ def write_lines(path, lines):
 def generate(scene_path, build, out):
     scene = scene_mod.load(scene_path, build)
     cfg = layout(scene)
+    scene.settle_heap(cfg["pages"], cfg["vertex_cap"])
     memory, counters = program_mod.run(scene)
     os.makedirs(out, exist_ok=True)
 

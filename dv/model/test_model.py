@@ -511,6 +511,116 @@ def test_checker_refuses_empty_byte_count():
         assert "FAIL render-target byte count" not in declared.stdout, declared.stdout
 
 
+def too_small_scene(declare=True, pages=6):
+    spec = {
+        "name": "unit",
+        "heap": {"pages": pages, "vertex_cap": 1},
+        "surfaces": {"big": {"format": "RGBA8", "width": 1024, "height": 512, "init": {"seed": 4}},
+                     "small": {"format": "RGBA8", "width": 32, "height": 32}},
+        "passes": [{"frame": [1024, 512],
+                    "targets": [{"surface": "big", "load": "clear", "store": "store"}],
+                    "triangles": [[[-16, -16, 0.5], [2100, -16, 0.5], [-16, 1100, 0.5]]]},
+                   {"frame": [32, 32],
+                    "targets": [{"surface": "small", "load": "clear", "store": "store"}],
+                    "triangles": [[[1, 1, 0.5], [9, 1, 0.5], [1, 9, 0.5]]]}],
+    }
+    if declare:
+        spec["too_small"] = {"pass": 0}
+    return scene_mod.Scene(spec, "base")
+
+
+def test_heap_too_small_verdict():
+    from tpz_model import program
+    scene = too_small_scene()
+    big, small = scene.passes
+    # 512 tiles of 32x32 need 8 pages of chunks, and 6 pages leave at most 5 after N's record page
+    assert (big.tile_w, big.tiles_x * big.tiles_y) == (32, 512)
+    assert scene_mod.too_small_verdict(big, 6, 1) == ("abort", 0)
+    assert scene_mod.too_small_verdict(big, 8, 1) == ("abort", 0)
+    assert scene_mod.too_small_verdict(big, 9, 1) == ("open", None)         # 8 pages of chunks may fit
+    assert scene_mod.too_small_verdict(big, 10, 1) == ("open", None)        # HEAP_MIN is 8 + 2 + 3 = 13
+    assert scene_mod.too_small_verdict(big, 13, 1) == ("complete", None)
+    assert scene_mod.too_small_verdict(small, 6, 1) == ("complete", None)   # HEAP_MIN is 1 + 2 + 3
+    scene.settle_heap(6, 1)
+    assert scene.too_small.cut == 0 and scene.first_counted() == 1
+    memory, counters = program.run(scene)
+    # The aborted pass stored no tile, so its target keeps its seed; only pass 1 is counted
+    initial, _ = scene.surfaces["big"].initial()
+    assert np.array_equal(memory.data["big"], initial) and memory.defined["big"].all()
+    assert (counters.read_bytes, counters.write_bytes) == (0, 32 * 32 * 4)
+    # The declaration must agree with the model, both ways
+    for declare, pages in ((True, 13), (True, 10), (False, 6)):
+        try:
+            too_small_scene(declare, pages).settle_heap(pages, 1)
+        except scene_mod.SceneError:
+            continue
+        raise AssertionError("declared %s at %d pages was accepted" % (declare, pages))
+    unsettled = too_small_scene()
+    try:
+        program.run(unsettled)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("an unsettled verdict was rendered")
+
+
+def test_checker_too_small():
+    from tpz_model import program
+    scene = too_small_scene()
+    spec = {"name": "unit", "heap": {"pages": 6, "vertex_cap": 1}, "too_small": {"pass": 0},
+            "surfaces": {"big": {"format": "RGBA8", "width": 1024, "height": 512, "init": {"seed": 4}},
+                         "small": {"format": "RGBA8", "width": 32, "height": 32}},
+            "passes": [{"frame": [1024, 512], "targets": [{"surface": "big"}],
+                        "triangles": [[[-16, -16, 0.5], [2100, -16, 0.5], [-16, 1100, 0.5]]]},
+                       {"frame": [32, 32], "targets": [{"surface": "small"}],
+                        "triangles": [[[1, 1, 0.5], [9, 1, 0.5], [1, 9, 0.5]]]}]}
+    with tempfile.TemporaryDirectory() as out:
+        scene_path = os.path.join(out, "scene_in.json")
+        with open(scene_path, "w") as handle:
+            json.dump(spec, handle)
+        subprocess.run([sys.executable, os.path.join(HERE, "gen_scene.py"), scene_path, "--out", out],
+                       check=True, capture_output=True)
+        with open(os.path.join(out, "meta.json")) as handle:
+            meta = json.load(handle)
+        with open(os.path.join(out, "apb.txt")) as handle:
+            apb = handle.read()
+        # The program checks the report before pass 1 is submitted
+        assert "R 020 00000015 01ff007f" in apb and "R 02c 00010100 ffff01ff" in apb, apb
+        for name, surface in scene.surfaces.items():
+            surface.base = meta["surfaces"][name]["base"]
+        scene.settle_heap(6, 1)
+        memory, counters = program.run(scene)
+
+        def run_checker(info=0x15, done=0x00010100, free=6, written=False):
+            lines = []
+            for name, surface in scene.surfaces.items():
+                data = memory.data[name].copy()
+                if written and name == "big":
+                    data[100, 400] ^= 1
+                words = data.reshape(-1, 4).view("<u4")[:, 0]
+                lines += ["%010x %08x" % (surface.base + 4 * i, w) for i, w in enumerate(words.tolist())]
+            with open(os.path.join(out, "mem_out.txt"), "w") as handle:
+                handle.write("\n".join(lines) + "\n")
+            log = ["02c %08x" % done, "020 %08x" % info, "024 00000000", "028 00000000", "060 %08x" % free,
+                   "020 00000000", "02c 00020001", "060 00000006", "020 00000000",
+                   "114 %08x" % counters.read_bytes, "118 00000000", "11c %08x" % counters.write_bytes,
+                   "120 00000000", "124 00000000", "12c 00000000"]
+            with open(os.path.join(out, "apb_log.txt"), "w") as handle:
+                handle.write("\n".join(log) + "\n")
+            with open(os.path.join(out, "tb_status.txt"), "w") as handle:
+                handle.write("PASS 1000\n")
+            return subprocess.run([sys.executable, os.path.join(HERE, "check_scene.py"), out],
+                                  capture_output=True, text=True)
+
+        result = run_checker()
+        assert result.returncode == 0, result.stdout
+        for fault, text in (({"info": 0x13}, "ERR_INFO code"), ({"info": 0x1000015}, "ERR_INFO context"),
+                            ({"done": 0x00010000}, "reported aborted"), ({"free": 5}, "every page returned"),
+                            ({"written": True}, "surface big")):
+            result = run_checker(**fault)
+            assert result.returncode == 1 and text in result.stdout, (fault, result.stdout)
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------

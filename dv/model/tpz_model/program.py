@@ -42,6 +42,18 @@ def run(scene, fences_by_pass=None, conservative=True):
         if scene.error and render_pass.pass_id in scene.error.passes:
             forget_pass(memory, render_pass)
             continue
+        if scene.too_small and render_pass.pass_id in scene.too_small.passes:
+            # Partial renders visit only tiles with entries below N, which is at or
+            # below the triangle that cannot fit. A pass with no entry before it
+            # renders and stores no tile, and the abort leaves its targets as they were.
+            cut = scene.too_small.cut
+            if cut is None:
+                raise ValueError("the heap-too-small verdict was not settled (Scene.settle_heap)")
+            p = render_pass
+            if any(tri.seq < cut and not tri.culled_by_mode(p.cull) and tri.pixel_box(p.clip) is not None
+                   for tri in p.triangles):
+                forget_pass(memory, render_pass)
+            continue
         counted = render_pass.pass_id >= first
         fences = fences_by_pass.get(render_pass.pass_id, []) if counted else []
         render.PassRenderer(scene, render_pass, memory, counters if counted else discarded).run(

@@ -369,7 +369,7 @@ class Scene:
     def __init__(self, spec, build):
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
-                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects"), "scene")
+                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -389,8 +389,11 @@ class Scene:
             raise SceneError("scene has no pass")
         self.error = BusError(spec["error"], len(self.passes)) if "error" in spec else None
         self.reset = MidReset(spec["reset"], len(self.passes)) if "reset" in spec else None
-        if self.error and self.reset:
-            raise SceneError("a scene has an error or a reset, not both")
+        self.too_small = HeapTooSmall(spec["too_small"], len(self.passes)) if "too_small" in spec else None
+        if sum(item is not None for item in (self.error, self.reset, self.too_small)) > 1:
+            raise SceneError("a scene has at most one of an error, a reset and a heap-too-small abort")
+        # The passes aborted, by a bus error or as too small
+        self.abort = self.error or self.too_small
         self.fence_cover = list(spec.get("fence_cover", []))
         self.no_error = bool(spec.get("no_error", False))
         self.no_rt_traffic = bool(spec.get("no_rt_traffic", False))
@@ -407,9 +410,32 @@ class Scene:
 
     def first_counted(self):
         """First pass whose render-target bytes the counters hold at the end."""
-        if self.error:
-            return self.error.last + 1
+        if self.abort:
+            return self.abort.last + 1
         return 0
+
+    def settle_heap(self, pages, vertex_cap):
+        """Decide from the heap accounting which passes abort as too small, and check the scene's declaration.
+
+        Raises SceneError when the model decides differently from the
+        scene, or cannot decide a pass that the scene declares.
+        """
+        verdicts = [too_small_verdict(p, pages, vertex_cap) for p in self.passes]
+        declared = self.too_small.passes if self.too_small else []
+        for p, (verdict, cut) in zip(self.passes, verdicts):
+            if p.pass_id in declared:
+                if verdict != "abort":
+                    raise SceneError("too_small: pass %d %s at %d pages" % (p.pass_id, {
+                        "complete": "cannot abort as too small, as the heap is at least HEAP_MIN",
+                        "open": "may or may not abort as too small, which the model cannot decide"}[verdict],
+                        pages))
+                self.too_small.cut = cut
+            elif verdict == "abort":
+                raise SceneError("pass %d must abort as too small at %d pages, and the scene does not "
+                                 "declare it" % (p.pass_id, pages))
+            elif self.too_small and verdict != "complete":
+                raise SceneError("too_small: pass %d is below HEAP_MIN, so the model cannot decide whether "
+                                 "it renders" % p.pass_id)
 
 
 # -----------------------------------------------------------------------------
@@ -438,6 +464,51 @@ class BusError:
             raise SceneError("error: the aborted passes must be consecutive")
         if self.nth < 1 or not 0 <= self.pass_id <= self.last < passes - 1:
             raise SceneError("error: nth from 1, and a clean pass must follow the aborted ones")
+
+
+class HeapTooSmall:
+    """A pass that the model decides must abort with the heap-too-small error, followed by a clean pass."""
+
+    def __init__(self, spec, passes):
+        _known(spec, ("pass",), "too_small")
+        self.pass_id = int(spec.get("pass", 0))
+        self.passes = [self.pass_id]
+        self.last = self.pass_id
+        # Sequence number of the first triangle that cannot fit, set by Scene.settle_heap
+        self.cut = None
+        if not 0 <= self.pass_id < passes - 1:
+            raise SceneError("too_small: a clean pass must follow the aborted one")
+
+
+def heap_min(p, vertex_cap):
+    """HEAP_MIN of passes section 5.9 for one pass, from the tiles of its scissor rectangle."""
+    x0, y0, x1, y1 = p.clip
+    tiles = (-(-x1 // p.tile_w) - x0 // p.tile_w) * (-(-y1 // p.tile_h) - y0 // p.tile_h)
+    return -(-tiles // 64) + 2 * vertex_cap + 3
+
+
+def too_small_verdict(p, pages, vertex_cap):
+    """("abort", seq), ("complete", None) or ("open", None) for a pass on a heap of pages.
+
+    Every tile a triangle touches takes a chunk of its own after a flush,
+    because the epoch advances, and a page holds 64 chunks. The binning
+    context keeps at least the page that holds N's record. A triangle that
+    needs more list pages than the rest of the heap never commits, so every
+    fence of its pass has N at or below it, and its replay after the flush
+    empties the stack while low_mark_off is set: the pass aborts as too
+    small (passes sections 5.3 and 5.4). At HEAP_MIN or above no pass aborts
+    (section 5.9). Between the two the outcome depends on the vertex pages
+    that the geometry stage holds, which the model does not know.
+    """
+    for tri in p.triangles:
+        if tri.culled_by_mode(p.cull) or tri.pixel_box(p.clip) is None:
+            continue
+        tiles = len(tri.tiles(p.clip, p.tile_w, p.tile_h)[0])
+        if -(-tiles // 64) > pages - 1:
+            return "abort", tri.seq
+    if pages >= heap_min(p, vertex_cap):
+        return "complete", None
+    return "open", None
 
 
 RESET_PORTS = ("apb", "tri", "page", "shader", "axi_read", "axi_write")
