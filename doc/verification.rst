@@ -865,8 +865,14 @@ checked against the model like every other scene.
    cover_flush_heap_empty  both   a partial render with no free page (the low
                                   watermark is 0, so only a failed allocation
                                   fences), a 4x resolve after a flush in Base
-   cover_heap_too_small    Base   a heap below HEAP_MIN, on the known-issues
-                                  list because the pass hangs
+   cover_heap_too_small    Base   a heap of 6 pages, below HEAP_MIN, under a
+                                  triangle over 512 tiles, which the model
+                                  decides must abort as too small. The check
+                                  asks for the error in ``ERR_INFO``, the pass
+                                  reported aborted, every page back, the
+                                  target unwritten, and the next pass equal
+                                  to the model. On the known-issues list
+                                  because the pass never finishes
    ======================  =====  ==============================================
 
 The list-write bus error is reached by error_list_write, which now passes
@@ -875,24 +881,6 @@ table below, each with the reason.
 
 .. table:: Cover points not hit
 
-   Cover point                              Missing from the tests
-   =======================================  =======================================================================
-   ``cp_fence_marker_oldest``               no scene fences while the end-of-pass marker is the oldest replay entry
-   ``cp_partial_render_heap_empty``         no partial render runs with the free count at zero
-   ``cp_resolve_after_flush``               no Base scene resolves 4 samples in a pass that flushed
-   ``cp_heap_too_small``                    no listed scene raises the heap-too-small error
-   ``cp_frame_16384``                       no 16384x16384 scene (section 8.8)
-   ``cp_samples_2``                         no scene with 2 samples
-   ``cp_targets_2, cp_targets_3``           no scene with 2 or 3 colour targets
-   ``cp_shape_32x16 to cp_shape_8x8``       every listed scene binds 32x32 tiles
-   ``cp_load_dontcare, cp_store_dontcare``  no colour target with a don't-care action
-   ``cp_bus_error_list_write``              the list-write error scene is a known issue, not in the list
-   =======================================  =======================================================================
-
-49 of the 64 cover points were hit. ``make coverage`` reports the 15 misses
-as a shortfall. The two cover points of the per-tile depth bounds were added
-after that run, and ``make coverage`` has not been run with them.
-=======
    ==========================  =====================================================
    Cover point                 Reason
    ==========================  =====================================================
@@ -903,9 +891,9 @@ after that run, and ``make coverage`` has not been run with them.
                                fence pulse, or when an abort meets the marker's
                                one-clock report delay. No scene reaches those
                                clocks.
-   ``cp_heap_too_small``       cover_heap_too_small hangs instead of aborting
-                               (known-issues list), and a failing test adds no
-                               data.
+   ``cp_heap_too_small``       cover_heap_too_small raises the error, but the
+                               pass then never finishes (known-issues list), and
+                               a failing test adds no data.
    ``cp_frame_16384``          range_frame_16384 runs about 7 million clocks, and
                                its generator took more than 6 GB before it was
                                stopped, so it runs in ``make test-range`` only,
