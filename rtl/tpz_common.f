@@ -44,6 +44,7 @@ ${TPZ_ROOT}/rtl/pass/tpz_pass_clear.sv
 ${TPZ_ROOT}/rtl/pass/tpz_pass_ctx.sv
 ${TPZ_ROOT}/rtl/pass/tpz_pass_free.sv
 ${TPZ_ROOT}/rtl/pass/tpz_pass_render.sv
+${TPZ_ROOT}/rtl/pass/tpz_pass_first.sv
 ${TPZ_ROOT}/rtl/pass/tpz_pass_seq.sv
 ${TPZ_ROOT}/rtl/pass/tpz_pass_slots.sv
 ${TPZ_ROOT}/rtl/regs/tpz_regs.sv

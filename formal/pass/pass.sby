@@ -39,10 +39,10 @@ once_deep_prompt: smtbmc yices
 once_bmc_deep: smtbmc bitwuzla
 
 [script]
-once: read_slang -DSYNTHESIS -DFORMAL -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
-twin: read_slang -DSYNTHESIS -DFORMAL -DTPZ_TWIN -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
-prompt: read_slang -DSYNTHESIS -DFORMAL -DTPZ_DEEP -DTPZ_PROMPT -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
-deep: read_slang -DSYNTHESIS -DFORMAL -DTPZ_DEEP -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_seq.sv tpz_pass_formal.sv
+once: read_slang -DSYNTHESIS -DFORMAL -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_first.sv tpz_pass_seq.sv tpz_pass_formal.sv
+twin: read_slang -DSYNTHESIS -DFORMAL -DTPZ_TWIN -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_first.sv tpz_pass_seq.sv tpz_pass_formal.sv
+prompt: read_slang -DSYNTHESIS -DFORMAL -DTPZ_DEEP -DTPZ_PROMPT -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_first.sv tpz_pass_seq.sv tpz_pass_formal.sv
+deep: read_slang -DSYNTHESIS -DFORMAL -DTPZ_DEEP -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_first.sv tpz_pass_seq.sv tpz_pass_formal.sv
 prep -top tpz_pass_formal
 # Bit-level cells, so stored-bitmap data outside the properties is dropped
 flatten
@@ -63,5 +63,6 @@ $TPZ_ROOT/rtl/pass/tpz_pass_bitmap.sv
 $TPZ_ROOT/rtl/pass/tpz_pass_render.sv
 $TPZ_ROOT/rtl/pass/tpz_pass_free.sv
 $TPZ_ROOT/rtl/pass/tpz_pass_ctx.sv
+$TPZ_ROOT/rtl/pass/tpz_pass_first.sv
 $TPZ_ROOT/rtl/pass/tpz_pass_seq.sv
 $TPZ_ROOT/formal/pass/tpz_pass_formal.sv

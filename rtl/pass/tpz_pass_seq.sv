@@ -260,329 +260,58 @@ module tpz_pass_seq
   // ---------------------------------------------------------------------------
   // First tile of a partial render
   // ---------------------------------------------------------------------------
-  // At the fence the resident lines are listed, and the first line with an
-  // entry below N is flushed first. Otherwise the standby tile, the last
-  // eligible evicted tile taken when the lookup starts, is chosen. Both
-  // candidates are split into x and y and have their stored bit read while
-  // the lookup runs, so the choice never waits for one read after another.
-  typedef enum logic [1:0] {
-    FT_IDLE,
-    FT_LOOKUP,
-    FT_CHOSEN
-  } first_e;
+  logic        first_known;
+  logic        pre_ar_valid;
+  axi_ax_t     pre_ar;
+  logic        pre_track_valid;
+  err_report_t pre_err;
 
-  localparam int unsigned QUOT_W = 2 * ((TILE_COORD_W + 2) / 2);
-  localparam int unsigned DIV_STEPS = QUOT_W / 2;
-  localparam int unsigned DIV_CNT_W = $clog2(DIV_STEPS + 1);
-  localparam int unsigned REM_W = TILE_COORD_W + 1;
-  localparam int unsigned PRE_DEPTH = 4;
-
-  first_e                          first_q;
-  logic        [        SEQ_W-1:0] first_seq_q;
-  logic        [        CTX_W-1:0] first_ctx_q;
-  logic        [ TILE_COORD_W:0]   tiles_x_q;
-  logic                            res_take;
-  logic                            res_none;
-  logic                            take_standby;
-
-  // Standby and resident candidates
-  logic                            sb_valid_q;
-  logic        [   TILE_IDX_W-1:0] sb_tile_q;
-  logic                            sb_split_q;
-  logic        [ TILE_COORD_W-1:0] sb_x_q;
-  logic        [ TILE_COORD_W-1:0] sb_y_q;
-  logic                            sb_known_q;
-  logic                            sb_bit_q;
-  logic                            rs_valid_q;
-  logic        [   TILE_IDX_W-1:0] rs_tile_q;
-  logic                            rs_split_q;
-  logic                            rs_known_q;
-  logic                            rs_bit_q;
-  logic                            standby_change;
-
-  assign res_take = (first_q == FT_LOOKUP) && res_valid_i && (res_i.first_seq < first_seq_q);
-  assign res_none = (first_q == FT_LOOKUP) && !res_take && res_done_i;
-  assign take_standby = res_none && sb_valid_q;
-  assign standby_change = (first_q == FT_LOOKUP) && evicted_valid_i
-                       && (!sb_valid_q || (evicted_tile_i != sb_tile_q));
-
-  assign res_start_o  = (first_q == FT_IDLE) && fence_flush;
-  assign res_ready_o  = (first_q == FT_LOOKUP) && !res_take;
-  assign tail_flush_o = res_take || res_none;
-  assign first_line_o = res_take;
-  assign first_wait_o = res_take || take_standby;
-
-  // ---------------------------------------------------------------------------
-  // Index split
-  // ---------------------------------------------------------------------------
-  // Restoring division by the row length, two quotient bits per clock. The
-  // index bits above the quotient are below the row length, so they seed the
-  // remainder and only the y bits are iterated.
-  logic                    div_busy_q;
-  logic                    div_res_q;
-  logic [     QUOT_W-1:0]  div_quot_q;
-  logic [      REM_W-1:0]  div_rem_q;
-  logic [  DIV_CNT_W-1:0]  div_left_q;
-  logic [      REM_W:0]    div_try_hi;
-  logic [      REM_W-1:0]  div_rem_hi;
-  logic                    div_bit_hi;
-  logic [      REM_W:0]    div_try_lo;
-  logic [      REM_W-1:0]  div_rem_lo;
-  logic                    div_bit_lo;
-  logic                    div_start;
-  logic                    div_start_res;
-  logic [ TILE_IDX_W-1:0]  div_tile;
-
-  always_comb begin
-    div_try_hi = {div_rem_q, div_quot_q[QUOT_W-1]};
-    div_bit_hi = (div_try_hi >= (REM_W + 1)'(tiles_x_q));
-    div_rem_hi = div_bit_hi ? REM_W'(div_try_hi - (REM_W + 1)'(tiles_x_q)) : REM_W'(div_try_hi);
-    div_try_lo = {div_rem_hi, div_quot_q[QUOT_W-2]};
-    div_bit_lo = (div_try_lo >= (REM_W + 1)'(tiles_x_q));
-    div_rem_lo = div_bit_lo ? REM_W'(div_try_lo - (REM_W + 1)'(tiles_x_q)) : REM_W'(div_try_lo);
-  end
-
-  assign div_start_res = res_take;
-  assign div_start     = res_take || (standby_change && !rs_valid_q);
-  assign div_tile      = res_take ? res_i.tile : evicted_tile_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      div_busy_q <= 1'b0;
-      div_res_q  <= 1'b0;
-      div_quot_q <= '0;
-      div_rem_q  <= '0;
-      div_left_q <= '0;
-    end else if (div_start) begin
-      div_busy_q <= 1'b1;
-      div_res_q  <= div_start_res;
-      div_quot_q <= QUOT_W'(div_tile);
-      div_rem_q  <= REM_W'(div_tile >> QUOT_W);
-      div_left_q <= DIV_CNT_W'(DIV_STEPS);
-    end else if (div_busy_q) begin
-      if (div_left_q == '0) begin
-        div_busy_q <= 1'b0;
-      end else begin
-        div_left_q <= div_left_q - 1'b1;
-        div_rem_q  <= div_rem_lo;
-        div_quot_q <= {div_quot_q[QUOT_W-3:0], div_bit_hi, div_bit_lo};
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stored bits of the candidates
-  // ---------------------------------------------------------------------------
-  // On a later flush each candidate's bitmap word is read on its own once the
-  // previous render has completed, because its stored-bit writes are then
-  // acknowledged. Reads return in order on one ID, and each carries its tile.
-  logic                  later_q;
-  logic                  pre_barrier;
-  logic                  sb_want_q;
-  logic                  rs_want_q;
-  logic                  pre_ar_valid_q;
-  axi_ax_t               pre_ar_q;
-  logic                  pre_issue;
-  logic                  pre_issue_rs;
-  logic                  pre_track_ready;
-  logic                  pre_track_valid;
-  logic [TILE_IDX_W-1:0] pre_track_tile;
-  logic [$clog2(PRE_DEPTH+1)-1:0] pre_track_count;
-  logic                  pre_r_valid;
-  logic                  pre_r_bit;
-  logic [    ADDR_W-1:0] pre_base;
-  logic [TILE_IDX_W-1:0] pre_tile;
-
-  assign pre_barrier  = !render_busy;
-  assign pre_issue_rs = rs_want_q;
-  assign pre_tile     = pre_issue_rs ? rs_tile_q : sb_tile_q;
-  assign pre_base     = ctx_cfg_i[first_ctx_q].bitmap_base;
-  assign pre_issue    = (rs_want_q || sb_want_q) && pre_barrier && pre_track_ready
-                     && (!pre_ar_valid_q || axi_rsp_i.ar_ready);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_ar_valid_q <= 1'b0;
-      pre_ar_q       <= '0;
-    end else if (pre_issue) begin
-      pre_ar_valid_q <= 1'b1;
-      pre_ar_q.id    <= axi_id(CLS_BITMAP, SUB_BITMAP);
-      pre_ar_q.addr  <= pre_base + ADDR_W'({pre_tile[TILE_IDX_W-1:BM_BIT_W], 4'd0});
-      pre_ar_q.len   <= 8'd0;
-      pre_ar_q.size  <= 3'($clog2(HP_DATA_W / 8));
-    end else if (axi_rsp_i.ar_ready) begin
-      pre_ar_valid_q <= 1'b0;
-    end
-  end
-
-  tpz_fifo #(
-      .WIDTH(TILE_IDX_W),
-      .DEPTH(PRE_DEPTH)
-  ) u_pre_track (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (pre_issue),
-      .in_ready_o (pre_track_ready),
-      .in_data_i  (pre_tile),
-      .out_valid_o(pre_track_valid),
-      .out_ready_i(pre_r_valid),
-      .out_data_o (pre_track_tile),
-      .count_o    (pre_track_count)
+  tpz_pass_first u_first (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ctx_cfg_i        (ctx_cfg_i),
+      .ctx_part_i       (ctx_part_i),
+      .bin_ctx_i        (bin_ctx_o),
+      .fence_flush_i    (fence_flush),
+      .fence_seq_i      (fence_seq),
+      .flushed_i        (flushed),
+      .aborted_i        (aborted),
+      .render_start_i   (render_start),
+      .render_busy_i    (render_busy),
+      .lr_idle_i        (lr_idle_i),
+      .order_idle_i     (order_idle_i),
+      .ldst_idle_i      (ldst_idle_i),
+      .tail_flush_o     (tail_flush_o),
+      .first_line_o     (first_line_o),
+      .first_wait_o     (first_wait_o),
+      .tail_flush_done_i(tail_flush_done_i),
+      .first_ready_i    (first_ready_i),
+      .evicted_valid_i  (evicted_valid_i),
+      .evicted_tile_i   (evicted_tile_i),
+      .res_start_o      (res_start_o),
+      .res_valid_i      (res_valid_i),
+      .res_ready_o      (res_ready_o),
+      .res_i            (res_i),
+      .res_done_i       (res_done_i),
+      .chosen_o         (first_chosen),
+      .known_o          (first_known),
+      .go_o             (first_go),
+      .lookup_o         (first_lookup),
+      .bit_o            (first_bit),
+      .tile_o           (first_tile),
+      .x_o              (first_x),
+      .y_o              (first_y),
+      .ready_o          (first_ready),
+      .flush_done_o     (flush_done),
+      .idle_o           (pre_idle),
+      .ar_valid_o       (pre_ar_valid),
+      .ar_ready_i       (axi_rsp_i.ar_ready),
+      .ar_o             (pre_ar),
+      .track_valid_o    (pre_track_valid),
+      .r_valid_i        (axi_rsp_i.r_valid),
+      .r_i              (axi_rsp_i.r),
+      .err_o            (pre_err)
   );
-
-  assign pre_r_valid = axi_rsp_i.r_valid && pre_track_valid;
-  assign pre_r_bit   = axi_rsp_i.r.data[pre_track_tile[BM_BIT_W-1:0]];
-  assign pre_idle    = !pre_track_valid && !pre_ar_valid_q;
-
-  // ---------------------------------------------------------------------------
-  // Choice
-  // ---------------------------------------------------------------------------
-  logic first_known;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_q      <= FT_IDLE;
-      first_seq_q  <= '0;
-      first_ctx_q  <= '0;
-      tiles_x_q    <= '0;
-      later_q      <= 1'b0;
-      sb_valid_q   <= 1'b0;
-      sb_tile_q    <= '0;
-      sb_split_q   <= 1'b0;
-      sb_x_q       <= '0;
-      sb_y_q       <= '0;
-      sb_known_q   <= 1'b0;
-      sb_bit_q     <= 1'b0;
-      sb_want_q    <= 1'b0;
-      rs_valid_q   <= 1'b0;
-      rs_tile_q    <= '0;
-      rs_split_q   <= 1'b0;
-      rs_known_q   <= 1'b0;
-      rs_bit_q     <= 1'b0;
-      rs_want_q    <= 1'b0;
-      first_chosen <= 1'b0;
-      first_tile   <= '0;
-      first_x      <= '0;
-      first_y      <= '0;
-      first_ready  <= 1'b0;
-      flush_done   <= 1'b0;
-    end else begin
-      // The choice is held until the render starts with it or the tail
-      // flush ends, so a back end that drains after the choice still lets
-      // the tile start ahead
-      if (render_start || tail_flush_done_i || fence_flush || aborted[first_ctx_q]) begin
-        first_chosen <= 1'b0;
-      end
-      if (first_ready_i) begin
-        first_ready <= 1'b1;
-      end
-      if (tail_flush_done_i) begin
-        flush_done <= 1'b1;
-      end
-
-      // Split results
-      if (div_busy_q && (div_left_q == '0) && !div_start) begin
-        if (div_res_q) begin
-          rs_split_q <= 1'b1;
-        end else begin
-          sb_split_q <= 1'b1;
-          sb_x_q     <= TILE_COORD_W'(div_rem_q);
-          sb_y_q     <= TILE_COORD_W'(div_quot_q);
-        end
-      end
-
-      // Stored bits, matched by tile
-      if (pre_issue) begin
-        if (pre_issue_rs) begin
-          rs_want_q <= 1'b0;
-        end else begin
-          sb_want_q <= 1'b0;
-        end
-      end
-      if (pre_r_valid) begin
-        if (sb_valid_q && (pre_track_tile == sb_tile_q)) begin
-          sb_known_q <= 1'b1;
-          sb_bit_q   <= pre_r_bit;
-        end
-        if (rs_valid_q && (pre_track_tile == rs_tile_q)) begin
-          rs_known_q <= 1'b1;
-          rs_bit_q   <= pre_r_bit;
-        end
-      end
-
-      case (first_q)
-        FT_IDLE: begin
-          if (fence_flush) begin
-            first_seq_q <= fence_seq[bin_ctx_o];
-            first_ctx_q <= bin_ctx_o;
-            tiles_x_q   <= ctx_part_i[bin_ctx_o].tiles_x;
-            later_q     <= flushed[bin_ctx_o];
-            sb_valid_q  <= 1'b0;
-            rs_valid_q  <= 1'b0;
-            sb_want_q   <= 1'b0;
-            rs_want_q   <= 1'b0;
-            first_ready <= 1'b0;
-            flush_done  <= 1'b0;
-            first_q     <= FT_LOOKUP;
-          end
-        end
-
-        FT_LOOKUP: begin
-          // The standby register may still move while the pipeline empties
-          if (standby_change && !res_take) begin
-            sb_valid_q <= 1'b1;
-            sb_tile_q  <= evicted_tile_i;
-            sb_split_q <= 1'b0;
-            sb_known_q <= !later_q;
-            sb_bit_q   <= 1'b0;
-            sb_want_q  <= later_q;
-          end
-          if (res_take) begin
-            rs_valid_q <= 1'b1;
-            rs_tile_q  <= res_i.tile;
-            rs_split_q <= 1'b0;
-            rs_known_q <= !later_q;
-            rs_bit_q   <= 1'b0;
-            rs_want_q  <= later_q;
-            sb_want_q  <= 1'b0;
-            first_tile <= res_i.tile;
-            first_q    <= FT_CHOSEN;
-          end else if (res_none) begin
-            first_tile <= sb_tile_q;
-            first_q    <= sb_valid_q ? FT_CHOSEN : FT_IDLE;
-          end
-        end
-
-        // Wait for the split of the chosen tile
-        FT_CHOSEN: begin
-          if (rs_valid_q && rs_split_q) begin
-            first_x      <= TILE_COORD_W'(div_rem_q);
-            first_y      <= TILE_COORD_W'(div_quot_q);
-            first_chosen <= 1'b1;
-            first_q      <= FT_IDLE;
-          end else if (!rs_valid_q && sb_split_q) begin
-            first_x      <= sb_x_q;
-            first_y      <= sb_y_q;
-            first_chosen <= 1'b1;
-            first_q      <= FT_IDLE;
-          end
-        end
-
-        default: first_q <= FT_IDLE;
-      endcase
-    end
-  end
-
-  assign first_known = rs_valid_q ? rs_known_q : sb_known_q;
-  assign first_bit   = rs_valid_q ? rs_bit_q : sb_bit_q;
-
-  // A tile with its stored bit clear needs no render-target write response
-  // of the previous render, because none of them covers its pixels
-  assign first_go = first_chosen && first_known && !fence_flush && !aborted[first_ctx_q]
-                 && !render_busy && pre_idle
-                 && lr_idle_i && order_idle_i && (!first_bit || ldst_idle_i);
-  assign first_lookup = (first_q != FT_IDLE) || fence_flush;
 
   // ---------------------------------------------------------------------------
   // Page frees and rebuild
@@ -796,8 +525,8 @@ module tpz_pass_seq
     axi_req_o.w_valid  = order_valid && (order_bitmap ? bm_w_valid : clear_w_valid);
     axi_req_o.w        = order_bitmap ? bm_w : clear_w;
     axi_req_o.b_ready  = live_q;
-    axi_req_o.ar_valid = bm_ar_valid || pre_ar_valid_q;
-    axi_req_o.ar       = pre_ar_valid_q ? pre_ar_q : bm_ar;
+    axi_req_o.ar_valid = bm_ar_valid || pre_ar_valid;
+    axi_req_o.ar       = pre_ar_valid ? pre_ar : bm_ar;
     axi_req_o.r_ready  = live_q;
   end
 
@@ -810,19 +539,6 @@ module tpz_pass_seq
   localparam int unsigned NUM_SRC = 4;
 
   err_report_t [NUM_SRC-1:0] src_err;
-  err_report_t               pre_err;
-
-  always_comb begin
-    pre_err      = '0;
-    pre_err.code = ERR_BUS;
-    pre_err.cls  = CLS_BITMAP;
-    pre_err.ctx  = first_ctx_q;
-    pre_err.addr = pre_base + ADDR_W'({pre_track_tile[TILE_IDX_W-1:BM_BIT_W], 4'd0});
-    if (pre_r_valid && (axi_rsp_i.r.resp inside {RESP_SLVERR, RESP_DECERR})) begin
-      pre_err.valid = 1'b1;
-      pre_err.resp  = axi_rsp_i.r.resp;
-    end
-  end
   err_report_t [NUM_SRC-1:0] held_d, held_q;
   logic sent;
 
@@ -863,29 +579,17 @@ module tpz_pass_seq
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctx_desc_i, order_count, pre_track_count, div_quot_q[QUOT_W-1:TILE_COORD_W],
-                           div_rem_q[REM_W-1:TILE_COORD_W]};
+  assign unused_inputs = ^{ctx_desc_i, order_count};
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `TPZ_ASSERT(a_seq_first_one_flush, fence_flush |-> (first_q == FT_IDLE))
-  `TPZ_ASSERT(a_seq_first_in_frame, first_chosen |-> ((TILE_COORD_W + 1)'(first_x) < tiles_x_q))
-  `TPZ_ASSERT(a_seq_pre_alone, !(pre_ar_valid_q && bm_ar_valid))
-  `TPZ_ASSERT(a_seq_pre_no_render, pre_track_valid |-> !render_busy)
-  `TPZ_ASSERT(a_seq_pre_single, pre_r_valid |-> axi_rsp_i.r.last)
+  `TPZ_ASSERT(a_seq_pre_alone, !(pre_ar_valid && bm_ar_valid))
   `TPZ_ASSERT(a_seq_first_known, render_start && render_first |-> first_known)
-  // The pipeline is empty before the lookup ends, so no eviction moves the
-  // standby register in the clock the lookup ends
-  `TPZ_ASSERT(a_seq_standby_settled, res_none |-> !standby_change)
   // The tail flush ending in the clock a tile could start ahead wins, and the
   // render then starts with one plain scan that visits the tile once
   `TPZ_ASSERT(a_seq_first_not_at_flush_end, render_start && render_first |-> !tail_flush_done_i)
-  `TPZ_ASSERT(a_seq_first_ready_flush, first_ready_i |-> !flush_done)
   `TPZ_ASSERT(a_seq_w_order, axi_req_o.w_valid |-> order_valid)
-  `TPZ_ASSERT(a_seq_first_stable, first_chosen |-> (first_q == FT_IDLE))
-  `TPZ_ASSERT(a_seq_split_exact, first_chosen |-> (TILE_IDX_W'(first_y) * TILE_IDX_W'(tiles_x_q)
-                                                 + TILE_IDX_W'(first_x)) == first_tile)
   `TPZ_ASSERT(a_seq_first_start, render_start && render_first |-> first_chosen)
   // Bitmap reads follow the render barrier, and only a first tile with its
   // stored bit clear may start ahead of render-target write responses
