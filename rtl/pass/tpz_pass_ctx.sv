@@ -366,10 +366,17 @@ module tpz_pass_ctx
           if (eop_done_i) begin
             drain_lw_d[c] = 1'b1;
             state_d[c]    = aborted_q[c] ? CS_ABORT_DRAIN : CS_QUEUED;
-          end else if (!aborted_q[c] && overflow_i[c] && low_mark_off_q) begin
+          end else if (aborted_q[c]) begin
+            // Fence, because a triangle ahead of the marker can be waiting for
+            // a page that an aborted pass never gets. A marker flush under way
+            // still completes with no pulse, and the drain waits for it.
+            fence_now[c]  = 1'b1;
+            drain_lw_d[c] = 1'b1;
+            state_d[c]    = CS_ABORT_DROP;
+          end else if (overflow_i[c] && low_mark_off_q) begin
             too_small    = 1'b1;
             aborted_d[c] = 1'b1;
-          end else if (!aborted_q[c] && overflow_fence[c]) begin
+          end else if (overflow_fence[c]) begin
             state_d[c] = (head_ctx != CTX_W'(c)) ? CS_WAIT_OLDER : CS_FENCE;
             step_d[c]  = '0;
           end
@@ -585,7 +592,11 @@ module tpz_pass_ctx
         // Abort: drop input up to the end marker, then drain and free. With
         // the marker already in, one clock of drop clears the replay buffer.
         CS_ABORT_DROP: begin
-          if (eop_accepted_i || marker_q[c]) begin
+          // Setup stays fenced when the drop ends in the clock of the fence
+          // pulse, so the drop lasts one clock past the pulse
+          if (fence_o) begin
+            marker_d[c] = marker_q[c] || eop_accepted_i;
+          end else if (eop_accepted_i || marker_q[c]) begin
             state_d[c] = CS_ABORT_DRAIN;
           end
         end
@@ -852,6 +863,9 @@ module tpz_pass_ctx
     `TPZ_ASSERT(a_ctx_early_fence, early_q[c] |-> (state_q[c] == CS_FENCE))
     `TPZ_ASSERT(a_ctx_bin_no_marker, (state_q[c] == CS_BIN) |-> !marker_q[c])
     `TPZ_ASSERT(a_ctx_bin_no_eop_done, (state_q[c] == CS_BIN) |-> !eop_done_i)
+    `TPZ_ASSERT(a_ctx_abort_leaves_binning,
+                (state_q[c] inside {CS_BIN, CS_ENDING}) && aborted_q[c]
+                |=> (state_q[c] inside {CS_ABORT_DROP, CS_ABORT_DRAIN}))
     `TPZ_ASSERT(a_ctx_fault_no_free_wait,
                 heap_fault_q && $past(heap_fault_q) |-> (state_q[c] != CS_RELEASE)
                 && !((state_q[c] == CS_FREEING) && (step_q[c] inside {3'd1, 3'd3})))
