@@ -390,6 +390,11 @@ context does the following:
 - frees every page of its pass, only after the marker has arrived and every
   transfer has completed.
 
+A context aborted in ENDING fences at once, because a triangle ahead of its
+marker can be waiting for a page that an aborted pass is never granted, and a
+marker flush already under way completes with no ``eop_done`` before the
+pages are freed (section 3.4).
+
 The other context continues. A HEAP-class error aborts every context that
 holds a pass, including a BOUND pass, and stops allocation and freeing. The
 heap-too-small error is the exception: it is reported in the HEAP class but

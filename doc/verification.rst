@@ -871,8 +871,7 @@ checked against the model like every other scene.
                                   asks for the error in ``ERR_INFO``, the pass
                                   reported aborted, every page back, the
                                   target unwritten, and the next pass equal
-                                  to the model. On the known-issues list
-                                  because the pass never finishes
+                                  to the model
    ======================  =====  ==============================================
 
 The list-write bus error is reached by error_list_write, which now passes
@@ -891,9 +890,10 @@ table below, each with the reason.
                                fence pulse, or when an abort meets the marker's
                                one-clock report delay. No scene reaches those
                                clocks.
-   ``cp_heap_too_small``       cover_heap_too_small raises the error, but the
-                               pass then never finishes (known-issues list), and
-                               a failing test adds no data.
+   ``cp_heap_too_small``       cover_heap_too_small failed in the runs above,
+                               because the pass never finished, and a failing
+                               test adds no data. It passes now, and coverage
+                               has not been run again since.
    ``cp_frame_16384``          range_frame_16384 runs about 7 million clocks, and
                                its generator took more than 6 GB before it was
                                stopped, so it runs in ``make test-range`` only,
