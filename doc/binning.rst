@@ -297,10 +297,13 @@ for a pass within the capacity.
 
 A walk always completes, also when its context is aborted or one of its
 writes gets an error response, and ``idle`` stays low until the last write of
-the walk has its response. The context leaves ENDING and FENCE only at the
-walk's pulse (sections 5.6 and 5.7), so the pages of an aborted pass are
-freed, and the other context enters BIN, only after every write of the walk
-is in memory.
+the walk has its response. Without an abort the context leaves ENDING and
+FENCE only at the walk's pulse (sections 5.6 and 5.7). An aborted context
+leaves them at once, and its drain waits for the list writer to go idle, so
+the pages of an aborted pass are freed only after every write of the walk is
+in memory. The other context can then enter BIN while those writes are still
+in flight, which is harmless because the writes only touch the aborted pass's
+own pages and table.
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.
