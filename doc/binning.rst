@@ -302,8 +302,8 @@ FENCE only at the walk's pulse (sections 5.6 and 5.7). An aborted context
 leaves them at once, and its drain waits for the list writer to go idle, so
 the pages of an aborted pass are freed only after every write of the walk is
 in memory. The other context can then enter BIN while those writes are still
-in flight, which is harmless because the writes only touch the aborted pass's
-own pages and table.
+in flight. No test places an abort inside a marker's tail flush with the other
+context waiting to bin, so that order is covered by no run.
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.
