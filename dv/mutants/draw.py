@@ -87,7 +87,8 @@ def main():
             out.write("# Deliberate test bugs. Each row is one fault applied to a copy of the RTL,"
                       " never to the product.\n")
             out.write("id\tfile\tline\told\tnew\tkind\ttest\n")
-        first = len(rows)
+        # Ids are never reused, so a row removed for a gone line keeps its id
+        first = max((int(row.split("\t")[0][1:]) + 1 for row in rows), default=0)
         for offset, (path, number, old, new, kind, test) in enumerate(chosen):
             out.write(f"M{first + offset:02d}\t{path}\t{number}\t{old}\t{new}\t{kind}\t{test}\n")
 
