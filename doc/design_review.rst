@@ -797,12 +797,12 @@ and five other cases held.
      - Not fixed. The lookup only has to tell whether the standby tile is
        resident again. A list-writer output that says so in the clock of
        ``res_start`` would let the standby tile start at once. The port is
-       proposed and not built. The 128-line tail cache of this release ends
-       the lookup by cycle 260, and a tail store that shows its oldest line
-       first ends it in 5 clocks unless that line was evicted, which only a
-       pass above the store's capacity can do.
-     - No test. The worst case of this release is measured by
-       overflow_wide_triangle (``make rates``).
+       proposed and not built. The tail store of this release shows its
+       oldest line first and ends the lookup in 5 clocks unless that line
+       was evicted, which only a pass above the store's capacity can do.
+     - No test. No flush scene of ``make rates`` takes the standby path,
+       because the tail store holds every tile of their passes. On the
+       known-issues list.
    * - S-2
      - PARTIAL ended when the list reader had no read outstanding for two
        clocks after the last hand-off. A list reader held by back-pressure
