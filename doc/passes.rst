@@ -299,42 +299,44 @@ rest of the tail, 3T beats                             11       11 + 3T
 
 The measured figures are given in the table below, in cycles after the
 fence pulse. They were measured by ``make rates``, which runs each scene with
-the flush monitor bound into the core, in both builds. The first access is
-the first clear write or reload read of the first partial-render tile, and a
-range covers the flushes listed. The path is the lookup's answer: a resident
-line, the standby tile, or no tile with entries below N.
+the flush monitor bound into the core, in both builds, on the list writer's
+tail store. The first access is the first clear write or reload read of the
+first partial-render tile. Every tile of these scenes lies in the tail store,
+so every first tile was a resident line, and the standby tile was not taken.
 
-==========================  =======  ========  ======  ============  ============
-Scene                       Flushes  Path      Load    Base          Wide
-==========================  =======  ========  ======  ============  ============
-flush_start                 1        resident  clear   29            29
-flush_start                 later    resident  both    228 to 230    230
-overflow_heap_half          1, 2     resident  both    33, 269       33, 269
-flush_start_bottom_row      1, 2, 4  resident  clear   93, 226, 221  93, 226, 220
-overflow_wide_triangle      1        standby   clear   281           281
-overflow_wide_triangle      3        resident  clear   224           240
-flush_start_standby_reload  4        standby   reload  274           275
-flush_first_tile            1        resident  clear   33            33
-==========================  =======  ========  ======  ============  ============
+==========================  =======  ======  ============  ============
+Scene                       Flushes  Load    Base          Wide
+==========================  =======  ======  ============  ============
+flush_start                 1        clear   29            29
+overflow_heap_half          1, 2     both    33, 230       33, 230
+flush_start_bottom_row      1, 4     both    29, 222       29, 222
+overflow_wide_triangle      1, 2     clear   33, 230       33, 230
+flush_start_standby_reload  1, 3     clear   33, 223       33, 225
+flush_start_standby_reload  5        reload  222           222
+flush_start_standby_reload  4        reload  busy          223
+flush_first_tile            1        clear   33            33
+flush_start_drain           1        clear   29            29
+==========================  =======  ======  ============  ============
 
 Every flush above found the back end idle at the fence. Flush 3 of
-flush_start_bottom_row, and flush 2 of overflow_wide_triangle and of
-flush_start_standby_reload, had no tile with entries below N, so no tile
-started. Flushes that found the back end busy are outside the target's
-condition and are listed in the table below, with the cycle at which the
-previous render completed and the cycle at which its last render-target
-write response returned.
+flush_start_bottom_row and flush 2 of flush_start_standby_reload had no tile
+with entries below N, so no tile started. Flushes that found the back end
+busy are outside the target's condition and are listed in the table below,
+with the cycle at which the previous render completed and the cycle at which
+its last render-target write response returned.
 
-========================  =======  =====  ===============  ================  =============
-Scene                     Flushes  Build  Render complete  Write responses   First access
-========================  =======  =====  ===============  ================  =============
-flush_first_tile          2 to 6   Base   0 to 100         391 to 805        498 to 816
-flush_first_tile          2 to 6   Wide   0                315 to 495        506 to 621
-flush_start_drain         2 to 5   Base   69 to 557        347 to 909        358 to 920
-flush_start_drain         2 to 5   Wide   0 to 172         176 to 420        230 to 431
-flush_start               4, 5     Base   0                16, 35            230
-flush_start               3        Wide   0                34                230
-========================  =======  =====  ===============  ================  =============
+==========================  =======  =====  ===============  ================  =============
+Scene                       Flushes  Build  Render complete  Write responses   First access
+==========================  =======  =====  ===============  ================  =============
+flush_first_tile            2 to 6   Base   0 to 355         577 to 1,140      430 to 1,151
+flush_first_tile            2 to 6   Wide   0 to 77          421 to 730        468 to 741
+flush_start_drain           2 to 5   Base   70 to 868        399 to 1,190      410 to 1,413
+flush_start_drain           2 to 5   Wide   0 to 235         169 to 468        230 to 479
+flush_start                 2 to 6   Base   0 to 309         199 to 716        226 to 727
+flush_start                 2 to 6   Wide   0                39 to 132         226 to 230
+flush_start_bottom_row      2        both   0                182 to 202        226, 229
+flush_start_standby_reload  4        Base   38               473               484
+==========================  =======  =====  ===============  ================  =============
 
 The first tiles of these flushes are reloads, so each waits for the last
 write response of the previous partial render and not only for its own
