@@ -338,10 +338,11 @@ flush_start_bottom_row      2        both   0                182 to 202        2
 flush_start_standby_reload  4        Base   38               473               484
 ==========================  =======  =====  ===============  ================  =============
 
-The first tiles of these flushes are reloads, so each waits for the last
-write response of the previous partial render and not only for its own
+Most first tiles of these flushes are reloads, and a reload waits for the
+last write response of the previous partial render and not only for its own
 stored data, because the load and store unit reports no per-tile
-acknowledgement. flush_first_tile runs its memory at a 400-cycle latency with
+acknowledgement. A cleared first tile waits for the previous render to
+complete. flush_first_tile runs its memory at a 400-cycle latency with
 up to 200 cycles added at random, and the model returns the write responses
 of one ID in order. Its response wait beyond each burst's own latency,
 counted by the memory model, is 50 cycles on average and 192 at most for the
