@@ -634,8 +634,8 @@ module tb_depth;
     bit quad_fails[HALVES], quad_covered[HALVES], full, writes, track, track_high, any_rejected;
     bit [31:0] visit_z[HALVES][$];
     int rejected;
-    any_rejected = 0;
     cmp_func_e func;
+    any_rejected = 0;
     func = desc.ds.depth_func;
     writes = desc.ds.depth_test && has_depth(desc.ds.fmt) && desc.ds.depth_write;
     track = writes && !(desc.ds.stencil_test && has_stencil(desc.ds.fmt)) &&
