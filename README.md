@@ -133,9 +133,9 @@ Coverage, proofs and mutants:
 
 | Measure | Target | Figure | Make target |
 |---|---|---|---|
-| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 97.8% (7,001 of 7,159), Wide 98.2% (7,031 of 7,160) | `make coverage` |
-| RTL branches, after the exclusions | 90% | Base 96.2% (2,635 of 2,740), Wide 96.8% (2,652 of 2,741) | `make coverage` |
-| Test-plan cover points | every one | 68 of 71 | `make coverage` |
+| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 97.9% (7,008 of 7,159), Wide 98.3% (7,038 of 7,160) | `make coverage` |
+| RTL branches, after the exclusions | 90% | Base 96.4% (2,641 of 2,740), Wide 97.0% (2,658 of 2,741) | `make coverage` |
+| Test-plan cover points | every one | 69 of 71 | `make coverage` |
 | No page held twice or lost, including after an abort (heap, 6 pages) | proof | bounded, 20 steps, pass; unbounded (PDR) undecided after 2,400 s | `make formal` |
 | Each primitive-tile pair rasterized exactly once (2x2 tiles, 8 primitives, 6 pages) | proof | bounded, 31 steps, pass; 37 steps pass in a task run outside CI | `make formal` |
 | Retire order follows sequence at each sample (ordering buffer) | proof | bounded, 20 steps, pass; unbounded (PDR) undecided after 2,400 s | `make formal` |
