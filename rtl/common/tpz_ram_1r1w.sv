@@ -28,20 +28,21 @@ module tpz_ram_1r1w #(
   // Macro shapes
   // ---------------------------------------------------------------------------
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned NUM_SHAPES = 3;
+  localparam int unsigned NUM_SHAPES = 2;
 
-  // Shapes in order: fakeregfile 128x64, 64x64 and 32x46
+  // Shapes in order: fakeregfile 64x64 and 32x46. The 128x64 register file
+  // is not used because its M4 supply stripes start 0.048 um from its pin
+  // column, and the router could not reach those pins in layout.
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
-      0:       shape_depth = 128;
-      1:       shape_depth = 64;
+      0:       shape_depth = 64;
       default: shape_depth = 32;
     endcase
   endfunction
 
   function automatic int unsigned shape_width(int unsigned shape);
     case (shape)
-      0, 1:    shape_width = 64;
+      0:       shape_width = 64;
       default: shape_width = 46;
     endcase
   endfunction
@@ -51,8 +52,7 @@ module tpz_ram_1r1w #(
   // costs more floorplan than its cell area shows.
   function automatic longint unsigned shape_area(int unsigned shape);
     case (shape)
-      0:       shape_area = 464736;
-      1:       shape_area = 395520;
+      0:       shape_area = 395520;
       default: shape_area = 209664;
     endcase
   endfunction
@@ -146,19 +146,7 @@ module tpz_ram_1r1w #(
         assign wr_mask = wr_mask_full[col*TILE_WIDTH+:TILE_WIDTH];
         assign rd_data_row[row][col*TILE_WIDTH+:TILE_WIDTH] = rd_data;
 
-        if (SHAPE == 0) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (row_rd_en),
-              .wen_in   (row_wr_en),
-              .raddr_in (rd_addr),
-              .waddr_in (wr_addr),
-              .wdata_in (wr_data),
-              .wmask_in (wr_mask),
-              .rdata_out(rd_data)
-          );
-        end else if (SHAPE == 1) begin : g_64x64
+        if (SHAPE == 0) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .wclk     (clk_i),
