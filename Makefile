@@ -96,22 +96,26 @@ synth:
 PNR_UNITS ?= tpz_regs tpz_setup tpz_walker tpz_list_writer tpz_heap tpz_pass_seq \
              tpz_list_reader tpz_raster tpz_depth tpz_order tpz_blend           \
              tpz_tile_buffer tpz_ldst tpz_axi_fabric
+PNR_BUILD ?= base
+PNR_OUT    = $(BUILD)/pnr/$(PNR_BUILD)
+
+export PNR_FILELIST = $(TPZ_ROOT)/rtl/tpz_$(PNR_BUILD).f
 
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@cat $(addprefix $(BUILD)/pnr/,$(addsuffix /signoff.txt,$(PNR_UNITS)))
+	@cat $(addprefix $(PNR_OUT)/,$(addsuffix /signoff.txt,$(PNR_UNITS)))
 
 pnr-%:
-	@echo "pnr $*"
-	@rm -f $(BUILD)/pnr/$*/signoff.txt
-	@bash $(call PNR_CMD,$*,$(BUILD)/pnr/$*)
+	@echo "pnr $(PNR_BUILD) $*"
+	@rm -f $(PNR_OUT)/$*/signoff.txt
+	@bash $(call PNR_CMD,$*,$(PNR_OUT)/$*)
 	@status=0; \
-	python3 $(TPZ_ROOT)/syn/pnr/check_reports.py $* $(BUILD)/pnr/$*/flow \
-	  --summary $(BUILD)/pnr/$*/signoff.txt || status=1; \
-	if bash $(call EQCHECK_CMD,$*,$(BUILD)/pnr/$*); then \
-	  echo "$* routed netlist equivalent to its RTL" >> $(BUILD)/pnr/$*/signoff.txt; \
+	python3 $(TPZ_ROOT)/syn/pnr/check_reports.py $* $(PNR_OUT)/$*/flow \
+	  --summary $(PNR_OUT)/$*/signoff.txt || status=1; \
+	if bash $(call EQCHECK_CMD,$*,$(PNR_OUT)/$*); then \
+	  echo "$* routed netlist equivalent to its RTL" >> $(PNR_OUT)/$*/signoff.txt; \
 	else \
-	  echo "$* routed netlist not proved equivalent" >> $(BUILD)/pnr/$*/signoff.txt; status=1; \
+	  echo "$* routed netlist not proved equivalent" >> $(PNR_OUT)/$*/signoff.txt; status=1; \
 	fi; \
 	exit $$status
 
