@@ -34,7 +34,6 @@ ${TPZ_ROOT}/rtl/common/tpz_fp_add.sv
 ${TPZ_ROOT}/rtl/common/tpz_fp_from_int.sv
 ${TPZ_ROOT}/rtl/common/tpz_fp_mul.sv
 ${TPZ_ROOT}/rtl/common/tpz_ram_1r1w.sv
-${TPZ_ROOT}/rtl/common/tpz_ram_1rw.sv
 ${TPZ_ROOT}/rtl/common/tpz_reset_sync.sv
 ${TPZ_ROOT}/rtl/common/tpz_skid.sv
 ${TPZ_ROOT}/rtl/mem/tpz_axi_arb.sv

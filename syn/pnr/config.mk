@@ -33,9 +33,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Every macro that the RAM wrappers can choose is listed, so one setting
 # serves every unit. The macros have a single Liberty view, used at both
 # corners.
-PNR_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
-             fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256   \
-             fakeram7_64x28 fakeregfile_32x46 fakeregfile_64x64
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

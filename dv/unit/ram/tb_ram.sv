@@ -57,11 +57,6 @@ module tb_ram;
       585
   };
 
-  // No 1RW instance is in the design yet, so these cover each tiling case
-  localparam int unsigned NUM_1RW = 7;
-  localparam int unsigned WIDTH_1RW[NUM_1RW] = '{64, 39, 100, 256, 21, 32, 300};
-  localparam int unsigned DEPTH_1RW[NUM_1RW] = '{256, 2048, 300, 64, 512, 128, 20};
-
   localparam int unsigned CYCLES = 4000;
   localparam int unsigned WATCHDOG = 8000;
 
@@ -74,9 +69,6 @@ module tb_ram;
   logic        done_1r1w  [NUM_1R1W];
   int unsigned passed_1r1w[NUM_1R1W];
   int unsigned failed_1r1w[NUM_1R1W];
-  logic        done_1rw   [ NUM_1RW];
-  int unsigned passed_1rw [ NUM_1RW];
-  int unsigned failed_1rw [ NUM_1RW];
 
   // ---------------------------------------------------------------------------
   // Pairs
@@ -95,20 +87,6 @@ module tb_ram;
     );
   end
 
-  for (genvar i = 0; i < NUM_1RW; i++) begin : g_1rw
-    tb_ram_1rw_pair #(
-        .WIDTH (WIDTH_1RW[i]),
-        .DEPTH (DEPTH_1RW[i]),
-        .CYCLES(CYCLES)
-    ) u_pair (
-        .clk_i   (clk),
-        .rst_ni  (rst_n),
-        .done_o  (done_1rw[i]),
-        .passed_o(passed_1rw[i]),
-        .failed_o(failed_1rw[i])
-    );
-  end
-
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
   // ---------------------------------------------------------------------------
@@ -119,7 +97,6 @@ module tb_ram;
 
   function automatic bit all_done();
     foreach (done_1r1w[i]) if (done_1r1w[i] !== 1'b1) return 1'b0;
-    foreach (done_1rw[i]) if (done_1rw[i] !== 1'b1) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -149,14 +126,6 @@ module tb_ram;
       if (passed_1r1w[i] == 0) begin
         failed++;
         $error("tb_ram: 1R1W pair %0d made no check", i);
-      end
-    end
-    foreach (passed_1rw[i]) begin
-      passed += passed_1rw[i];
-      failed += failed_1rw[i];
-      if (passed_1rw[i] == 0) begin
-        failed++;
-        $error("tb_ram: 1RW pair %0d made no check", i);
       end
     end
     if (!all_done()) begin

@@ -63,7 +63,7 @@ each step of the flow are listed in `tools/README.rst`.
   rejection, a 256-tag ordering buffer that retires in primitive order
   per sample position, binary32 blending (RGBA8, RGB10A2, RGBA16F, R32F) with
   write masks, and load, store and box resolve with an AXI burst engine.
-- RAMs behind 1R1W and 1RW wrappers, mapped to ASAP7 SRAM macros under
+- RAMs behind a 1R1W wrapper, mapped to ASAP7 register-file macros under
   `TPZ_MACROS` (`syn/macros/`).
 
 ## Running
