@@ -128,8 +128,8 @@ mask           16      byte mask of those bytes
 
 Chunk indices are 26 bits wide, so the list writer addresses heaps of up to
 2^20 pages. The line RAM is 4,224 lines of 286 bits behind the 1R1W RAM
-wrapper, which places it as 33 rows of five 128x64 1R1W register-file macros
-(165 macros, 1.2 Mbit). Only the append loop and the walks of this section
+wrapper, which places it as 66 rows of five 64x64 1R1W register-file macros
+(330 macros, 1.2 Mbit). Only the append loop and the walks of this section
 use it, with one read and one write in every clock, so no banking or write
 buffer is needed. Evictions read the 128 cache lines from an eviction copy
 of their own, which every write of a cache line also updates.

@@ -630,6 +630,14 @@ late depth, 2 stages      clock of retire     stage 1
 blend, 3 stages           clock of retire     stage 2
 ========================  ==================  ===============
 
+The RTL differs from the model in one stall. Its early depth stage does not
+hold a quad behind an older quad at the same position. The read-modify-write
+pipeline instead gives each read the newest row in flight at its address
+(Render Path, section 6.4), which is the value that the held read would have
+returned after the older write. The model was not rerun with this forward in
+place of the hold, so the forward is checked by the depth unit test and the
+top-level scenes only.
+
 The sizes are 2 positions, 3 tags, 6 quads and 2 slots of 3 quads, in early
 and late depth mode. The properties are retire order per position, no
 destination or depth read before every older write at its position, a slot
