@@ -96,6 +96,22 @@ module tpz_heap_log
     log_base = log[0] ? cfg[log[LOG_W-1:1]].vertex_log_base : cfg[log[LOG_W-1:1]].list_log_base;
   endfunction
 
+  // Log bases, one register each. The context registers arrive late in the
+  // clock, and the log addresses add a line offset to them, so the bases are
+  // taken from a copy one clock old. Software writes a context only while it
+  // is unbound, long before its logs are next written or read.
+  logic [NUM_LOGS-1:0][ADDR_W-1:0] base_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_addr_q <= '0;
+    end else begin
+      for (int unsigned log = 0; log < NUM_LOGS; log++) begin
+        base_addr_q[log] <= log_base(ctx_cfg_i, LOG_W'(log));
+      end
+    end
+  end
+
   for (genvar log = 0; log < NUM_LOGS; log++) begin : g_can_append
     assign can_append_o[log] = !busy_q[log][head_line_q[log][0]];
   end
@@ -123,9 +139,8 @@ module tpz_heap_log
   end
 
   assign wr_valid_o = wr_found && !halt_i;
-  assign wr_addr_o = log_base(
-      ctx_cfg_i, wr_log
-  ) + (ADDR_W'(wline_q[{wr_log, wr_buf}]) << (LINE_LOG + 2));
+  assign wr_addr_o = base_addr_q[wr_log]
+                   + (ADDR_W'(wline_q[{wr_log, wr_buf}]) << (LINE_LOG + 2));
   assign wr_tag_o = {wr_log, wr_buf};
 
   always_comb begin
@@ -291,7 +306,7 @@ module tpz_heap_log
       issued_d   = issued_q + 1'b1;
       rd_line_d  = next_line(rd_line_q, log_lines);
       inflight_d = inflight_d + 1'b1;
-      rd_addr_d  = (rd_line_q + 1'b1 == log_lines) ? log_base(ctx_cfg_i, flog)
+      rd_addr_d  = (rd_line_q + 1'b1 == log_lines) ? base_addr_q[flog]
                                                     : rd_addr_q + ADDR_W'(LINE_PAGES * 4);
     end
     if (rd_beat_valid_i && rd_beat_last_i) begin
@@ -327,8 +342,7 @@ module tpz_heap_log
           mem_total_d = span;
           issued_d    = '0;
           rd_line_d   = base_line_q[flog];
-          rd_addr_d   = log_base(ctx_cfg_i, flog)
-                      + (ADDR_W'(base_line_q[flog]) << (LINE_LOG + 2));
+          rd_addr_d   = base_addr_q[flog] + (ADDR_W'(base_line_q[flog]) << (LINE_LOG + 2));
           cons_cnt_d  = '0;
           cons_line_d = base_line_q[flog];
           cons_off_d  = '0;
