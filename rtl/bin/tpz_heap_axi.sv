@@ -91,26 +91,47 @@ module tpz_heap_axi
   assign aw_done_next = aw_done_q || aw_fire;
   assign w_done_next  = w_done_q || (w_fire && w_last);
 
+  // Burst state
+  // The next state holds by default, so every branch of the reference is
+  // defined and the equivalence check needs no x of the RTL
+  logic              wr_busy_d;
+  logic              aw_done_d;
+  logic              w_done_d;
+  logic [BEAT_W-1:0] beat_d;
+
+  always_comb begin
+    wr_busy_d = wr_busy_q;
+    aw_done_d = aw_done_q;
+    w_done_d  = w_done_q;
+    beat_d    = beat_q;
+    if (wr_take) begin
+      wr_busy_d = 1'b1;
+      aw_done_d = 1'b0;
+      w_done_d  = 1'b0;
+      beat_d    = '0;
+    end else if (wr_busy_q) begin
+      aw_done_d = aw_done_next;
+      w_done_d  = w_done_next;
+      if (w_fire && !w_last) begin
+        beat_d = beat_q + 1'b1;
+      end
+      if (aw_done_next && w_done_next) begin
+        wr_busy_d = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_busy_q <= 1'b0;
       aw_done_q <= 1'b0;
       w_done_q  <= 1'b0;
       beat_q    <= '0;
-    end else if (wr_take) begin
-      wr_busy_q <= 1'b1;
-      aw_done_q <= 1'b0;
-      w_done_q  <= 1'b0;
-      beat_q    <= '0;
-    end else if (wr_busy_q) begin
-      aw_done_q <= aw_done_next;
-      w_done_q  <= w_done_next;
-      if (w_fire && !w_last) begin
-        beat_q <= beat_q + 1'b1;
-      end
-      if (aw_done_next && w_done_next) begin
-        wr_busy_q <= 1'b0;
-      end
+    end else begin
+      wr_busy_q <= wr_busy_d;
+      aw_done_q <= aw_done_d;
+      w_done_q  <= w_done_d;
+      beat_q    <= beat_d;
     end
   end
 
