@@ -133,7 +133,7 @@ module tpz_blend_seq
     gen_op.fmt = rt.fmt;
     gen_op.target = lead.target;
     gen_op.channels = rt.write_mask;
-    gen_slice       = slot_first + (SLICE_IDX_W + 2)'(part_i.att_base[lead.target]) +
+    gen_slice       = slot_first + (SLICE_IDX_W + 2)'(part_i.att_base[int'(lead.target) % MAX_TARGETS]) +
                       (SLICE_IDX_W + 2)'(row >> SLICE_ADDR_W);
     gen_op.slice = SLICE_IDX_W'(gen_slice);
     gen_op.addr = row[SLICE_ADDR_W-1:0];

@@ -114,10 +114,12 @@ module tpz_conv_from_f32
       logic        [24:0] kept;
       logic               guard;
       logic               sticky;
+      logic               high_lead;
       // The product's leading one sits at bit 22+n or 23+n
-      drop = s1_prod_q[c][23+int'(s1_bits_q[c])] ? int'(s1_bits_q[c]) : int'(s1_bits_q[c]) - 1;
+      high_lead = 1'(s1_prod_q[c] >> (23 + int'(s1_bits_q[c])));
+      drop = high_lead ? int'(s1_bits_q[c]) : int'(s1_bits_q[c]) - 1;
       kept = 25'(s1_prod_q[c] >> drop);
-      guard = (drop > 0) ? s1_prod_q[c][drop-1] : 1'b0;
+      guard = (drop > 0) ? 1'(s1_prod_q[c] >> (drop - 1)) : 1'b0;
       sticky = (drop > 1) ? ((s1_prod_q[c] & ((PROD_W'(1) << (drop - 1)) - 1'b1)) != '0) : 1'b0;
       s2_mant_d[c] = 25'(kept) + 25'(guard && (sticky || kept[0]));
       // Value is mant * 2^(exp - 127 + drop - 23), shifted right for rint
@@ -148,7 +150,7 @@ module tpz_conv_from_f32
             code[c] = '0;
           end else begin
             whole = s2_mant_q[c] >> shift;
-            half_bit = (shift > 0) ? s2_mant_q[c][shift-1] : 1'b0;
+            half_bit = (shift > 0) ? 1'(s2_mant_q[c] >> (shift - 1)) : 1'b0;
             rest = (shift > 1) ? ((s2_mant_q[c] & ((25'(1) << (shift - 1)) - 1'b1)) != '0) : 1'b0;
             code[c] = 10'(whole + 25'(half_bit && (rest || whole[0])));
           end

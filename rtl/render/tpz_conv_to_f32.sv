@@ -38,7 +38,7 @@ module tpz_conv_to_f32
           lead = bits - 1 - i;
         end
       end
-      window   = pattern[(63-lead)-:25];
+      window   = 25'(pattern >> (39 - lead));
       rounded  = {1'b0, window[24:1]} + 25'(window[0]);
       exponent = 8'(126 - lead);
       if (rounded[24]) begin
