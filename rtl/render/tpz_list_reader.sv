@@ -176,10 +176,8 @@ module tpz_list_reader
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_chunk) begin
-      list_ar_q <= chunk_ar;
-    end else if (grant_table) begin
-      list_ar_q <= table_ar;
+    if (grant_chunk || grant_table) begin
+      list_ar_q <= grant_chunk ? chunk_ar : table_ar;
     end
   end
 

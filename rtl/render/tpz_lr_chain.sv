@@ -280,12 +280,14 @@ module tpz_lr_chain
       offset_q   <= '0;
       prev_seq_q <= '0;
       prev_rec_q <= '0;
-    end else if (emit_entry) begin
-      offset_q   <= entry_end[OFFSET_W-1:0];
-      prev_seq_q <= dec_seq;
-      prev_rec_q <= dec_rec;
-    end else if (release_buf) begin
-      offset_q <= '0;
+    end else begin
+      if (emit_entry || release_buf) begin
+        offset_q <= release_buf ? '0 : entry_end[OFFSET_W-1:0];
+      end
+      if (emit_entry) begin
+        prev_seq_q <= dec_seq;
+        prev_rec_q <= dec_rec;
+      end
     end
   end
 

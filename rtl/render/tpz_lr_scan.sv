@@ -67,11 +67,11 @@ module tpz_lr_scan
   logic                    first_q;
   logic                    skip_valid_q;
   logic [  TILE_IDX_W-1:0] skip_tile_q;
-  logic                    issuing_q;
-  logic [TILE_COORD_W-1:0] next_x_q;
-  logic [TILE_COORD_W-1:0] next_y_q;
-  logic [  TILE_IDX_W-1:0] next_tile_q;
-  logic [      ADDR_W-1:0] next_addr_q;
+  logic                    issuing_d, issuing_q;
+  logic [TILE_COORD_W-1:0] next_x_d, next_x_q;
+  logic [TILE_COORD_W-1:0] next_y_d, next_y_q;
+  logic [  TILE_IDX_W-1:0] next_tile_d, next_tile_q;
+  logic [      ADDR_W-1:0] next_addr_d, next_addr_q;
   logic [TILE_COORD_W-1:0] last_x;
   logic [TILE_COORD_W-1:0] last_y;
   logic                    last_tile;
@@ -302,6 +302,41 @@ module tpz_lr_scan
     endcase
   end
 
+  // Walk position
+  always_comb begin
+    issuing_d   = issuing_q;
+    next_x_d    = next_x_q;
+    next_y_d    = next_y_q;
+    next_tile_d = next_tile_q;
+    next_addr_d = next_addr_q;
+    if (scan_take) begin
+      issuing_d = 1'b1;
+      if (scan_i.first_valid) begin
+        next_x_d    = scan_i.first_x;
+        next_y_d    = scan_i.first_y;
+        next_tile_d = scan_i.first_tile;
+        next_addr_d = ctx_cfg_i[scan_i.ctx].table_base
+                    + (ADDR_W'(scan_i.first_tile) << $clog2(TABLE_ENTRY_BYTES));
+      end else begin
+        next_x_d    = '0;
+        next_y_d    = '0;
+        next_tile_d = '0;
+        next_addr_d = ctx_cfg_i[scan_i.ctx].table_base;
+      end
+    end else if (pend_push) begin
+      next_tile_d = next_tile_q + 1'b1;
+      next_addr_d = next_addr_q + ADDR_W'(TABLE_ENTRY_BYTES);
+      if (last_tile || first_q) begin
+        issuing_d = 1'b0;
+      end else if (next_x_q == last_x) begin
+        next_x_d = '0;
+        next_y_d = next_y_q + 1'b1;
+      end else begin
+        next_x_d = next_x_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= ST_IDLE;
@@ -318,9 +353,13 @@ module tpz_lr_scan
       next_tile_q <= '0;
       next_addr_q <= '0;
     end else begin
-      state_q <= state_d;
+      state_q     <= state_d;
+      issuing_q   <= issuing_d;
+      next_x_q    <= next_x_d;
+      next_y_q    <= next_y_d;
+      next_tile_q <= next_tile_d;
+      next_addr_q <= next_addr_d;
       if (scan_take) begin
-        issuing_q   <= 1'b1;
         ctx_q       <= scan_i.ctx;
         partial_q   <= scan_i.partial;
         fence_q     <= scan_i.fence_seq;
@@ -328,29 +367,6 @@ module tpz_lr_scan
         first_q      <= scan_i.first_valid;
         skip_valid_q <= scan_i.skip_valid;
         skip_tile_q  <= scan_i.skip_tile;
-        if (scan_i.first_valid) begin
-          next_x_q    <= scan_i.first_x;
-          next_y_q    <= scan_i.first_y;
-          next_tile_q <= scan_i.first_tile;
-          next_addr_q <= ctx_cfg_i[scan_i.ctx].table_base
-                       + (ADDR_W'(scan_i.first_tile) << $clog2(TABLE_ENTRY_BYTES));
-        end else begin
-          next_x_q    <= '0;
-          next_y_q    <= '0;
-          next_tile_q <= '0;
-          next_addr_q <= ctx_cfg_i[scan_i.ctx].table_base;
-        end
-      end else if (pend_push) begin
-        next_tile_q <= next_tile_q + 1'b1;
-        next_addr_q <= next_addr_q + ADDR_W'(TABLE_ENTRY_BYTES);
-        if (last_tile || first_q) begin
-          issuing_q <= 1'b0;
-        end else if (next_x_q == last_x) begin
-          next_x_q <= '0;
-          next_y_q <= next_y_q + 1'b1;
-        end else begin
-          next_x_q <= next_x_q + 1'b1;
-        end
       end
     end
   end
