@@ -73,13 +73,26 @@ module tpz_fifo #(
     end
   end
 
+  // Read view padded to a power of two. A depth that is not a power of two
+  // would otherwise leave a read past the end of the storage, which the
+  // equivalence check can only treat as any value.
+  logic [WIDTH-1:0] mem_view[2**PTR_W];
+
+  for (genvar entry = 0; entry < 2 ** PTR_W; entry++) begin : g_view
+    if (entry < DEPTH) begin : g_used
+      assign mem_view[entry] = mem_q[entry];
+    end else begin : g_pad
+      assign mem_view[entry] = '0;
+    end
+  end
+
   // Head copy. The output leaves a register, so the read pointer and its
   // select fan-out stay out of the reader's paths.
   always_ff @(posedge clk_i) begin
     if (push && (count_q == '0 || (count_q == CNT_W'(1) && pop))) begin
       head_q <= in_data_i;
     end else if (pop) begin
-      head_q <= mem_q[next_ptr(rd_ptr_q)];
+      head_q <= mem_view[next_ptr(rd_ptr_q)];
     end
   end
 
