@@ -23,6 +23,8 @@ module tpz_axi_arb #(
   logic [IDX_W-1:0]     last_q;
   logic [SHARE_LOG-1:0] streak_q;
   logic [N-1:0]         pool;
+  logic [2**IDX_W-1:0]  pool_sel;
+  logic [2**IDX_W-1:0]  urgent_sel;
   logic                 any_urgent;
   logic                 any_normal;
   logic                 share_due;
@@ -41,6 +43,11 @@ module tpz_axi_arb #(
     end
   end
 
+  // Indexed reads take copies padded to a power of two, so an index past the
+  // last client reads zero rather than a value past the end
+  assign pool_sel   = (2**IDX_W)'(pool);
+  assign urgent_sel = (2**IDX_W)'(urgent_i);
+
   // Round robin from the client after the last grant
   always_comb begin
     valid_o = |pool;
@@ -51,7 +58,7 @@ module tpz_axi_arb #(
       if (idx >= N) begin
         idx = idx - N;
       end
-      if (pool[idx]) begin
+      if (pool_sel[IDX_W'(idx)]) begin
         grant_o = IDX_W'(idx);
       end
     end
@@ -63,7 +70,7 @@ module tpz_axi_arb #(
       streak_q <= '0;
     end else if (advance_i && valid_o) begin
       last_q <= grant_o;
-      if (urgent_i[grant_o]) begin
+      if (urgent_sel[grant_o]) begin
         streak_q <= (&streak_q) ? streak_q : streak_q + 1'b1;
       end else begin
         streak_q <= '0;

@@ -46,8 +46,11 @@ module tpz_axi_fabric
 
   localparam logic [NUM_HP-1:0] URGENT = WIDE ? '0 : NUM_HP'(1 << C_RT);
 
-  axi_hp_req_t [NUM_HP-1:0] cl_req;
-  axi_hp_rsp_t [NUM_HP-1:0] cl_rsp;
+  localparam int unsigned NUM_SEL = 2 ** IDX_W;
+
+  axi_hp_req_t [NUM_HP-1:0]  cl_req;
+  axi_hp_rsp_t [NUM_HP-1:0]  cl_rsp;
+  axi_hp_req_t [NUM_SEL-1:0] cl_sel;
 
   // The Base build carries the render-target client on the 128-bit heap port.
   // Its structs then have the same width as the heap structs.
@@ -59,6 +62,16 @@ module tpz_axi_fabric
     cl_req[C_BM]   = bm_req_i;
     if (!WIDE) begin
       cl_req[NUM_HP-1] = axi_hp_req_t'(rt_req_i);
+    end
+  end
+
+  // Client selection by a stored index reads this copy, whose entries past
+  // the last client are idle. An index that no client owns then selects no
+  // request rather than a value past the end of the array.
+  always_comb begin
+    cl_sel = '0;
+    for (int c = 0; c < NUM_HP; c++) begin
+      cl_sel[c] = cl_req[c];
     end
   end
 
@@ -125,7 +138,7 @@ module tpz_axi_fabric
     .rst_ni      (rst_ni),
     .in_valid_i  (ar_grant_valid),
     .in_ready_o  (ar_out_ready),
-    .in_data_i   (cl_req[ar_grant].ar),
+    .in_data_i   (cl_sel[ar_grant].ar),
     .out_valid_o (hp_req_o.ar_valid),
     .out_ready_i (hp_rsp_i.ar_ready),
     .out_data_o  (hp_req_o.ar)
@@ -172,7 +185,7 @@ module tpz_axi_fabric
     .rst_ni      (rst_ni),
     .in_valid_i  (aw_grant_valid && aw_order_ready),
     .in_ready_o  (aw_out_ready),
-    .in_data_i   (cl_req[aw_grant].aw),
+    .in_data_i   (cl_sel[aw_grant].aw),
     .out_valid_o (hp_req_o.aw_valid),
     .out_ready_i (hp_rsp_i.aw_ready),
     .out_data_o  (hp_req_o.aw)
@@ -195,8 +208,8 @@ module tpz_axi_fabric
   );
 
   // Write data follows the address order; only the owner's beats pass
-  assign w_in_valid  = w_owner_valid && cl_req[w_owner].w_valid;
-  assign w_last_take = w_in_valid && w_in_ready && cl_req[w_owner].w.last;
+  assign w_in_valid  = w_owner_valid && cl_sel[w_owner].w_valid;
+  assign w_last_take = w_in_valid && w_in_ready && cl_sel[w_owner].w.last;
 
   tpz_skid #(
     .WIDTH ($bits(axi_hp_w_t))
@@ -205,7 +218,7 @@ module tpz_axi_fabric
     .rst_ni      (rst_ni),
     .in_valid_i  (w_in_valid),
     .in_ready_o  (w_in_ready),
-    .in_data_i   (cl_req[w_owner].w),
+    .in_data_i   (cl_sel[w_owner].w),
     .out_valid_o (hp_req_o.w_valid),
     .out_ready_i (hp_rsp_i.w_ready),
     .out_data_o  (hp_req_o.w)
@@ -252,8 +265,8 @@ module tpz_axi_fabric
 
   assign r_client = class_client(r_beat.id[AXI_ID_W-1-:AXI_CLASS_W]);
   assign b_client = class_client(b_beat.id[AXI_ID_W-1-:AXI_CLASS_W]);
-  assign r_ready  = cl_req[r_client].r_ready;
-  assign b_ready  = cl_req[b_client].b_ready;
+  assign r_ready  = cl_sel[r_client].r_ready;
+  assign b_ready  = cl_sel[b_client].b_ready;
 
   always_comb begin
     for (int c = 0; c < NUM_HP; c++) begin
