@@ -767,8 +767,10 @@ findings are listed in the table below.
      - low
      - Section 3.4 lists the fields and widths of the 286-bit line. Chunk
        indices of 26 bits limit the heap to 2^20 pages, while ``HEAP_PAGES``
-       is 21 bits wide, and that is on the known-issues list.
-     - No test uses a heap of more than 2^20 pages.
+       is 21 bits wide, so a heap initialization with more than 2^20 pages
+       is refused and flagged in ``STATUS[8]`` (section 2.7).
+     - The heap-control section of the registers unit test, at 2^20 and
+       2^20 + 1 pages and above. No top-level scene.
 
 7 Review of the flush-start and abort changes
 =============================================

@@ -243,7 +243,7 @@ Offset   Name               Access  Contents
                                     sample limit, [15:12] quads per clock
 0x008    CTRL               WO      [0] start heap initialization, [1] clear counters and fence log
 0x00C    STATUS             RO      [2:0] queued passes, [3] heap ready, [4] heap faulted,
-                                    [6:5] contexts bound, [7] idle
+                                    [6:5] contexts bound, [7] idle, [8] heap size refused
 0x010    IRQ_STATUS         W1C     [0] pass done, [1] error, [2] submission refused, [3] heap ready
 0x014    IRQ_ENABLE         RW      enables of IRQ_STATUS, same bits
 0x018    SUBMIT             WO      [0] submit the staged descriptor
@@ -304,7 +304,9 @@ Offset   Name            Access  Contents
 =======  ==============  ======  =================================================
 
 Software initializes the heap by writing the heap registers and then
-``CTRL[0]``, and waits for ``STATUS[3]``. A pass is staged in the descriptor
+``CTRL[0]``, and waits for ``STATUS[3]``. A ``CTRL[0]`` write while
+``HEAP_PAGES`` is above 2^20 starts no initialization and sets ``STATUS[8]``,
+which is cleared by the next ``CTRL[0]`` write that starts one. A pass is staged in the descriptor
 registers and submitted by writing ``SUBMIT[0]``. A submission is refused when
 the queue already holds four passes (code 4) or when the descriptor is not
 legal (code 5), and ``IRQ_STATUS[2]`` is set. The oldest queued pass is bound

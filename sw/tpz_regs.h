@@ -105,6 +105,7 @@
 #define TPZ_STATUS_HEAP_FAULTED     (1u << 4)
 #define TPZ_STATUS_CTX_BOUND(c)     (1u << (5 + (c)))
 #define TPZ_STATUS_IDLE             (1u << 7)
+#define TPZ_STATUS_HEAP_REFUSED     (1u << 8)
 
 #define TPZ_IRQ_PASS_DONE           (1u << 0)
 #define TPZ_IRQ_ERROR               (1u << 1)

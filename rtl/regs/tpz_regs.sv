@@ -258,10 +258,28 @@ module tpz_regs
   logic submit_req;
   logic ctrl_wr;
   logic counters_clear;
+  logic heap_init_req;
+  logic heap_pages_over;
+  logic heap_refused_q;
 
   assign ctrl_wr        = wr_access && (req_addr_q == REG_CTRL) && req_strb_q[0];
-  assign heap_init_o    = ctrl_wr && req_wdata_q[0];
+  assign heap_init_req  = ctrl_wr && req_wdata_q[0];
   assign counters_clear = ctrl_wr && req_wdata_q[1];
+
+  // Heap size check
+  // An initialization is refused while HEAP_PAGES exceeds 2^PAGE_W, because
+  // list chunks hold PAGE_W-bit page numbers. The refusal stays in STATUS
+  // until the next initialization starts.
+  assign heap_pages_over = heap_cfg_q.heap_pages[PAGE_W] && (|heap_cfg_q.heap_pages[PAGE_W-1:0]);
+  assign heap_init_o     = heap_init_req && !heap_pages_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heap_refused_q <= 1'b0;
+    end else if (heap_init_req) begin
+      heap_refused_q <= heap_pages_over;
+    end
+  end
 
   logic epoch_wr_any;
 
@@ -639,8 +657,8 @@ module tpz_regs
       REG_BUILD:         rd_word = {16'd0, 4'(QUADS_PER_CLK), 4'(MAX_SAMPLES_LOG),
                                     4'(MAX_TARGETS), 3'd0, WIDE};
       REG_CTRL:          rd_word = '0;
-      REG_STATUS:        rd_word = {24'd0, (q_count_q == '0) && (bound_q == '0), bound_q,
-                                    heap_faulted_i, heap_ready_i, q_count_q};
+      REG_STATUS:        rd_word = {23'd0, heap_refused_q, (q_count_q == '0) && (bound_q == '0),
+                                    bound_q, heap_faulted_i, heap_ready_i, q_count_q};
       REG_IRQ_STATUS:    rd_word = 32'(irq_status_q);
       REG_IRQ_ENABLE:    rd_word = 32'(irq_enable_q);
       REG_SUBMIT:        rd_word = '0;
@@ -765,6 +783,8 @@ module tpz_regs
                                         (q_count_q != QUEUE_CNT_W'(QUEUE_DEPTH))))
   `TPZ_ASSERT(a_irq_write_decode, irq_wr_q == (wr_access && (req_addr_q == REG_IRQ_STATUS) &&
                                                req_strb_q[0]))
+  `TPZ_ASSERT(a_heap_init_in_range, heap_init_o |->
+              heap_cfg_q.heap_pages <= (PAGE_W + 1)'(1 << PAGE_W))
   `TPZ_ASSERT(a_queue_count_range, q_count_q <= QUEUE_CNT_W'(QUEUE_DEPTH))
   `TPZ_ASSERT(a_bind_only_free, bind_state_q == BIND_LOAD |-> !bound_q[bind_ctx_q])
   `TPZ_ASSERT(a_release_only_bound, |(ctx_release_i & ~bound_q) == 1'b0)

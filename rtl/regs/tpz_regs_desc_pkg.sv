@@ -5,11 +5,15 @@ package tpz_regs_desc_pkg;
 
   import tpz_pkg::*;
 
+  // Target index of a staging address. The build's target count is a power
+  // of two, so an index of this width never reads past the last target.
+  localparam int unsigned RT_INDEX_W = $clog2(MAX_TARGETS);
+
   // Word image of one staging register, zero for an unmapped offset
   function automatic logic [31:0] desc_read(pass_desc_t d, logic [APB_ADDR_W-1:0] addr);
     logic [31:0]           word;
     logic [APB_ADDR_W-1:0] rt_offset;
-    int unsigned           rt_index;
+    logic [RT_INDEX_W-1:0] rt_index;
     word = '0;
     unique case (addr)
       DESC_FRAME:              word = {1'b0, d.height, 1'b0, d.width};
@@ -38,7 +42,7 @@ package tpz_regs_desc_pkg;
       default: begin
         if (addr >= DESC_RT_BASE &&
             addr < DESC_RT_BASE + APB_ADDR_W'(MAX_TARGETS) * DESC_RT_STRIDE) begin
-          rt_index  = int'(32'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
+          rt_index  = RT_INDEX_W'(32'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
           rt_offset = (addr - DESC_RT_BASE) & (DESC_RT_STRIDE - 1'b1);
           unique case (rt_offset)
             RT_BASE_LO:       word = d.rt[rt_index].base[31:0];
@@ -90,7 +94,7 @@ package tpz_regs_desc_pkg;
                                             logic [31:0] word);
     pass_desc_t            n;
     logic [APB_ADDR_W-1:0] rt_offset;
-    int unsigned           rt_index;
+    logic [RT_INDEX_W-1:0] rt_index;
     n = d;
     unique case (addr)
       DESC_FRAME: begin
@@ -144,7 +148,7 @@ package tpz_regs_desc_pkg;
       default: begin
         if (addr >= DESC_RT_BASE &&
             addr < DESC_RT_BASE + APB_ADDR_W'(MAX_TARGETS) * DESC_RT_STRIDE) begin
-          rt_index  = int'(32'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
+          rt_index  = RT_INDEX_W'(32'(addr - DESC_RT_BASE) >> $clog2(DESC_RT_STRIDE));
           rt_offset = (addr - DESC_RT_BASE) & (DESC_RT_STRIDE - 1'b1);
           unique case (rt_offset)
             RT_BASE_LO: n.rt[rt_index].base[31:0] = word;

@@ -87,6 +87,22 @@ module tpz_regs_partition
     frame_h_up = (FRAME_W + 1)'(desc_i.height) + ((FRAME_W + 1)'(1) << height_log) - 1'b1;
   end
 
+  // Slices of the chosen shape, selected by comparison so that no index
+  // reaches past the last shape
+  logic [NUM_ATT-1:0][SLICE_CNT_W:0]   sel_slices;
+  logic [NUM_ATT:0][SLICE_CNT_W+3:0]   sel_prefix;
+
+  always_comb begin
+    sel_slices = '0;
+    sel_prefix = '0;
+    for (int s = 0; s < NUM_SHAPES; s++) begin
+      if (shape_sel == $clog2(NUM_SHAPES)'(s)) begin
+        sel_slices = att_slices[s];
+        sel_prefix = att_prefix[s];
+      end
+    end
+  end
+
   always_comb begin
     part_o             = '0;
     part_o.shape       = tile_shape_e'(shape_sel);
@@ -94,12 +110,12 @@ module tpz_regs_partition
     part_o.tile_h      = 6'(1) << height_log;
     part_o.tiles_x     = (TILE_COORD_W + 1)'(frame_w_up >> width_log);
     part_o.tiles_y     = (TILE_COORD_W + 1)'(frame_h_up >> height_log);
-    part_o.slot_slices = SLICE_CNT_W'(att_prefix[shape_sel][NUM_ATT]);
-    part_o.num_slots   = (att_prefix[shape_sel][NUM_ATT] <= (SLICE_CNT_W + 4)'(SLICES_PER_BANK / 2))
+    part_o.slot_slices = SLICE_CNT_W'(sel_prefix[NUM_ATT]);
+    part_o.num_slots   = (sel_prefix[NUM_ATT] <= (SLICE_CNT_W + 4)'(SLICES_PER_BANK / 2))
                          ? 3'd4 : 3'd2;
     for (int a = 0; a < NUM_ATT; a++) begin
-      part_o.att_base[a]   = SLICE_CNT_W'(att_prefix[shape_sel][a]);
-      part_o.att_slices[a] = SLICE_CNT_W'(att_slices[shape_sel][a]);
+      part_o.att_base[a]   = SLICE_CNT_W'(sel_prefix[a]);
+      part_o.att_slices[a] = SLICE_CNT_W'(sel_slices[a]);
     end
   end
 

@@ -265,6 +265,7 @@ module tb_regs;
   logic [PASS_ID_W-1:0] last_id_m;
   bit                   refused_m;
   logic [2:0]           code_m;
+  bit                   heap_refused_m;
   bit                   err_valid_m;
   bit                   err_pass_known_m;
   logic [31:0]          err_info_m;
@@ -302,6 +303,7 @@ module tb_regs;
     last_id_m        = '0;
     refused_m        = 1'b0;
     code_m           = '0;
+    heap_refused_m   = 1'b0;
     err_valid_m      = 1'b0;
     err_pass_known_m = 1'b0;
     err_info_m       = '0;
@@ -373,9 +375,9 @@ module tb_regs;
             mask  = 32'h0000_FFF1;
           end
           REG_STATUS: begin
-            value = {24'h0, model_idle(), bound_m[1], bound_m[0], heap_faulted, heap_ready,
-                     3'(queue_m.size())};
-            mask  = 32'h0000_00FF;
+            value = {23'h0, heap_refused_m, model_idle(), bound_m[1], bound_m[0], heap_faulted,
+                     heap_ready, 3'(queue_m.size())};
+            mask  = 32'h0000_01FF;
           end
           REG_SUBMIT_STATUS: begin
             value = {8'h0, next_id_m, 4'h0, code_m, refused_m, last_id_m};
@@ -1231,15 +1233,60 @@ module tb_regs;
     epoch_expected.delete();
   endtask
 
+  // CTRL write with the model's outcome: an initialization starts only while
+  // HEAP_PAGES is at most 2^20, and a refusal stays in STATUS[8] until one does
+  task automatic write_ctrl(logic [31:0] data, logic [3:0] strb = 4'hF);
+    write_reg(REG_CTRL, data, strb);
+    if (strb[0] && data[1]) clear_counters_model();
+    if (strb[0] && data[0]) begin
+      if (rw_word[REG_HEAP_PAGES][20:0] > 21'(1 << 20)) begin
+        heap_refused_m = 1'b1;
+      end else begin
+        heap_refused_m = 1'b0;
+        heap_init_expected++;
+      end
+    end
+  endtask
+
+  task automatic heap_init_with(logic [20:0] pages, string what);
+    write_reg(REG_HEAP_PAGES, {$urandom() & 32'hFFE0_0000, 11'h0, pages});
+    write_ctrl({$urandom() & 32'hFFFF_FFFC, 2'b01});
+    settle();
+    check(heap_init_seen == heap_init_expected,
+          $sformatf("%s: %0d heap_init_o pulses, expected %0d", what, heap_init_seen,
+                    heap_init_expected));
+    check(heap_cfg.heap_pages == pages,
+          $sformatf("%s: heap_cfg_o.heap_pages %06h, expected %06h", what, heap_cfg.heap_pages,
+                    pages));
+    check_reg(REG_STATUS, what);
+    check_reg(REG_HEAP_PAGES, what);
+  endtask
+
   task automatic test_heap_control();
     section = "heap control";
-    write_reg(REG_CTRL, 32'h1);
-    heap_init_expected++;
-    write_reg(REG_CTRL, 32'h1, 4'b1110);
-    write_reg(REG_CTRL, 32'h0);
+    write_ctrl(32'h1);
+    write_ctrl(32'h1, 4'b1110);
+    write_ctrl(32'h0);
     settle();
     check(heap_init_seen == heap_init_expected,
           $sformatf("%0d heap_init_o pulses, expected %0d", heap_init_seen, heap_init_expected));
+    check_reg(REG_STATUS, "first initialization");
+
+    // Heap size limit of 2^20 pages, at and above the edge
+    heap_init_with(21'h10_0000, "2^20 pages");
+    check(!heap_refused_m, "model refused 2^20 pages");
+    heap_init_with(21'h10_0001, "2^20 + 1 pages");
+    check(heap_refused_m, "model accepted 2^20 + 1 pages");
+    write_ctrl(32'h2);
+    write_ctrl(32'h1, 4'b1110);
+    settle();
+    check_reg(REG_STATUS, "refusal held over CTRL writes that start nothing");
+    heap_init_with(21'h1F_FFFF, "2^21 - 1 pages");
+    heap_init_with(21'h18_0000, "2^20 + 2^19 pages");
+    heap_init_with(21'($urandom_range(1, 'hF_FFFF)), "random legal size");
+    check(!heap_refused_m, "model refused a legal size");
+    heap_init_with(21'($urandom_range('h10_0001, 'h1F_FFFF)), "random size above 2^20");
+    heap_init_with(21'h00_0040, "64 pages after a refusal");
 
     // Heap ready raises its interrupt bit once per rising edge
     @(negedge clk);
