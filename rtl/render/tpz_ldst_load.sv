@@ -594,7 +594,7 @@ module tpz_ldst_load
     for (int w = 0; w < LANES; w++) begin
       unique case (rdesc.bw_log2)
         2'd0:    unpacked[32*w +: 32] = {24'h0, r_i.data[8*(32'(slot)*LANES + w) +: 8]};
-        2'd1:    unpacked[32*w +: 32] = {16'h0, r_i.data[16*(32'(slot)*LANES + w) +: 16]};
+        2'd1:    unpacked[32*w +: 32] = {16'h0, r_i.data[16*(32'(slot[0])*LANES + w) +: 16]};
         default: unpacked[32*w +: 32] = r_i.data[32*w +: 32];
       endcase
     end
@@ -696,6 +696,7 @@ module tpz_ldst_load
   `TPZ_ASSERT(a_ld_ar1_decode, in_ar1_q == (state_q == F_AR1))
   `TPZ_ASSERT(a_ld_seg_settled, ar_load |-> seg_bytes_q == seg_bytes)
   `TPZ_ASSERT(a_ld_r_expected, r_valid_i |-> rdesc_valid)
+  `TPZ_ASSERT(a_ld_half_slot, r_step && rdesc.bw_log2 == 2'd1 |-> !slot[1])
   `TPZ_ASSERT(a_ld_r_last, r_take |-> (r_i.last == last_logical))
   `TPZ_ASSERT(a_ld_r_id, r_valid_i |-> r_i.id == axi_id(CLS_RT_LOAD, '0))
   `TPZ_ASSERT(a_ld_out_range, out_q <= OUT_W'(RT_READS_MAX))

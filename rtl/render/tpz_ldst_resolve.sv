@@ -32,6 +32,7 @@ module tpz_ldst_resolve
 );
 
   localparam int unsigned RAW_ROWS = 2 * MAX_SAMPLES;
+  localparam int unsigned RAW_IDX_W = $clog2(RAW_ROWS);
   localparam int unsigned OP_LAT = 1 + FP_ADD_LAT;
 
   localparam logic [31:0] SCALE_8 = 32'h437f_0000;  // 255.0
@@ -132,12 +133,16 @@ module tpz_ldst_resolve
   endfunction
 
   // Channel ch of one stored word as binary32
+  // The RGB10A2 select reads a zero-extended word, so the alpha position of
+  // the 10-bit select stays inside it.
   function automatic logic [31:0] channel_in(logic [31:0] word, color_fmt_e fmt, logic [1:0] ch);
+    logic [39:0] word_ext;
+    word_ext = 40'(word);
     unique case (fmt)
       FMT_RGBA8: channel_in = unorm_to_f32(10'(word[8*ch+:8]), 8);
       FMT_RGB10A2:
       channel_in = (ch == 2'd3) ? unorm_to_f32(10'(word[31:30]), 2) :
-          unorm_to_f32(word[10*ch+:10], 10);
+          unorm_to_f32(word_ext[10*ch+:10], 10);
       FMT_RGBA16F: channel_in = half_to_f32(word[16*ch[0]+:16]);
       default: channel_in = word;
     endcase
@@ -234,7 +239,7 @@ module tpz_ldst_resolve
 
     unique case (phase_q)
       P_SUM1:  ready = 1'b1;
-      P_SUM2:  ready = pv_q[ch_q][2*m_q] && pv_q[ch_q][2*m_q+1];
+      P_SUM2:  ready = pv_q[ch_q][{m_q[0], 1'b0}] && pv_q[ch_q][{m_q[0], 1'b1}];
       P_SUM3:  ready = pv_q[ch_q][0] && pv_q[ch_q][1];
       P_AVG:   ready = (cfg_q.s_log2 == '0) || pv_q[ch_q][0];
       P_SCALE: ready = pv_q[ch_q][0];
@@ -299,8 +304,8 @@ module tpz_ldst_resolve
   dest_t [OP_LAT-1:0]                        dest_q;
   logic  [      31:0]                        avg_scale;
   logic  [      31:0]                        unorm_scale;
-  logic  [       3:0]                        row_a;
-  logic  [       3:0]                        row_b;
+  logic  [ RAW_IDX_W-1:0]                    row_a;
+  logic  [ RAW_IDX_W-1:0]                    row_b;
 
   always_comb begin
     unique case (cfg_q.s_log2)
@@ -316,8 +321,8 @@ module tpz_ldst_resolve
     end else begin
       unorm_scale = SCALE_10;
     end
-    row_a = 4'(((2 * 32'(m_q)) << cfg_q.e_log2) + 32'(e_q));
-    row_b = 4'(((2 * 32'(m_q) + 1) << cfg_q.e_log2) + 32'(e_q));
+    row_a = RAW_IDX_W'(((2 * 32'(m_q)) << cfg_q.e_log2) + 32'(e_q));
+    row_b = RAW_IDX_W'(((2 * 32'(m_q) + 1) << cfg_q.e_log2) + 32'(e_q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,8 +350,8 @@ module tpz_ldst_resolve
           op_b_q[l] <= channel_in(raw_q[row_b][l], cfg_q.fmt, ch_q);
         end
         P_SUM2: begin
-          op_a_q[l] <= psum_q[ch_q][2*m_q][l];
-          op_b_q[l] <= psum_q[ch_q][2*m_q+1][l];
+          op_a_q[l] <= psum_q[ch_q][{m_q[0], 1'b0}][l];
+          op_b_q[l] <= psum_q[ch_q][{m_q[0], 1'b1}][l];
         end
         P_SUM3: begin
           op_a_q[l] <= psum_q[ch_q][0][l];
@@ -510,6 +515,9 @@ module tpz_ldst_resolve
   `TPZ_ASSERT(
       a_res_wb_unit,
       wb.valid |-> (wb.mul ? (mul_valid == '1 && add_valid == '0) : (add_valid == '1 && mul_valid == '0)))
+  `TPZ_ASSERT(a_res_sum2_pairs, run_q && phase_q == P_SUM2 |-> m_q <= 2'd1)
+  `TPZ_ASSERT(a_res_raw_rows, run_q && phase_q == P_SUM1 |->
+              ((((2 * 32'(m_q) + 1) << cfg_q.e_log2) + 32'(e_q)) < RAW_ROWS))
   `TPZ_ASSERT(a_res_wb_only, !wb.valid |-> (add_valid == '0 && mul_valid == '0))
   `TPZ_ASSERT(a_res_no_overwrite, issue && phase_q == P_OUT |-> !out_valid_q || out_take)
   `TPZ_ASSERT_KNOWN(a_res_out_known, out_row_o, out_valid_o)

@@ -629,7 +629,7 @@ module tpz_ldst_store
     se   = 32'(drain_info.se_log2);
     slot = 32'(drow) * GROUP_W + 32'(dcol);
     for (int w = 0; w < LANES; w++) begin
-      dbeat[w] = xbuf_q[drain_ptr_q][tb_row(slot, w, se)][tb_lane(slot, w, se)];
+      dbeat[w] = xbuf_q[drain_ptr_q][L_LOG2'(tb_row(slot, w, se))][L_LOG2'(tb_lane(slot, w, se))];
     end
     dwr_addr = drain_info.sb_base
              + (drow ? SB_ADDR_W'(1 << (drain_info.w_log2 + drain_info.se_log2 - 3'(L_LOG2))) : '0)
