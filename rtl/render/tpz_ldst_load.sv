@@ -116,6 +116,10 @@ module tpz_ldst_load
   logic       [         23:0]       dclear_q;
   logic                             dmul_valid;
   logic       [         31:0]       dmul_result;
+  logic                             dmul_issue_q;
+  logic                             dmul_busy_q;
+  logic                             dmul_d16_q;
+  logic       [         31:0]       dmul_depth_q;
 
   // Current attachment
   logic       [     SE_W-1:0]       se;
@@ -154,7 +158,7 @@ module tpz_ldst_load
   logic                             baddr_in_ready;
   rdesc_t                           rdesc_in;
 
-  assign job_ready_o = (state_q == F_IDLE);
+  assign job_ready_o = (state_q == F_IDLE) && !dmul_busy_q;
   assign accept      = job_valid_i && job_ready_o;
 
   assign fmt_now     = att_format(desc_i, part_i, job_slot_q, att_q);
@@ -407,13 +411,38 @@ module tpz_ldst_load
   // ---------------------------------------------------------------------------
   // Depth clear value
   // ---------------------------------------------------------------------------
+  // The multiplier starts one clock after the accept, from registered
+  // operands, because the descriptor input with its hold padding left no time
+  // for the first product stage. A job is accepted only once the previous
+  // product has returned, so a late product never serves a later job.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dmul_issue_q <= 1'b0;
+      dmul_busy_q  <= 1'b0;
+    end else begin
+      dmul_issue_q <= accept;
+      if (accept) begin
+        dmul_busy_q <= 1'b1;
+      end else if (dmul_valid) begin
+        dmul_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      dmul_depth_q <= depth_clamp(desc_i.ds.clear_depth);
+      dmul_d16_q   <= (desc_i.ds.fmt == DS_D16);
+    end
+  end
+
   tpz_fp_mul u_dclear_mul (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .en_i    (1'b1),
-      .valid_i (accept),
-      .a_i     (depth_clamp(desc_i.ds.clear_depth)),
-      .b_i     ((desc_i.ds.fmt == DS_D16) ? SCALE_D16 : SCALE_D24),
+      .valid_i (dmul_issue_q),
+      .a_i     (dmul_depth_q),
+      .b_i     (dmul_d16_q ? SCALE_D16 : SCALE_D24),
       .valid_o (dmul_valid),
       .result_o(dmul_result)
   );
@@ -696,6 +725,7 @@ module tpz_ldst_load
   `TPZ_ASSERT(a_ld_ar1_decode, in_ar1_q == (state_q == F_AR1))
   `TPZ_ASSERT(a_ld_seg_settled, ar_load |-> seg_bytes_q == seg_bytes)
   `TPZ_ASSERT(a_ld_r_expected, r_valid_i |-> rdesc_valid)
+  `TPZ_ASSERT(a_ld_one_product, dmul_valid |-> dmul_busy_q && !dmul_issue_q)
   `TPZ_ASSERT(a_ld_half_slot, r_step && rdesc.bw_log2 == 2'd1 |-> !slot[1])
   `TPZ_ASSERT(a_ld_r_last, r_take |-> (r_i.last == last_logical))
   `TPZ_ASSERT(a_ld_r_id, r_valid_i |-> r_i.id == axi_id(CLS_RT_LOAD, '0))
