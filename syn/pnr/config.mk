@@ -54,6 +54,17 @@ PNR_SPARSE_UNITS = tpz_depth tpz_raster tpz_blend
 ifneq ($(filter $(PNR_UNIT),$(PNR_SPARSE_UNITS)),)
   export CORE_UTILIZATION = 25
 endif
+
+# The tile buffer is 128 register files, each with all of its pins on one
+# 28 um edge, and every slice takes the write buses of three clients and
+# returns its read data to three shared selects. At 40% the macro placer
+# counted some 20,000 wires more than the passages between macros hold, and
+# global routing ended with 18% of the die above capacity, so this unit gets
+# half the density
+PNR_MACRO_UNITS = tpz_tile_buffer
+ifneq ($(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),)
+  export CORE_UTILIZATION = 20
+endif
 export PLACE_DENSITY    ?= 0.60
 
 # Some units have more ports than a die of their cell area has pin slots on
