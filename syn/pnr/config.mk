@@ -56,6 +56,13 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_SPARSE_UNITS)),)
 endif
 export PLACE_DENSITY    ?= 0.60
 
+# The depth unit has some 4,200 ports. Left free, the pins of its wide beat
+# buses went to one edge, whose tracks some 3,500 nets overflowed in global
+# routing, so each port group is given an edge of its own
+ifeq ($(PNR_UNIT),tpz_depth)
+  export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/tpz_depth_pins.tcl
+endif
+
 # Some units have more ports than a die of their cell area has pin slots on
 # two layers, so pins take every track of four layers
 export IO_PLACER_H      = M4 M6
