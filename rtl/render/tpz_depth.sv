@@ -45,24 +45,25 @@ module tpz_depth
   localparam int unsigned PAYLOAD_W = (QUAD_BEAT_W > RETIRE_BEAT_W) ? QUAD_BEAT_W : RETIRE_BEAT_W;
 
   logic active_q;
-  logic late_mode;
-  logic tests_on;
+  logic late_mode_q;
+  logic tests_on_q;
 
+  // Only the path of the pass's mode is tested, and the other one forwards.
+  // The mode is taken a clock late, which the descriptor allows because it
+  // holds still for a whole render, to keep the descriptor port off the
+  // ready outputs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
+      active_q  <= 1'b0;
+      late_mode_q <= 1'b0;
+      tests_on_q  <= 1'b0;
     end else begin
-      active_q <= 1'b1;
+      active_q  <= 1'b1;
+      late_mode_q <= (desc_i.ds.mode == DEPTH_LATE);
+      tests_on_q  <= (desc_i.ds.depth_test && ds_has_depth(desc_i.ds.fmt))
+                || (desc_i.ds.stencil_test && ds_has_stencil(desc_i.ds.fmt));
     end
   end
-
-  // Only the path of the pass's mode is tested; the other one forwards
-  assign late_mode = (desc_i.ds.mode == DEPTH_LATE);
-  assign tests_on = (desc_i.ds.depth_test && ds_has_depth(
-      desc_i.ds.fmt
-  )) || (desc_i.ds.stencil_test && ds_has_stencil(
-      desc_i.ds.fmt
-  ));
 
   function automatic logic [3:0][MAX_SAMPLES-1:0] drop_discarded(logic [3:0][MAX_SAMPLES-1:0] cov,
                                                                  logic [3:0] discard);
@@ -91,7 +92,7 @@ module tpz_depth
     test_in_half = '0;
     test_in_cov  = '0;
     late_first   = '0;
-    if (late_mode) begin
+    if (late_mode_q) begin
       test_in_valid   = retire_valid_i;
       test_in_payload = PAYLOAD_W'(retire_i);
       test_in_slot    = retire_i.valid[0] ? retire_i.quad[0].slot : retire_i.quad[DS_HALVES-1].slot;
@@ -107,7 +108,7 @@ module tpz_depth
           test_in_cov[h] = drop_discarded(retire_i.quad[h].cov, retire_i.quad[h].discard);
         end
       end
-      test_in_test = tests_on && (|late_first);
+      test_in_test = tests_on_q && (|late_first);
     end else begin
       test_in_valid   = quad_valid_i;
       test_in_payload = PAYLOAD_W'(quad_i);
@@ -122,17 +123,17 @@ module tpz_depth
           test_in_cov[h] = quad_i.quad[h].cov;
         end
       end
-      test_in_test = tests_on && !quad_i.quad[0].tile_end;
+      test_in_test = tests_on_q && !quad_i.quad[0].tile_end;
     end
     // A quad group is one quad in Base and an aligned 4x2 block in Wide
     test_in_group = DS_GROUP_W'(in_pos >> (DS_HALVES - 1));
 
     // An empty half takes the position of its pair, for the frame check
     if (DS_HALVES == 2) begin
-      if (late_mode ? !retire_i.valid[0] : !quad_i.valid[0]) begin
+      if (late_mode_q ? !retire_i.valid[0] : !quad_i.valid[0]) begin
         test_in_half[0].x = test_in_half[DS_HALVES-1].x - FRAME_W'(2);
         test_in_half[0].y = test_in_half[DS_HALVES-1].y;
-      end else if (late_mode ? !retire_i.valid[DS_HALVES-1] : !quad_i.valid[DS_HALVES-1]) begin
+      end else if (late_mode_q ? !retire_i.valid[DS_HALVES-1] : !quad_i.valid[DS_HALVES-1]) begin
         test_in_half[DS_HALVES-1].x = test_in_half[0].x + FRAME_W'(2);
         test_in_half[DS_HALVES-1].y = test_in_half[0].y;
       end
@@ -154,7 +155,7 @@ module tpz_depth
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ds_i           (desc_i.ds),
-      .early_i        (!late_mode),
+      .early_i        (!late_mode_q),
       .width_i        (desc_i.width),
       .height_i       (desc_i.height),
       .part_i         (part_i),
@@ -207,7 +208,7 @@ module tpz_depth
         tested_quad.valid[h]    = tested_quad.valid[h] && (test_out_cov[h] != '0);
       end
     end
-    if (late_mode) begin
+    if (late_mode_q) begin
       issue_src_valid = quad_valid_i;
       issue_src       = quad_i;
       issue_src_drop  = 1'b0;
@@ -265,7 +266,7 @@ module tpz_depth
         tested_retire.quad[h].cov = quad_cov_d[h];
       end
     end
-    if (late_mode) begin
+    if (late_mode_q) begin
       blend_src_valid = test_out_valid;
       blend_src       = tested_retire;
     end else begin
@@ -287,7 +288,7 @@ module tpz_depth
       if (blend_take) begin
         blend_valid_q <= blend_src_valid;
       end
-      if (late_mode && test_out_valid && test_out_ready) begin
+      if (late_mode_q && test_out_valid && test_out_ready) begin
         quad_cov_q <= quad_cov_d;
       end
     end
@@ -305,9 +306,9 @@ module tpz_depth
   // ===========================================================================
   // Input and test-output handshakes
   // ===========================================================================
-  assign test_out_ready = late_mode ? blend_take : (issue_take || issue_src_drop);
-  assign quad_ready_o   = active_q && (late_mode ? issue_take : test_in_ready);
-  assign retire_ready_o = active_q && (late_mode ? test_in_ready : blend_take);
+  assign test_out_ready = late_mode_q ? blend_take : (issue_take || issue_src_drop);
+  assign quad_ready_o   = active_q && (late_mode_q ? issue_take : test_in_ready);
+  assign retire_ready_o = active_q && (late_mode_q ? test_in_ready : blend_take);
 
   logic unused_desc;
   assign unused_desc = ^{desc_i, part_i};

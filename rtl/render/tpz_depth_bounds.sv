@@ -23,6 +23,7 @@ module tpz_depth_bounds
     input  logic                             row_valid_i,
     input  ds_row_ctrl_t                     row_i,
     input  logic         [  LANES-1:0][31:0] value_i,
+    input  logic         [  LANES-1:0][31:0] key_i,
     // The same rows two clocks later
     output logic                             row_valid_o,
     output ds_row_ctrl_t                     row_o,
@@ -106,6 +107,8 @@ module tpz_depth_bounds
   // ===========================================================================
   // Bounds per slot
   // ===========================================================================
+  // Bounds, candidates and ranges hold order keys of the pass's format, so
+  // every comparison after the row input is a plain unsigned one.
   logic      [     NUM_SLOTS-1:0]                     known_q;
   logic      [     NUM_SLOTS-1:0]                     poisoned_q;
   logic      [     NUM_SLOTS-1:0][              31:0] low_q;
@@ -129,6 +132,12 @@ module tpz_depth_bounds
   logic                                               job_valid_q;
   tile_job_t                                          job_q;
   logic      [DS_GROUP_CNT_W-1:0]                     job_target;
+  logic      [               4:0]                     groups_x;
+  logic      [               4:0]                     groups_y;
+  logic                                               size_valid_q;
+  logic      [        SLOT_W-1:0]                     size_slot_q;
+  logic      [               4:0]                     groups_x_q;
+  logic      [               4:0]                     groups_y_q;
 
   always_comb begin
     logic [      2:0] size_log2;
@@ -138,8 +147,6 @@ module tpz_depth_bounds
     logic [FRAME_W:0] bottom;
     logic [      5:0] width_px;
     logic [      5:0] height_px;
-    logic [      4:0] groups_x;
-    logic [      4:0] groups_y;
     size_log2  = part_i.tile_w[5] ? 3'd5 : (part_i.tile_w[4] ? 3'd4 : 3'd3);
     x0         = (FRAME_W + 1)'(job_q.tile_x) << size_log2;
     right      = (FRAME_W + 1)'(width_i) - x0;
@@ -150,20 +157,32 @@ module tpz_depth_bounds
     height_px  = (bottom >= (FRAME_W + 1)'(part_i.tile_h)) ? part_i.tile_h : 6'(bottom);
     groups_x   = 5'((7'(width_px) + 7'(2 * DS_HALVES - 1)) >> DS_HALVES);
     groups_y   = 5'((7'(height_px) + 7'd1) >> 1);
-    job_target = DS_GROUP_CNT_W'(groups_x * groups_y);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_valid_q <= 1'b0;
-      job_q       <= '0;
+      job_valid_q  <= 1'b0;
+      job_q        <= '0;
+      size_valid_q <= 1'b0;
+      size_slot_q  <= '0;
+      groups_x_q   <= '0;
+      groups_y_q   <= '0;
     end else begin
-      job_valid_q <= job_valid_i;
+      job_valid_q  <= job_valid_i;
+      size_valid_q <= job_valid_q;
       if (job_valid_i) begin
         job_q <= job_i;
       end
+      if (job_valid_q) begin
+        size_slot_q <= job_q.slot;
+        groups_x_q  <= groups_x;
+        groups_y_q  <= groups_y;
+      end
     end
   end
+
+  // Quad groups of the tile, a clock after its size
+  assign job_target = DS_GROUP_CNT_W'(groups_x_q * groups_y_q);
 
   // ===========================================================================
   // Load writes: lowest and highest depth written per row
@@ -171,7 +190,7 @@ module tpz_depth_bounds
   logic                   load_valid_q;
   logic      [SLOT_W-1:0] load_slot_q;
   logic      [ LANES-1:0] load_lanes_q;
-  row_data_t              load_data_q;
+  row_data_t              load_key_q;
   logic                   merge_valid_q;
   logic      [SLOT_W-1:0] merge_slot_q;
   ds_range_t              merge_range_q;
@@ -216,7 +235,9 @@ module tpz_depth_bounds
 
   always_ff @(posedge clk_i) begin
     load_slot_q <= load_slot;
-    load_data_q <= load_wr_i.data;
+    for (int lane = 0; lane < LANES; lane++) begin
+      load_key_q[lane] <= ds_order_key(fmt_q, load_wr_i.data[32*lane+:32]);
+    end
     load_nan_q  <= 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       load_lanes_q[lane] <= load_wr_i.mask[32*lane];
@@ -246,12 +267,12 @@ module tpz_depth_bounds
       ds_range_t first;
       ds_range_t second;
       first.any = load_any_q[2*pair];
-      first.low = load_data_q[2*pair];
-      first.high = load_data_q[2*pair];
+      first.low = load_key_q[2*pair];
+      first.high = load_key_q[2*pair];
       second.any = load_any_q[2*pair+1];
-      second.low = load_data_q[2*pair+1];
-      second.high = load_data_q[2*pair+1];
-      load_pair[pair] = ds_range_merge(fmt_q, first, second);
+      second.low = load_key_q[2*pair+1];
+      second.high = load_key_q[2*pair+1];
+      load_pair[pair] = ds_key_range_merge(first, second);
     end
   end
 
@@ -273,7 +294,7 @@ module tpz_depth_bounds
 
   always_comb begin
     for (int h = 0; h < DS_HALVES; h++) begin
-      load_part[h] = ds_range_merge(fmt_q, pair_range_q[2*h], pair_range_q[2*h+1]);
+      load_part[h] = ds_key_range_merge(pair_range_q[2*h], pair_range_q[2*h+1]);
     end
   end
 
@@ -288,7 +309,7 @@ module tpz_depth_bounds
   always_comb begin
     load_range = part_range_q[0];
     for (int h = 1; h < DS_HALVES; h++) begin
-      load_range = ds_range_merge(fmt_q, load_range, part_range_q[h]);
+      load_range = ds_key_range_merge(load_range, part_range_q[h]);
     end
   end
 
@@ -306,7 +327,7 @@ module tpz_depth_bounds
     held.any  = 1'b1;
     held.low  = low_q[merge_slot_q];
     held.high = high_q[merge_slot_q];
-    merged    = ds_range_merge(fmt_q, held, merge_range_q);
+    merged    = ds_key_range_merge(held, merge_range_q);
   end
 
   // ===========================================================================
@@ -315,6 +336,8 @@ module tpz_depth_bounds
   logic                         check_valid_q;
   ds_row_ctrl_t                 check_q;
   row_data_t                    check_value_q;
+  row_data_t                    check_key_q;
+  logic         [    LANES-1:0] check_unordered_q;
   ds_range_t                    check_range_q;
   logic                         check_nan_q;
 
@@ -328,13 +351,13 @@ module tpz_depth_bounds
     row_nan = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       leaf[lane].any  = row_i.active[lane] && !ds_is_nan(fmt_q, value_i[lane]);
-      leaf[lane].low  = value_i[lane];
-      leaf[lane].high = value_i[lane];
+      leaf[lane].low  = key_i[lane];
+      leaf[lane].high = key_i[lane];
       row_nan |= row_i.active[lane] && ds_is_nan(fmt_q, value_i[lane]);
     end
     for (int step = 1; step < 4; step *= 2) begin
       for (int lane = 0; lane + step < LANES; lane += 2 * step) begin
-        leaf[lane] = ds_range_merge(fmt_q, leaf[lane], leaf[lane+step]);
+        leaf[lane] = ds_key_range_merge(leaf[lane], leaf[lane+step]);
       end
     end
     for (int h = 0; h < DS_HALVES; h++) begin
@@ -342,7 +365,7 @@ module tpz_depth_bounds
     end
     row_range = half_range[0];
     for (int h = 1; h < DS_HALVES; h++) begin
-      row_range = ds_range_merge(fmt_q, row_range, half_range[h]);
+      row_range = ds_key_range_merge(row_range, half_range[h]);
     end
   end
 
@@ -354,21 +377,15 @@ module tpz_depth_bounds
     end
   end
 
-  // Range of each quad over the rows of its test so far, and of both quads
+  // Range of each quad over the rows of its test so far
   ds_range_t [DS_HALVES-1:0] visit_in_d;
   ds_range_t [DS_HALVES-1:0] visit_in_q;
-  ds_range_t                 visit_all_d;
   ds_range_t [DS_HALVES-1:0] check_visit_q;
-  ds_range_t                 check_visit_all_q;
 
   always_comb begin
     for (int h = 0; h < DS_HALVES; h++) begin
       visit_in_d[h] = (row_i.sample == '0) ? half_range[h] :
-          ds_range_merge(fmt_q, visit_in_q[h], half_range[h]);
-    end
-    visit_all_d = visit_in_d[0];
-    for (int h = 1; h < DS_HALVES; h++) begin
-      visit_all_d = ds_range_merge(fmt_q, visit_all_d, visit_in_d[h]);
+          ds_key_range_merge(visit_in_q[h], half_range[h]);
     end
   end
 
@@ -381,10 +398,13 @@ module tpz_depth_bounds
   always_ff @(posedge clk_i) begin
     check_q           <= row_i;
     check_value_q     <= value_i;
+    check_key_q       <= key_i;
+    for (int lane = 0; lane < LANES; lane++) begin
+      check_unordered_q[lane] <= ds_is_unordered(fmt_q, value_i[lane]);
+    end
     check_range_q     <= row_range;
     check_nan_q       <= row_nan;
     check_visit_q     <= visit_in_d;
-    check_visit_all_q <= visit_all_d;
   end
 
   // Bounds of the incoming row's tile, taken a clock ahead so that the slot
@@ -444,9 +464,9 @@ module tpz_depth_bounds
     known = view_q.known;
     low = view_q.low;
     high = view_q.high;
-    order = ds_depth_order(fmt_q, low, high);
+    order = ds_key_order(low, high);
     low_is_high = order.equal;
-    order = ds_depth_order(fmt_q, high, low);
+    order = ds_key_order(high, low);
     high_below_low = order.less;
 
     for (int h = 0; h < DS_HALVES; h++) begin
@@ -458,8 +478,10 @@ module tpz_depth_bounds
       ds_order_t to_low;
       ds_order_t to_high;
       logic      fails;
-      to_low  = ds_depth_order(fmt_q, check_value_q[lane], low);
-      to_high = ds_depth_order(fmt_q, check_value_q[lane], high);
+      to_low            = ds_key_order(check_key_q[lane], low);
+      to_high           = ds_key_order(check_key_q[lane], high);
+      to_low.unordered  = check_unordered_q[lane];
+      to_high.unordered = check_unordered_q[lane];
       unique case (func_q)
         CMP_LESS, CMP_LEQUAL: fails = !ds_compare(func_q, to_high);
         CMP_GREATER, CMP_GEQUAL: fails = !ds_compare(func_q, to_low);
@@ -517,46 +539,95 @@ module tpz_depth_bounds
   logic      [31:0] row_high;
   logic      [31:0] cand_d;
   logic      [31:0] tight;
-  ds_range_t        kept_range;
+  logic             kept_any;
+
+  // The quads kept at the end of a test are all of them, one of the two
+  // (Wide), or none. Each choice is compared with the candidate and the held
+  // side ahead of the rejection, which then only selects.
+  localparam int unsigned CHOICES = (DS_HALVES > 1) ? DS_HALVES + 1 : 1;
+
+  ds_range_t [CHOICES-1:0]       choice_range;
+  logic      [CHOICES-1:0][31:0] choice_value;
+  logic      [CHOICES-1:0]       choice_beats_cand;
+  logic      [CHOICES-1:0]       choice_beats_side;
+  logic      [CHOICES-1:0]       choice_taken;
 
   always_comb begin
     ds_order_t        order;
-    ds_order_t        row_order;
+    logic      [31:0] side;
+
+    side = track_high ? high : low;
+
+    // Both quads are merged here, not ahead of the register, to keep the
+    // row stage at three merges in the Wide build
+    choice_range[0] = check_visit_q[0];
+    for (int h = 1; h < DS_HALVES; h++) begin
+      choice_range[0] = ds_key_range_merge(choice_range[0], check_visit_q[h]);
+    end
+    for (int h = 1; h < CHOICES; h++) begin
+      // Keeping quad h alone follows the rejection of the other one
+      choice_range[h] = check_visit_q[h-1];
+    end
+
+    for (int choice = 0; choice < CHOICES; choice++) begin
+      choice_value[choice] = track_high ? choice_range[choice].high : choice_range[choice].low;
+      if (track_high) begin
+        order = ds_key_order(view_q.cand, choice_value[choice]);
+      end else begin
+        order = ds_key_order(choice_value[choice], view_q.cand);
+      end
+      choice_beats_cand[choice] = order.less;
+      if (track_high) begin
+        order = ds_key_order(choice_value[choice], side);
+      end else begin
+        order = ds_key_order(side, choice_value[choice]);
+      end
+      choice_beats_side[choice] = order.less;
+    end
+
+    choice_taken    = '0;
+    choice_taken[0] = (quad_rejected == '0);
+    for (int h = 1; h < CHOICES; h++) begin
+      choice_taken[h] = (quad_rejected == ~(DS_HALVES'(1) << (h - 1)));
+    end
+  end
+
+  always_comb begin
+    ds_order_t        order;
     ds_order_t        cand_order;
     logic      [31:0] row_value;
+    logic             row_beats_cand;
+    logic             row_beats_side;
     logic      [31:0] side;
     logic             take_row;
 
     row_low = low;
-    order   = ds_depth_order(fmt_q, check_range_q.low, low);
+    order   = ds_key_order(check_range_q.low, low);
     if (widen_low && check_range_q.any && order.less) begin
       row_low = check_range_q.low;
     end
 
     row_high = high;
-    order = ds_depth_order(fmt_q, high, check_range_q.high);
+    order = ds_key_order(high, check_range_q.high);
     if (widen_high && check_range_q.any && order.less) begin
       row_high = check_range_q.high;
     end
 
     // Candidate at the end of a test: highest new depth of its quads that
     // were not rejected under LESS, lowest under GREATER
-    if (quad_rejected == '0) begin
-      kept_range = check_visit_all_q;
-    end else if (DS_HALVES > 1 && quad_rejected[0] && !quad_rejected[DS_HALVES-1]) begin
-      kept_range = check_visit_q[DS_HALVES-1];
-    end else if (DS_HALVES > 1 && !quad_rejected[0] && quad_rejected[DS_HALVES-1]) begin
-      kept_range = check_visit_q[0];
-    end else begin
-      kept_range = '0;
+    kept_any       = 1'b0;
+    row_value      = '0;
+    row_beats_cand = 1'b0;
+    row_beats_side = 1'b0;
+    for (int choice = 0; choice < CHOICES; choice++) begin
+      if (choice_taken[choice]) begin
+        kept_any       = choice_range[choice].any;
+        row_value      = choice_value[choice];
+        row_beats_cand = choice_beats_cand[choice];
+        row_beats_side = choice_beats_side[choice];
+      end
     end
-    row_value = track_high ? kept_range.high : kept_range.low;
-    if (track_high) begin
-      order = ds_depth_order(fmt_q, view_q.cand, row_value);
-    end else begin
-      order = ds_depth_order(fmt_q, row_value, view_q.cand);
-    end
-    take_row = check_q.last && kept_range.any && (!view_q.cand_valid || order.less);
+    take_row = check_q.last && kept_any && (!view_q.cand_valid || row_beats_cand);
     cand_d = take_row ? row_value : view_q.cand;
 
     joins = track_on && check_q.last && group_full_d && (quad_rejected == '0) && !view_covered_q;
@@ -566,13 +637,11 @@ module tpz_depth_bounds
     // candidates are compared with its held value at once
     side = track_high ? high : low;
     if (track_high) begin
-      row_order  = ds_depth_order(fmt_q, row_value, side);
-      cand_order = ds_depth_order(fmt_q, view_q.cand, side);
+      cand_order = ds_key_order(view_q.cand, side);
     end else begin
-      row_order  = ds_depth_order(fmt_q, side, row_value);
-      cand_order = ds_depth_order(fmt_q, side, view_q.cand);
+      cand_order = ds_key_order(side, view_q.cand);
     end
-    tight = (take_row ? row_order.less : cand_order.less) ? cand_d : side;
+    tight = (take_row ? row_beats_side : cand_order.less) ? cand_d : side;
   end
 
   // Bounds after the row, for the registers and for the row behind it
@@ -587,7 +656,7 @@ module tpz_depth_bounds
       end
       if (track_on && check_q.last) begin
         next.cand       = cand_d;
-        next.cand_valid = view_q.cand_valid || kept_range.any;
+        next.cand_valid = view_q.cand_valid || kept_any;
       end
       if (completes) begin
         if (track_high) begin
@@ -667,8 +736,8 @@ module tpz_depth_bounds
         covered_q[job_i.slot]    <= '0;
         count_q[job_i.slot]      <= '0;
       end
-      if (job_valid_q) begin
-        target_q[job_q.slot] <= job_target;
+      if (size_valid_q) begin
+        target_q[size_slot_q] <= job_target;
       end
     end
   end
@@ -726,6 +795,7 @@ module tpz_depth_bounds
   `TPZ_ASSERT(a_bounds_view_load, row_valid_i && load_update |-> row_i.slot != merge_slot_q)
   `TPZ_ASSERT(a_bounds_view_job, row_valid_i && job_valid_i |-> row_i.slot != job_i.slot)
   `TPZ_ASSERT(a_bounds_view_target, row_valid_i && job_valid_q |-> row_i.slot != job_q.slot)
+  `TPZ_ASSERT(a_bounds_view_size, row_valid_i && size_valid_q |-> row_i.slot != size_slot_q)
   `TPZ_ASSERT(a_bounds_known_ordered, row_update |-> !high_below_low)
   `TPZ_ASSERT(a_bounds_skip_rejects_only_early, out_skip_q |-> early_q)
   `TPZ_ASSERT_KNOWN(a_bounds_out_known, out_skip_q, out_valid_q)

@@ -17,7 +17,8 @@ module tpz_depth_eval
     input  logic         [FRAME_W-1:0] y_i,
     input  sample_pos_t                pos_i,
     output logic                       valid_o,
-    output logic         [       31:0] value_o
+    output logic         [       31:0] value_o,
+    output logic         [       31:0] key_o
 );
 
   localparam int unsigned OFFSET_W = COORD_W + 1;
@@ -220,7 +221,8 @@ module tpz_depth_eval
   logic rint_valid_q, out_valid_q;
   logic [24:0] rint_whole_q;
   logic rint_guard_q, rint_sticky_q;
-  logic [31:0] rint_float_q, out_value_q;
+  logic [31:0] rint_float_q, out_value_q, out_key_q;
+  logic [31:0] rounded;
 
   logic [ 5:0] right_shift;
   logic [47:0] aligned;
@@ -244,21 +246,27 @@ module tpz_depth_eval
     end
   end
 
+  assign rounded = 32'(rint_whole_q + 25'(rint_guard_q && (rint_sticky_q || rint_whole_q[0])));
+
   always_ff @(posedge clk_i) begin
     rint_whole_q  <= aligned[47:23];
     rint_guard_q  <= aligned[22];
     rint_sticky_q <= |aligned[21:0];
     rint_float_q  <= z_late;
     // rint, second stage: round half to even
+    // The order key goes with the value, for the depth bounds
     if (fmt_i == DS_D32F) begin
       out_value_q <= rint_float_q;
+      out_key_q   <= ds_order_key(fmt_i, rint_float_q);
     end else begin
-      out_value_q <= 32'(rint_whole_q + 25'(rint_guard_q && (rint_sticky_q || rint_whole_q[0])));
+      out_value_q <= rounded;
+      out_key_q   <= ds_order_key(fmt_i, rounded);
     end
   end
 
   assign valid_o = out_valid_q;
   assign value_o = out_value_q;
+  assign key_o   = out_key_q;
 
   // ---------------------------------------------------------------------------
   // Checks

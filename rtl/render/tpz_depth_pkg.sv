@@ -14,6 +14,7 @@ package tpz_depth_pkg;
   localparam int unsigned DS_SAMPLE_W = (MAX_SAMPLES_LOG > 0) ? MAX_SAMPLES_LOG : 1;
   localparam int unsigned DS_ROW_W = DS_GROUP_W + DS_SAMPLE_W;
   localparam int unsigned DS_RINT_LAT = 2;
+  localparam int unsigned DS_DIGITS = 8;
   // Sample position, conversion, two multiplies and two adds, scale, rint
   localparam int unsigned DS_EVAL_LAT = 1 + FP_CONV_LAT + FP_MUL_LAT + 2 * FP_ADD_LAT
                                       + FP_MUL_LAT + DS_RINT_LAT;
@@ -105,48 +106,67 @@ package tpz_depth_pkg;
   // Callers take one field of a comparison, and D16 and D24 values use only
   // their low bits, so some bits of these functions' variables go unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Binary32 order with subnormals as zero and -0 equal to +0
-  function automatic ds_order_t ds_float_order(logic [31:0] a, logic [31:0] b);
-    ds_order_t        result;
-    logic      [30:0] a_mag;
-    logic      [30:0] b_mag;
-    logic             a_neg;
-    logic             b_neg;
-    a_mag = (a[30:23] == '0) ? '0 : a[30:0];
-    b_mag = (b[30:23] == '0) ? '0 : b[30:0];
-    a_neg = a[31] && (a_mag != '0);
-    b_neg = b[31] && (b_mag != '0);
-    result.unordered = fp_is_nan(a[30:0]) || fp_is_nan(b[30:0]);
-    result.equal = (a_neg == b_neg) && (a_mag == b_mag);
-    if (a_neg != b_neg) begin
-      result.less = a_neg;
-    end else if (a_neg) begin
-      result.less = a_mag > b_mag;
-    end else begin
-      result.less = a_mag < b_mag;
+  // Unsigned order of two 32-bit keys, by 4-bit digits and a merge tree
+  function automatic ds_order_t ds_key_order(logic [31:0] a, logic [31:0] b);
+    ds_order_t                   result;
+    logic      [DS_DIGITS-1:0] less;
+    logic      [DS_DIGITS-1:0] equal;
+    for (int digit = 0; digit < DS_DIGITS; digit++) begin
+      less[digit]  = a[4*digit+:4] < b[4*digit+:4];
+      equal[digit] = a[4*digit+:4] == b[4*digit+:4];
     end
-    ds_float_order = result;
+    for (int span = 1; span < DS_DIGITS; span *= 2) begin
+      for (int digit = 0; digit + span < DS_DIGITS; digit += 2 * span) begin
+        less[digit]  = less[digit+span] || (equal[digit+span] && less[digit]);
+        equal[digit] = equal[digit+span] && equal[digit];
+      end
+    end
+    result.unordered = 1'b0;
+    result.less      = less[0];
+    result.equal     = equal[0];
+    ds_key_order     = result;
+  endfunction
+
+  // Key whose unsigned order is the depth order of the format. A binary32
+  // value takes subnormals as zero and -0 as +0, and negative values count
+  // down from the sign bit.
+  function automatic logic [31:0] ds_order_key(ds_fmt_e fmt, logic [31:0] value);
+    logic [31:0] key;
+    logic        negative;
+    unique case (fmt)
+      DS_D16:   key = {16'h0, value[15:0]};
+      DS_D24S8: key = {8'h0, value[23:0]};
+      default: begin
+        if (value[30:23] == '0) begin
+          key = 32'h8000_0000;
+        end else begin
+          negative = value[31];
+          key      = negative ? {1'b0, ~value[30:0]} : {1'b1, value[30:0]};
+        end
+      end
+    endcase
+    ds_order_key = key;
+  endfunction
+
+  function automatic logic ds_is_float(ds_fmt_e fmt);
+    logic result;
+    result = !(fmt inside {DS_D16, DS_D24S8});
+    ds_is_float = result;
+  endfunction
+
+  // A value that no ordered comparison holds for
+  function automatic logic ds_is_unordered(ds_fmt_e fmt, logic [31:0] value);
+    logic result;
+    result = ds_is_float(fmt) && fp_is_nan(value[30:0]);
+    ds_is_unordered = result;
   endfunction
 
   // Order of two depth values, a on the left as in the test
   function automatic ds_order_t ds_depth_order(ds_fmt_e fmt, logic [31:0] a, logic [31:0] b);
     ds_order_t result;
-    unique case (fmt)
-      DS_D16: begin
-        result.unordered = 1'b0;
-        result.less      = a[15:0] < b[15:0];
-        result.equal     = a[15:0] == b[15:0];
-      end
-      DS_D24S8: begin
-        result.unordered = 1'b0;
-        result.less      = a[23:0] < b[23:0];
-        result.equal     = a[23:0] == b[23:0];
-      end
-      default: begin
-        result = ds_float_order(a, b);
-      end
-    endcase
-    ds_depth_order = result;
+    result           = ds_key_order(ds_order_key(fmt, a), ds_order_key(fmt, b));
+    result.unordered = ds_is_unordered(fmt, a) || ds_is_unordered(fmt, b);
+    ds_depth_order   = result;
   endfunction
 
   function automatic logic ds_compare(cmp_func_e func, ds_order_t order);
@@ -184,6 +204,19 @@ package tpz_depth_pkg;
     result.low = (!a.any || (b.any && low_order.less)) ? b.low : a.low;
     result.high = (!a.any || (b.any && high_order.less)) ? b.high : a.high;
     ds_range_merge = result;
+  endfunction
+
+  // The same on order keys
+  function automatic ds_range_t ds_key_range_merge(ds_range_t a, ds_range_t b);
+    ds_range_t result;
+    ds_order_t low_order;
+    ds_order_t high_order;
+    low_order          = ds_key_order(b.low, a.low);
+    high_order         = ds_key_order(a.high, b.high);
+    result.any         = a.any || b.any;
+    result.low         = (!a.any || (b.any && low_order.less)) ? b.low : a.low;
+    result.high        = (!a.any || (b.any && high_order.less)) ? b.high : a.high;
+    ds_key_range_merge = result;
   endfunction
 
   function automatic logic ds_is_nan(ds_fmt_e fmt, logic [31:0] value);

@@ -126,15 +126,36 @@ module tpz_depth_rmw
     stencil_op = result;
   endfunction
 
-  logic has_depth, has_stencil, depth_on, stencil_on, depth_writes;
+  // ---------------------------------------------------------------------------
+  // Pass settings
+  // ---------------------------------------------------------------------------
+  // The descriptor holds still for a whole render, so it is taken a clock
+  // late to keep the descriptor port off the compares.
+  ds_desc_t ds_q;
+  logic     depth_on_q;
+  logic     stencil_on_q;
+  logic     depth_writes_q;
+  logic     depth_on;
+  logic     stencil_on;
+  logic     depth_writes;
 
-  always_comb begin
-    has_depth    = ds_has_depth(ds_i.fmt);
-    has_stencil  = ds_has_stencil(ds_i.fmt);
-    depth_on     = ds_i.depth_test && has_depth;
-    stencil_on   = ds_i.stencil_test && has_stencil;
-    depth_writes = depth_on && ds_i.depth_write;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ds_q           <= '0;
+      depth_on_q     <= 1'b0;
+      stencil_on_q   <= 1'b0;
+      depth_writes_q <= 1'b0;
+    end else begin
+      ds_q           <= ds_i;
+      depth_on_q     <= ds_i.depth_test && ds_has_depth(ds_i.fmt);
+      stencil_on_q   <= ds_i.stencil_test && ds_has_stencil(ds_i.fmt);
+      depth_writes_q <= ds_i.depth_test && ds_has_depth(ds_i.fmt) && ds_i.depth_write;
+    end
   end
+
+  assign depth_on     = depth_on_q;
+  assign stencil_on   = stencil_on_q;
+  assign depth_writes = depth_writes_q;
 
   // ---------------------------------------------------------------------------
   // R3: stencil operation and the row to write
@@ -151,11 +172,11 @@ module tpz_depth_rmw
       logic          [ 7:0] stencil_new;
       logic                 active;
 
-      face   = r3_ctrl_q.back_face[lane/4] ? ds_i.back : ds_i.front;
+      face   = r3_ctrl_q.back_face[lane/4] ? ds_q.back : ds_q.front;
       word   = r3_stored_q[lane];
       active = r3_ctrl_q.active[lane];
 
-      unique case (ds_i.fmt)
+      unique case (ds_q.fmt)
         DS_D16: begin
           depth_mask   = 32'h0000_ffff;
           stencil      = 8'h00;
@@ -239,15 +260,15 @@ module tpz_depth_rmw
       ds_order_t           order;
       ds_order_t           stencil_order;
 
-      face    = r2_ctrl_q.back_face[lane/4] ? ds_i.back : ds_i.front;
-      order   = ds_depth_order(ds_i.fmt, r2_value_q[lane], stored[lane]);
-      stencil = (ds_i.fmt == DS_S8) ? stored[lane][7:0] : stored[lane][31:24];
+      face    = r2_ctrl_q.back_face[lane/4] ? ds_q.back : ds_q.front;
+      order   = ds_depth_order(ds_q.fmt, r2_value_q[lane], stored[lane]);
+      stencil = (ds_q.fmt == DS_S8) ? stored[lane][7:0] : stored[lane][31:24];
 
       stencil_order.unordered = 1'b0;
       stencil_order.less = (face.ref_value & face.read_mask) < (stencil & face.read_mask);
       stencil_order.equal = (face.ref_value & face.read_mask) == (stencil & face.read_mask);
       stencil_pass[lane] = !stencil_on || ds_compare(face.func, stencil_order);
-      depth_pass[lane] = !depth_on || ds_compare(ds_i.depth_func, order);
+      depth_pass[lane] = !depth_on || ds_compare(ds_q.depth_func, order);
     end
   end
 
@@ -282,7 +303,7 @@ module tpz_depth_rmw
 
   // Actions, clear values and the memory layout belong to load and store
   logic unused_ds;
-  assign unused_ds = ^{ds_i, r4_ctrl_q};
+  assign unused_ds = ^{ds_q, r4_ctrl_q};
 
   // ---------------------------------------------------------------------------
   // Checks

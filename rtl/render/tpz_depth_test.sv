@@ -78,7 +78,19 @@ module tpz_depth_test
   logic                   accept_test;
   logic                   result_pop;
 
-  assign seq_last    = seq_busy_q && (seq_sample_q == DS_SAMPLE_W'((1 << samples_log2_i) - 1));
+  // Last sample index, taken a clock late like the other descriptor fields,
+  // to keep the descriptor port off the input ready
+  logic [DS_SAMPLE_W-1:0] last_sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_sample_q <= '0;
+    end else begin
+      last_sample_q <= DS_SAMPLE_W'((1 << samples_log2_i) - 1);
+    end
+  end
+
+  assign seq_last    = seq_busy_q && (seq_sample_q == last_sample_q);
   assign seq_free    = !seq_busy_q || seq_last;
   assign in_ready_o  = active_q && payload_ready && (!in_test_i || (seq_free && credits_q != '0));
   assign accept      = in_valid_i && in_ready_o;
@@ -188,6 +200,7 @@ module tpz_depth_test
   // ===========================================================================
   logic [LANES-1:0]       value_valid;
   logic [LANES-1:0][31:0] value;
+  logic [LANES-1:0][31:0] key;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     tpz_depth_eval u_eval (
@@ -200,7 +213,8 @@ module tpz_depth_test
         .y_i    (row_q.half[lane/4].y + FRAME_W'((lane % 4) / 2)),
         .pos_i  (sample_pos_i[row_q.ctrl.sample]),
         .valid_o(value_valid[lane]),
-        .value_o(value[lane])
+        .value_o(value[lane]),
+        .key_o  (key[lane])
     );
   end
 
@@ -251,6 +265,7 @@ module tpz_depth_test
       .row_valid_i    (ctrl_valid),
       .row_i          (ctrl),
       .value_i        (value),
+      .key_i          (key),
       .row_valid_o    (checked_valid),
       .row_o          (checked),
       .value_o        (checked_value),
