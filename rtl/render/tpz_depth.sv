@@ -54,14 +54,17 @@ module tpz_depth
   // ready outputs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q  <= 1'b0;
+      active_q <= 1'b0;
       late_mode_q <= 1'b0;
-      tests_on_q  <= 1'b0;
+      tests_on_q <= 1'b0;
     end else begin
-      active_q  <= 1'b1;
+      active_q <= 1'b1;
       late_mode_q <= (desc_i.ds.mode == DEPTH_LATE);
-      tests_on_q  <= (desc_i.ds.depth_test && ds_has_depth(desc_i.ds.fmt))
-                || (desc_i.ds.stencil_test && ds_has_stencil(desc_i.ds.fmt));
+      tests_on_q <= (desc_i.ds.depth_test && ds_has_depth(
+          desc_i.ds.fmt
+      )) || (desc_i.ds.stencil_test && ds_has_stencil(
+          desc_i.ds.fmt
+      ));
     end
   end
 

@@ -147,16 +147,16 @@ module tpz_depth_bounds
     logic [FRAME_W:0] bottom;
     logic [      5:0] width_px;
     logic [      5:0] height_px;
-    size_log2  = part_i.tile_w[5] ? 3'd5 : (part_i.tile_w[4] ? 3'd4 : 3'd3);
-    x0         = (FRAME_W + 1)'(job_q.tile_x) << size_log2;
-    right      = (FRAME_W + 1)'(width_i) - x0;
-    width_px   = (right >= (FRAME_W + 1)'(part_i.tile_w)) ? part_i.tile_w : 6'(right);
-    size_log2  = part_i.tile_h[5] ? 3'd5 : (part_i.tile_h[4] ? 3'd4 : 3'd3);
-    y0         = (FRAME_W + 1)'(job_q.tile_y) << size_log2;
-    bottom     = (FRAME_W + 1)'(height_i) - y0;
-    height_px  = (bottom >= (FRAME_W + 1)'(part_i.tile_h)) ? part_i.tile_h : 6'(bottom);
-    groups_x   = 5'((7'(width_px) + 7'(2 * DS_HALVES - 1)) >> DS_HALVES);
-    groups_y   = 5'((7'(height_px) + 7'd1) >> 1);
+    size_log2 = part_i.tile_w[5] ? 3'd5 : (part_i.tile_w[4] ? 3'd4 : 3'd3);
+    x0        = (FRAME_W + 1)'(job_q.tile_x) << size_log2;
+    right     = (FRAME_W + 1)'(width_i) - x0;
+    width_px  = (right >= (FRAME_W + 1)'(part_i.tile_w)) ? part_i.tile_w : 6'(right);
+    size_log2 = part_i.tile_h[5] ? 3'd5 : (part_i.tile_h[4] ? 3'd4 : 3'd3);
+    y0        = (FRAME_W + 1)'(job_q.tile_y) << size_log2;
+    bottom    = (FRAME_W + 1)'(height_i) - y0;
+    height_px = (bottom >= (FRAME_W + 1)'(part_i.tile_h)) ? part_i.tile_h : 6'(bottom);
+    groups_x  = 5'((7'(width_px) + 7'(2 * DS_HALVES - 1)) >> DS_HALVES);
+    groups_y  = 5'((7'(height_px) + 7'd1) >> 1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,7 +238,7 @@ module tpz_depth_bounds
     for (int lane = 0; lane < LANES; lane++) begin
       load_key_q[lane] <= ds_order_key(fmt_q, load_wr_i.data[32*lane+:32]);
     end
-    load_nan_q  <= 1'b0;
+    load_nan_q <= 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       load_lanes_q[lane] <= load_wr_i.mask[32*lane];
       load_any_q[lane] <= load_wr_i.mask[32*lane] && !ds_is_nan(fmt_q, load_wr_i.data[32*lane+:32]);
@@ -396,15 +396,15 @@ module tpz_depth_bounds
   end
 
   always_ff @(posedge clk_i) begin
-    check_q           <= row_i;
-    check_value_q     <= value_i;
-    check_key_q       <= key_i;
+    check_q       <= row_i;
+    check_value_q <= value_i;
+    check_key_q   <= key_i;
     for (int lane = 0; lane < LANES; lane++) begin
       check_unordered_q[lane] <= ds_is_unordered(fmt_q, value_i[lane]);
     end
-    check_range_q     <= row_range;
-    check_nan_q       <= row_nan;
-    check_visit_q     <= visit_in_d;
+    check_range_q <= row_range;
+    check_nan_q   <= row_nan;
+    check_visit_q <= visit_in_d;
   end
 
   // Bounds of the incoming row's tile, taken a clock ahead so that the slot
@@ -535,11 +535,11 @@ module tpz_depth_bounds
   // ===========================================================================
   // Update by the row: widening, tightening and NaN
   // ===========================================================================
-  logic      [31:0] row_low;
-  logic      [31:0] row_high;
-  logic      [31:0] cand_d;
-  logic      [31:0] tight;
-  logic             kept_any;
+  logic [31:0] row_low;
+  logic [31:0] row_high;
+  logic [31:0] cand_d;
+  logic [31:0] tight;
+  logic        kept_any;
 
   // The quads kept at the end of a test are all of them, one of the two
   // (Wide), or none. Each choice is compared with the candidate and the held

@@ -108,7 +108,7 @@ package tpz_depth_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   // Unsigned order of two 32-bit keys, by 4-bit digits and a merge tree
   function automatic ds_order_t ds_key_order(logic [31:0] a, logic [31:0] b);
-    ds_order_t                   result;
+    ds_order_t                 result;
     logic      [DS_DIGITS-1:0] less;
     logic      [DS_DIGITS-1:0] equal;
     for (int digit = 0; digit < DS_DIGITS; digit++) begin

@@ -53,6 +53,10 @@ module tpz_depth_test
   // Deep enough to keep one row per clock through the test latency
   localparam int unsigned PAYLOAD_DEPTH = 52;
   localparam int unsigned RESULT_DEPTH = 44;
+  // The result queue holds a power-of-two number of entries, so that no read
+  // index passes the end of its storage, while the credits keep RESULT_DEPTH
+  localparam int unsigned RESULT_SLOTS = 64;
+  localparam int unsigned RESULT_COUNT_W = $clog2(RESULT_SLOTS + 1);
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
 
   logic active_q;
@@ -301,7 +305,7 @@ module tpz_depth_test
   logic    result_ready;
   logic    cov_valid;
   ds_cov_t cov_head;
-  logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+  logic [RESULT_COUNT_W-1:0] result_count;
 
   always_comb begin
     gathered = (result_sample == '0) ? '0 : gathered_q;
@@ -320,7 +324,7 @@ module tpz_depth_test
 
   tpz_fifo #(
       .WIDTH($bits(ds_cov_t)),
-      .DEPTH(RESULT_DEPTH)
+      .DEPTH(RESULT_SLOTS)
   ) u_result (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -348,7 +352,8 @@ module tpz_depth_test
   // ===========================================================================
   `TPZ_ASSERT(a_test_result_room, result_valid && result_last |-> result_ready)
   `TPZ_ASSERT(a_test_eval_aligned, value_valid == {LANES{ctrl_valid}})
-  `TPZ_ASSERT(a_test_credit_range, credits_q + CREDIT_W'(result_count) <= CREDIT_W'(RESULT_DEPTH))
+  `TPZ_ASSERT(a_test_credit_range,
+              RESULT_COUNT_W'(credits_q) + result_count <= RESULT_COUNT_W'(RESULT_DEPTH))
   `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !in_ready_o)
   `TPZ_ASSERT_KNOWN(a_test_in_known, in_test_i, in_valid_i)
 
