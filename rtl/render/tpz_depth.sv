@@ -81,7 +81,6 @@ module tpz_depth
   // Test input from the path of the mode
   // ===========================================================================
   logic                      test_in_valid;
-  logic                      test_in_ready;
   logic     [ PAYLOAD_W-1:0] test_in_payload;
   logic                      test_in_test;
   logic     [    SLOT_W-1:0] test_in_slot;
@@ -90,19 +89,31 @@ module tpz_depth
   ds_cov_t                   test_in_cov;
   logic     [ DS_HALVES-1:0] late_first;
   logic     [QUAD_POS_W-1:0] in_pos;
+  logic                      quad_test;
+  logic                      retire_test;
+  logic                      test_room;
+  logic                      test_free_room;
+
+  // Test flags of each input alone, so that each ready output depends on its
+  // own input beat and not on the other path's
+  always_comb begin
+    for (int h = 0; h < DS_HALVES; h++) begin
+      late_first[h] = retire_i.valid[h] && !retire_i.quad[h].tile_end
+                   && (retire_i.quad[h].target == '0);
+    end
+    quad_test   = tests_on_q && !quad_i.quad[0].tile_end;
+    retire_test = tests_on_q && (|late_first);
+  end
 
   always_comb begin
     test_in_half = '0;
     test_in_cov  = '0;
-    late_first   = '0;
     if (late_mode_q) begin
       test_in_valid   = retire_valid_i;
       test_in_payload = PAYLOAD_W'(retire_i);
       test_in_slot    = retire_i.valid[0] ? retire_i.quad[0].slot : retire_i.quad[DS_HALVES-1].slot;
       in_pos          = retire_i.valid[0] ? retire_i.quad[0].pos : retire_i.quad[DS_HALVES-1].pos;
       for (int h = 0; h < DS_HALVES; h++) begin
-        late_first[h] = retire_i.valid[h] && !retire_i.quad[h].tile_end
-                     && (retire_i.quad[h].target == '0);
         test_in_half[h].plane = retire_i.quad[h].plane;
         test_in_half[h].back_face = retire_i.quad[h].back_face;
         test_in_half[h].x = retire_i.quad[h].x;
@@ -111,7 +122,7 @@ module tpz_depth
           test_in_cov[h] = drop_discarded(retire_i.quad[h].cov, retire_i.quad[h].discard);
         end
       end
-      test_in_test = tests_on_q && (|late_first);
+      test_in_test = retire_test;
     end else begin
       test_in_valid   = quad_valid_i;
       test_in_payload = PAYLOAD_W'(quad_i);
@@ -126,7 +137,7 @@ module tpz_depth
           test_in_cov[h] = quad_i.quad[h].cov;
         end
       end
-      test_in_test = tests_on_q && !quad_i.quad[0].tile_end;
+      test_in_test = quad_test;
     end
     // A quad group is one quad in Base and an aligned 4x2 block in Wide
     test_in_group = DS_GROUP_W'(in_pos >> (DS_HALVES - 1));
@@ -167,7 +178,8 @@ module tpz_depth
       .slot_slices_i  (part_i.slot_slices),
       .att_base_i     (part_i.att_base[MAX_TARGETS]),
       .in_valid_i     (test_in_valid),
-      .in_ready_o     (test_in_ready),
+      .room_o         (test_free_room),
+      .test_room_o    (test_room),
       .in_payload_i   (test_in_payload),
       .in_test_i      (test_in_test),
       .in_slot_i      (test_in_slot),
@@ -303,15 +315,17 @@ module tpz_depth
     end
   end
 
-  assign blend_valid_o  = blend_valid_q;
-  assign blend_o        = blend_q;
+  assign blend_valid_o = blend_valid_q;
+  assign blend_o = blend_q;
 
   // ===========================================================================
   // Input and test-output handshakes
   // ===========================================================================
   assign test_out_ready = late_mode_q ? blend_take : (issue_take || issue_src_drop);
-  assign quad_ready_o   = active_q && (late_mode_q ? issue_take : test_in_ready);
-  assign retire_ready_o = active_q && (late_mode_q ? test_in_ready : blend_take);
+  assign quad_ready_o = active_q && (late_mode_q ? issue_take
+                                               : (quad_test ? test_room : test_free_room));
+  assign retire_ready_o = active_q && (late_mode_q ? (retire_test ? test_room : test_free_room)
+                                                   : blend_take);
 
   logic unused_desc;
   assign unused_desc = ^{desc_i, part_i};

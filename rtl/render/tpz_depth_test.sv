@@ -22,7 +22,9 @@ module tpz_depth_test
     input  logic        [SLICE_CNT_W-1:0] att_base_i,
     // Beats in order; a test beat carries its rows' data
     input  logic                          in_valid_i,
-    output logic                          in_ready_o,
+    // Ready for a beat without a test, and for one with a test
+    output logic                          room_o,
+    output logic                          test_room_o,
     input  logic        [  PAYLOAD_W-1:0] in_payload_i,
     input  logic                          in_test_i,
     input  logic        [     SLOT_W-1:0] in_slot_i,
@@ -78,6 +80,7 @@ module tpz_depth_test
   logic                   seq_last;
   logic                   seq_free;
   logic [   CREDIT_W-1:0] credits_q;
+  logic                   in_ready;
   logic                   accept;
   logic                   accept_test;
   logic                   result_pop;
@@ -96,8 +99,10 @@ module tpz_depth_test
 
   assign seq_last    = seq_busy_q && (seq_sample_q == last_sample_q);
   assign seq_free    = !seq_busy_q || seq_last;
-  assign in_ready_o  = active_q && payload_ready && (!in_test_i || (seq_free && credits_q != '0));
-  assign accept      = in_valid_i && in_ready_o;
+  assign room_o      = active_q && payload_ready;
+  assign test_room_o = room_o && seq_free && (credits_q != '0);
+  assign in_ready    = in_test_i ? test_room_o : room_o;
+  assign accept      = in_valid_i && in_ready;
   assign accept_test = accept && in_test_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,7 +359,7 @@ module tpz_depth_test
   `TPZ_ASSERT(a_test_eval_aligned, value_valid == {LANES{ctrl_valid}})
   `TPZ_ASSERT(a_test_credit_range,
               RESULT_COUNT_W'(credits_q) + result_count <= RESULT_COUNT_W'(RESULT_DEPTH))
-  `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !in_ready_o)
+  `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !room_o && !test_room_o)
   `TPZ_ASSERT_KNOWN(a_test_in_known, in_test_i, in_valid_i)
 
 endmodule
