@@ -57,10 +57,15 @@ endif
 export PLACE_DENSITY    ?= 0.60
 
 # The depth unit has some 4,200 ports. Left free, the pins of its wide beat
-# buses went to one edge, whose tracks some 3,500 nets overflowed in global
-# routing, so each port group is given an edge of its own
+# buses went to one edge, where global routing counted 3,555 nets for 3,139
+# tracks, so each port group is given an edge of its own. Its hold repair
+# pads some 2,000 input paths against a clock tree of up to 270 ps at the
+# fast corner, and with no margin the detailed routes left 4.7 ps of hold
+# violation at the payload RAM inputs, so the repair aims 20 ps above zero.
+# The sign-off check is unchanged.
 ifeq ($(PNR_UNIT),tpz_depth)
   export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/tpz_depth_pins.tcl
+  export HOLD_SLACK_MARGIN    = 20
 endif
 
 # Some units have more ports than a die of their cell area has pin slots on
