@@ -22,7 +22,9 @@ module tpz_depth_test
     input  logic        [SLICE_CNT_W-1:0] att_base_i,
     // Beats in order; a test beat carries its rows' data
     input  logic                          in_valid_i,
-    output logic                          in_ready_o,
+    // Ready for a beat without a test, and for one with a test
+    output logic                          room_o,
+    output logic                          test_room_o,
     input  logic        [  PAYLOAD_W-1:0] in_payload_i,
     input  logic                          in_test_i,
     input  logic        [     SLOT_W-1:0] in_slot_i,
@@ -53,6 +55,10 @@ module tpz_depth_test
   // Deep enough to keep one row per clock through the test latency
   localparam int unsigned PAYLOAD_DEPTH = 52;
   localparam int unsigned RESULT_DEPTH = 44;
+  // The result queue holds a power-of-two number of entries, so that no read
+  // index passes the end of its storage, while the credits keep RESULT_DEPTH
+  localparam int unsigned RESULT_SLOTS = 64;
+  localparam int unsigned RESULT_COUNT_W = $clog2(RESULT_SLOTS + 1);
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
 
   logic active_q;
@@ -74,14 +80,29 @@ module tpz_depth_test
   logic                   seq_last;
   logic                   seq_free;
   logic [   CREDIT_W-1:0] credits_q;
+  logic                   in_ready;
   logic                   accept;
   logic                   accept_test;
   logic                   result_pop;
 
-  assign seq_last    = seq_busy_q && (seq_sample_q == DS_SAMPLE_W'((1 << samples_log2_i) - 1));
+  // Last sample index, taken a clock late like the other descriptor fields,
+  // to keep the descriptor port off the input ready
+  logic [DS_SAMPLE_W-1:0] last_sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_sample_q <= '0;
+    end else begin
+      last_sample_q <= DS_SAMPLE_W'((1 << samples_log2_i) - 1);
+    end
+  end
+
+  assign seq_last    = seq_busy_q && (seq_sample_q == last_sample_q);
   assign seq_free    = !seq_busy_q || seq_last;
-  assign in_ready_o  = active_q && payload_ready && (!in_test_i || (seq_free && credits_q != '0));
-  assign accept      = in_valid_i && in_ready_o;
+  assign room_o      = active_q && payload_ready;
+  assign test_room_o = room_o && seq_free && (credits_q != '0);
+  assign in_ready    = in_test_i ? test_room_o : room_o;
+  assign accept      = in_valid_i && in_ready;
   assign accept_test = accept && in_test_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,6 +209,7 @@ module tpz_depth_test
   // ===========================================================================
   logic [LANES-1:0]       value_valid;
   logic [LANES-1:0][31:0] value;
+  logic [LANES-1:0][31:0] key;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     tpz_depth_eval u_eval (
@@ -200,7 +222,8 @@ module tpz_depth_test
         .y_i    (row_q.half[lane/4].y + FRAME_W'((lane % 4) / 2)),
         .pos_i  (sample_pos_i[row_q.ctrl.sample]),
         .valid_o(value_valid[lane]),
-        .value_o(value[lane])
+        .value_o(value[lane]),
+        .key_o  (key[lane])
     );
   end
 
@@ -251,6 +274,7 @@ module tpz_depth_test
       .row_valid_i    (ctrl_valid),
       .row_i          (ctrl),
       .value_i        (value),
+      .key_i          (key),
       .row_valid_o    (checked_valid),
       .row_o          (checked),
       .value_o        (checked_value),
@@ -286,7 +310,7 @@ module tpz_depth_test
   logic    result_ready;
   logic    cov_valid;
   ds_cov_t cov_head;
-  logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+  logic [RESULT_COUNT_W-1:0] result_count;
 
   always_comb begin
     gathered = (result_sample == '0) ? '0 : gathered_q;
@@ -305,7 +329,7 @@ module tpz_depth_test
 
   tpz_fifo #(
       .WIDTH($bits(ds_cov_t)),
-      .DEPTH(RESULT_DEPTH)
+      .DEPTH(RESULT_SLOTS)
   ) u_result (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -333,8 +357,9 @@ module tpz_depth_test
   // ===========================================================================
   `TPZ_ASSERT(a_test_result_room, result_valid && result_last |-> result_ready)
   `TPZ_ASSERT(a_test_eval_aligned, value_valid == {LANES{ctrl_valid}})
-  `TPZ_ASSERT(a_test_credit_range, credits_q + CREDIT_W'(result_count) <= CREDIT_W'(RESULT_DEPTH))
-  `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !in_ready_o)
+  `TPZ_ASSERT(a_test_credit_range,
+              RESULT_COUNT_W'(credits_q) + result_count <= RESULT_COUNT_W'(RESULT_DEPTH))
+  `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !room_o && !test_room_o)
   `TPZ_ASSERT_KNOWN(a_test_in_known, in_test_i, in_valid_i)
 
 endmodule
