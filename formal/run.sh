@@ -15,7 +15,7 @@ limit=${LIMIT:-900}
 tasks=(
   heap:bmc
   heap:cover
-  order:bmc
+  order:prove
   order:cover
   pass:once_bmc
   pass:once_cover
@@ -90,7 +90,11 @@ for entry in "${tasks[@]}"; do
       detail="$reached covers by $depth"
       ;;
     prove)
-      detail="unbounded"
+      if grep -q 'successful proof by k-induction' "$log"; then
+        detail="unbounded, induction $depth"
+      else
+        detail="unbounded"
+      fi
       ;;
     *)
       detail="-"

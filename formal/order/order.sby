@@ -4,19 +4,19 @@
 [tasks]
 bmc: default
 cover: default
-# Unbounded, by PDR. It did not converge within 40 minutes at this size,
-# so it is not run by default.
+# Unbounded, by induction over the invariants of the harness
 prove
 
 [options]
 prove: mode prove
+prove: depth 4
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
