@@ -835,3 +835,47 @@ and five other cases held.
        clock.
      - Assertion ``a_seq_first_not_at_flush_end`` in every top-level scene.
        No test drives the two events into one clock.
+
+8 Review of the standby-tile resident flag
+==========================================
+
+The change that chooses the standby tile at the fence when the list writer
+reports it not resident (``evicted_resident``, sections 3.4 and 5.5, and the
+first limit of section 5.11) was reviewed from the specification text alone.
+The cases worked through were a fence racing an allocation of the recorded
+tile's line, the register moving during the lookup, an abort in FENCE, a
+second flush of one pass and a pass of exactly 4,096 tiles. One case failed
+and is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - F-1
+     - A 16384x2048 frame in 32x32 tiles. Earlier triangles fill the tail
+       cache with lines of tiles in rows 8 and below, and none touches the
+       tail store. Triangle M then covers the whole frame. Its misses in
+       rows 8 and below evict every older line, and the last of them, tile
+       T, is recorded as the last eligible evicted tile. Every later
+       victim holds entries of M alone, which has not committed, so the
+       register stays at T. M then reaches T, refills it and writes an
+       entry back, and the heap overflows, which fences at N = M. The flag
+       is set, so a lookup is made. The oldest line was evicted, so the
+       lookup walks the lines in order, and the 4,096 store lines all start
+       at N. T's line is shown only after the store lines, two clocks each,
+       so the first tile starts more than 8,192 cycles after the fence with
+       the back end idle, against a target of 300.
+     - medium
+     - Not fixed. A resident standby tile is itself an eligible line,
+       because its list starts at a committed triangle below N and a
+       refill keeps that list state. The list writer can report the
+       matching line with the flag, and the sequencer can then ask for the
+       tail flush with that line as the chosen line and no lookup.
+     - No test. The case is the requirement's overflow during a
+       16384-pixel-wide triangle, which no flush-start measurement of
+       ``make rates`` takes with the standby tile resident.
