@@ -12,6 +12,9 @@ once_deep  deep
 # a depth that holds the end-of-render checks, run by hand
 once_deep_prompt prompt
 once_bmc_deep once
+# The end-of-render and second-flush covers at the depth of once_bmc, which
+# shows which checks of that proof are reached, run by hand
+once_reach deep
 
 [options]
 once_bmc: mode bmc
@@ -28,6 +31,8 @@ once_deep_prompt: mode cover
 once_deep_prompt: depth 70
 once_bmc_deep: mode bmc
 once_bmc_deep: depth 37
+once_reach: mode cover
+once_reach: depth 31
 
 [engines]
 once_bmc: smtbmc bitwuzla
@@ -37,6 +42,7 @@ wait_cover: smtbmc yices
 once_deep: smtbmc yices
 once_deep_prompt: smtbmc yices
 once_bmc_deep: smtbmc bitwuzla
+once_reach: smtbmc yices
 
 [script]
 once: read_slang -DSYNTHESIS -DFORMAL -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_first.sv tpz_pass_seq.sv tpz_pass_formal.sv

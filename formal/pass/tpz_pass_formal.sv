@@ -23,6 +23,7 @@ module tpz_pass_formal
     input logic                                 any_flush_done,
     input logic                                 any_drained,
     input logic                                 any_lw_idle,
+    input logic                                 any_first_ready,
     // Heap
     input logic        [   NUM_CTX-1:0]         any_overflow,
     input logic                                 any_resume_ok,
@@ -148,16 +149,16 @@ module tpz_pass_formal
   logic                                     eop_done;
   logic                                     lw_idle;
   logic                                     res_start;
-  logic                                     res_none = 1'b0;
+  logic                                     res_valid;
+  resident_tile_t                           res_show;
+  logic                                     res_done;
   logic                                     alt_res_start;
   logic                                     alt_res_none = 1'b0;
-
-  // Resident lookup answered with no line, so no tile is started ahead and
-  // every partial render begins with the table scan
-  always @(posedge clk) begin
-    res_none     <= rst_n && res_start;
-    alt_res_none <= rst_n && alt_res_start;
-  end
+  logic                                     first_line;
+  logic                                     first_wait;
+  logic                                     first_ready;
+  logic                                     evicted_valid;
+  logic        [TILE_IDX_W-1:0]             evicted_tile;
   logic                                     res_ready;
   logic        [NUM_CTX-1:0]                ctx_hold;
   logic        [NUM_CTX-1:0]                ctx_abort;
@@ -240,15 +241,15 @@ module tpz_pass_formal
       .eop_done_i         (eop_done),
       .lw_idle_i          (lw_idle),
       .res_start_o        (res_start),
-      .res_valid_i        (1'b0),
+      .res_valid_i        (res_valid),
       .res_ready_o        (res_ready),
-      .res_i              ('0),
-      .res_done_i         (res_none),
-      .first_line_o       (),
-      .first_wait_o       (),
-      .first_ready_i      (1'b0),
-      .evicted_valid_i    (1'b0),
-      .evicted_tile_i     ('0),
+      .res_i              (res_show),
+      .res_done_i         (res_done),
+      .first_line_o       (first_line),
+      .first_wait_o       (first_wait),
+      .first_ready_i      (first_ready),
+      .evicted_valid_i    (evicted_valid),
+      .evicted_tile_i     (evicted_tile),
       .heap_ready_i       (heap_ready),
       .ctx_hold_o         (ctx_hold),
       .ctx_abort_o        (ctx_abort),
@@ -382,6 +383,10 @@ module tpz_pass_formal
   logic      [        1:0]                         write_tile;
   logic                                            write_now;
   logic                                            commit_now;
+  tile_set_t                                       first_move;
+  logic                                            first_pend_q;
+  logic                                            first_has_line_q;
+  logic      [        1:0]                         first_line_tile_q;
 
   assign bc = bin_ctx;
 
@@ -411,7 +416,7 @@ module tpz_pass_formal
               && (remaining == '0) && any_commit;
     eop_done   = live_q[bc] && !fence && !bin_drop && oldest_eop && marker_told_q[bc]
               && any_commit && !flush_pend_q;
-    tail_flush_done = flush_pend_q && any_flush_done;
+    tail_flush_done = flush_pend_q && any_flush_done && !first_pend_q;
   end
 
   assign eop_accepted = eop_pulse_q;
@@ -457,7 +462,7 @@ module tpz_pass_formal
 
       // Evictions at any time, full write-back on a flush or the marker
       for (int t = 0; t < TILES; t++) begin
-        if (any_evict[t] || tail_flush_done || eop_done) begin
+        if (any_evict[t] || tail_flush_done || eop_done || first_move[t]) begin
           if (!(write_now && write_tile == 2'(t))) begin
             mem_q[bc][t]  <= mem_q[bc][t] | tail_q[bc][t];
             tail_q[bc][t] <= '0;
@@ -502,6 +507,123 @@ module tpz_pass_formal
   assign setup_drained = any_drained;
 
   // ---------------------------------------------------------------------------
+  // Resident lookup, standby tile and first-tile barrier
+  // ---------------------------------------------------------------------------
+  // A tile is resident while the tail cache holds entries of its list in the
+  // current epoch, and the lookup shows every resident tile in tile order.
+  // The standby tile is the last tile evicted while binning whose list
+  // starts at a committed triangle. After a fence with the first-tile wait,
+  // the barrier pulse writes the chosen line back, and the tail flush ends
+  // only after it, as in the list writer.
+`ifdef TPZ_TWIN
+  // The twin proof keeps the lookup answered with no line, so no tile is
+  // started ahead in either copy
+  logic res_none_q;
+
+  always @(posedge clk) begin
+    res_none_q   <= rst_n && res_start;
+    alt_res_none <= rst_n && alt_res_start;
+  end
+
+  assign res_valid     = 1'b0;
+  assign res_show      = '0;
+  assign res_done      = res_none_q;
+  assign first_ready   = 1'b0;
+  assign evicted_valid = 1'b0;
+  assign evicted_tile  = '0;
+  assign first_move        = '0;
+  assign first_pend_q      = 1'b0;
+  assign first_has_line_q  = 1'b0;
+  assign first_line_tile_q = '0;
+`else
+  logic                       look_q;
+  logic      [           2:0] look_next_q;
+  logic                       ev_valid_q;
+  logic      [     CTX_W-1:0] ev_ctx_q;
+  logic      [           1:0] ev_tile_q;
+  tile_set_t                  resident;
+  prim_set_t [     TILES-1:0] list_now;
+  logic      [TILES-1:0][2:0] list_first;
+  tile_set_t                  shown;
+  logic      [           1:0] show_tile;
+
+  always_comb begin
+    for (int t = 0; t < TILES; t++) begin
+      list_now[t] = (tepoch_q[bc][t] == epoch[bc][EPOCH_TAG-1:0]) ? (mem_q[bc][t] | tail_q[bc][t])
+                                                                  : '0;
+      list_first[t] = '0;
+      for (int p = PRIMS - 1; p >= 0; p--) begin
+        if (list_now[t][p]) list_first[t] = 3'(p);
+      end
+      resident[t] = (tepoch_q[bc][t] == epoch[bc][EPOCH_TAG-1:0]) && (tail_q[bc][t] != '0);
+      shown[t]    = resident[t] && (3'(t) >= look_next_q);
+    end
+    show_tile = shown[0] ? 2'd0 : shown[1] ? 2'd1 : shown[2] ? 2'd2 : 2'd3;
+
+    res_valid          = look_q && (shown != '0);
+    res_show           = '0;
+    res_show.tile      = TILE_IDX_W'(show_tile);
+    res_show.first_seq = SEQ_W'(list_first[show_tile]);
+    res_done           = look_q && (shown == '0);
+    first_ready        = first_pend_q && any_first_ready;
+    evicted_valid      = ev_valid_q && (ev_ctx_q == bc);
+    evicted_tile       = TILE_IDX_W'(ev_tile_q);
+    for (int t = 0; t < TILES; t++) begin
+      first_move[t] = first_ready && first_has_line_q && (first_line_tile_q == 2'(t));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_q           <= 1'b0;
+      look_next_q      <= '0;
+      ev_valid_q       <= 1'b0;
+      ev_ctx_q         <= '0;
+      ev_tile_q        <= '0;
+      first_pend_q     <= 1'b0;
+      first_has_line_q <= 1'b0;
+    end else begin
+      // Lookup
+      if (res_start) begin
+        look_q      <= 1'b1;
+        look_next_q <= '0;
+      end else if (tail_flush || res_done) begin
+        look_q <= 1'b0;
+      end else if (res_valid && res_ready) begin
+        look_next_q <= 3'(show_tile) + 1'b1;
+      end
+
+      // Last eligible evicted tile of the binning context
+      if (epoch_change || bind_now != '0) begin
+        ev_valid_q <= 1'b0;
+      end else begin
+        for (int t = 0; t < TILES; t++) begin
+          if (any_evict[t] && live_q[bc] && !fence && !bin_drop && resident[t]
+              && !(write_now && write_tile == 2'(t)) && 4'(list_first[t]) < commit_q[bc]) begin
+            ev_valid_q <= 1'b1;
+            ev_ctx_q   <= bc;
+            ev_tile_q  <= 2'(t);
+          end
+        end
+      end
+
+      // First-tile barrier
+      if (tail_flush && first_wait) begin
+        first_pend_q      <= 1'b1;
+        first_has_line_q  <= first_line;
+        first_line_tile_q <= show_tile;
+      end else if (first_ready) begin
+        first_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && first_pend_q) assume (!(tail_flush && first_wait));
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
   // Heap manager: free handshake and rebuild
   // ---------------------------------------------------------------------------
   logic free_out_q;
@@ -534,6 +656,10 @@ module tpz_pass_formal
   logic [  SEQ_W-1:0]   scan_fence_q;
   logic [EPOCH_TAG-1:0] scan_epoch_q;
   logic [        2:0]   scan_next_q;
+  logic                 scan_first_q;
+  logic [        1:0]   scan_first_tile_q;
+  logic                 scan_skip_q;
+  logic [        1:0]   scan_skip_tile_q;
   logic [TILES-1:0][1:0] go_fifo_q;
   logic [        2:0]   go_count_q;
 
@@ -555,7 +681,14 @@ module tpz_pass_formal
           end
         end
       end
-      visit[t] = (3'(t) >= scan_next_q) && (!scan_partial_q || (listed[t] != '0));
+      // A first command visits its one tile, and the scan after it passes
+      // over that tile
+      if (scan_first_q) begin
+        visit[t] = (3'(t) >= scan_next_q) && (2'(t) == scan_first_tile_q);
+      end else begin
+        visit[t] = (3'(t) >= scan_next_q) && (!scan_partial_q || (listed[t] != '0))
+                && !(scan_skip_q && 2'(t) == scan_skip_tile_q);
+      end
     end
     found_any  = visit != '0;
     found_tile = visit[0] ? 2'd0 : visit[1] ? 2'd1 : visit[2] ? 2'd2 : 2'd3;
@@ -605,6 +738,10 @@ module tpz_pass_formal
         scan_fence_q   <= scan.fence_seq;
         scan_epoch_q   <= scan.epoch[EPOCH_TAG-1:0];
         scan_next_q    <= '0;
+        scan_first_q      <= scan.first_valid;
+        scan_first_tile_q <= scan.first_tile[1:0];
+        scan_skip_q       <= scan.skip_valid;
+        scan_skip_tile_q  <= scan.skip_tile[1:0];
       end else if (scan_done) begin
         scan_act_q <= 1'b0;
       end
@@ -854,15 +991,22 @@ module tpz_pass_formal
     if (rst_n) begin
       cover (go_take && scan_partial_q && listed[go_tile] != '0);
       cover (go_take && !scan_partial_q && listed[go_tile] != '0);
+
+      // A resident line shown by the lookup, and a resident tile and a
+      // standby tile chosen
+      cover (res_valid);
+      cover (tail_flush && first_line);
+      cover (tail_flush && first_wait && !first_line && evicted_valid);
     end
   end
 `endif
 
 `ifdef TPZ_DEEP
-  // End of a partial render and of a final render, and a second flush of
-  // one pass. The deep cover task shortens the traces by having the memory,
-  // the heap and the render units answer at once, which only narrows the
-  // traces the proof task searches.
+  // End of a partial render and of a final render, each with a binned pair
+  // to check, a second flush of one pass and a tile started ahead of the
+  // scan. The prompt task shortens the traces by having the memory, the heap
+  // and the render units answer at once, which only narrows the traces the
+  // proof task searches.
   logic [NUM_CTX-1:0] second_fence_q;
 
   always @(posedge clk) begin
@@ -883,16 +1027,23 @@ module tpz_pass_formal
     assume (any_scan_ready && any_found && any_go_ready && any_ld_ready && any_st_ready);
     assume (any_free_ready && any_free_done && any_heap_ready && any_drained);
     assume (any_flush_done && any_lr_idle && any_ldst_idle && any_order_idle);
+    assume (any_first_ready);
   end
 `endif
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (partial_q[0] && ctx_state[0] == 4'(CS_FREEING) && partial_fence_q != '0);
+      cover (partial_q[0] && ctx_state[0] == 4'(CS_FREEING) && partial_fence_q != '0
+             && count_q[0] != '0 && mask_q[0][0] != '0);
       cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && count_q[0] != '0
              && mask_q[0][0] != '0);
       cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && flushed_q[0]);
       cover (second_fence_q[0] && partial_q[0] && ctx_state[0] == 4'(CS_FREEING));
+
+      // A tile started ahead of the scan: its own scan command, and the tile
+      // found with entries below the fence
+      cover (scan_valid && scan_ready && scan.first_valid);
+      cover (found_take && scan_first_q && listed[found_tile] != '0);
     end
   end
 `endif

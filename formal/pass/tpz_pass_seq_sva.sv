@@ -194,11 +194,13 @@ module tpz_pass_seq_sva
   int unsigned fences = 0;
   int unsigned partial_scans = 0;
   int unsigned partial_ends = 0;
+  int unsigned first_scans = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       fences        <= fences + 32'(fence_event_o);
       partial_scans <= partial_scans + 32'(scan_take && scan_o.partial);
+      first_scans   <= first_scans + 32'(scan_take && scan_o.first_valid);
       for (int c = 0; c < NUM_CTX; c++) begin
         if (state_q[c] == 4'(CS_PARTIAL) && ctx_state_o[c] != 4'(CS_PARTIAL)) begin
           partial_ends <= partial_ends + 1;
@@ -210,6 +212,7 @@ module tpz_pass_seq_sva
   final begin
     $display("tpz_pass_seq_sva: checked %0d fences %0d partial scans %0d partial ends", fences,
              partial_scans, partial_ends);
+    $display("tpz_pass_seq_sva: reached %0d tiles started ahead of the scan", first_scans);
   end
 
 endmodule
