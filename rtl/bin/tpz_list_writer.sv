@@ -6,7 +6,11 @@
 module tpz_list_writer
   import tpz_pkg::*;
   import tpz_lw_pkg::*;
-(
+#(
+    parameter int unsigned STORE_LINES = LW_STORE_LINES,
+    localparam int unsigned STORE_W = $clog2(STORE_LINES),
+    localparam int unsigned LINES = STORE_LINES + LW_CACHE_LINES
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  heap_cfg_t                                 heap_cfg_i,
@@ -131,7 +135,7 @@ module tpz_list_writer
   logic     [          LW_CACHE_LINES-1:0]                 line_filled;
   logic     [          LW_CACHE_LINES-1:0][     CTX_W-1:0] line_ctx;
   logic     [          LW_CACHE_LINES-1:0][TILE_IDX_W-1:0] line_tile;
-  logic     [          LW_STORE_LINES-1:0]                 store_live;
+  logic     [             STORE_LINES-1:0]                 store_live;
   logic     [                   CTX_W-1:0]                 store_ctx;
   logic                                                    victims_idle;
   logic                                                    walk_go;
@@ -139,7 +143,9 @@ module tpz_list_writer
   logic     [               LW_LINE_W-1:0]                 walk_line_q;
   lw_line_t                                                walk_data;
 
-  tpz_lw_alloc u_alloc (
+  tpz_lw_alloc #(
+      .STORE_LINES(STORE_LINES)
+  ) u_alloc (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (walk_q == WK_IDLE),
@@ -218,7 +224,9 @@ module tpz_list_writer
   assign eop_at_head = q_out_valid && q_head.eop;
   assign q_out_ready = append_ready || eop_pop;
 
-  tpz_lw_append u_append (
+  tpz_lw_append #(
+      .STORE_LINES(STORE_LINES)
+  ) u_append (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
@@ -268,8 +276,8 @@ module tpz_list_writer
   logic     [LW_CACHE_W-1:0] copy_wr_line;
   lw_line_t                  copy_data;
 
-  assign copy_wr_en   = wr_en && (wr_line >= LW_LINE_W'(LW_STORE_LINES));
-  assign copy_wr_line = LW_CACHE_W'(wr_line - LW_LINE_W'(LW_STORE_LINES));
+  assign copy_wr_en   = wr_en && (wr_line >= LW_LINE_W'(STORE_LINES));
+  assign copy_wr_line = LW_CACHE_W'(wr_line - LW_LINE_W'(STORE_LINES));
 
   tpz_ram_1r1w #(
       .WIDTH($bits(lw_line_t)),
@@ -366,29 +374,31 @@ module tpz_list_writer
   // Lines seen by the walks
   // ---------------------------------------------------------------------------
   localparam int unsigned GROUP_SHIFT = $clog2(LW_GROUP);
+  localparam int unsigned GROUP_W = LW_LINE_W - GROUP_SHIFT;
+  localparam int unsigned STORE_GROUPS = STORE_LINES / LW_GROUP;
 
-  logic                        walk_store;
-  logic [    LW_CACHE_W-1:0]   walk_index;
-  logic [LW_CACHE_LINES-1:0]   cache_live;
-  logic [2**LW_GROUP_W-1:0]   group_live;
-  logic [   LW_GROUP_W-1:0]    walk_group;
-  logic [     LW_LINE_W:0]     walk_next;
-  logic                        walk_last;
-  logic                        line_live;
+  logic                      walk_store;
+  logic [    LW_CACHE_W-1:0] walk_index;
+  logic [LW_CACHE_LINES-1:0] cache_live;
+  logic [    2**GROUP_W-1:0] group_live;
+  logic [       GROUP_W-1:0] walk_group;
+  logic [       LW_LINE_W:0] walk_next;
+  logic                      walk_last;
+  logic                      line_live;
 
-  assign walk_store = (walk_line_q < LW_LINE_W'(LW_STORE_LINES));
-  assign walk_index = LW_CACHE_W'(walk_line_q - LW_LINE_W'(LW_STORE_LINES));
+  assign walk_store = (walk_line_q < LW_LINE_W'(STORE_LINES));
+  assign walk_index = LW_CACHE_W'(walk_line_q - LW_LINE_W'(STORE_LINES));
   assign cache_live = line_valid & line_filled;
   assign walk_group = walk_line_q[LW_LINE_W-1:GROUP_SHIFT];
 
   // Group numbers past the last line are never live, so the index stays in range
   always_comb begin
     group_live = '0;
-    for (int group = 0; group < LW_GROUPS; group++) begin
-      if (group < LW_STORE_LINES / LW_GROUP) begin
+    for (int group = 0; group < LINES / LW_GROUP; group++) begin
+      if (group < STORE_GROUPS) begin
         group_live[group] = |store_live[group*LW_GROUP+:LW_GROUP];
       end else begin
-        group_live[group] = |cache_live[(group-LW_STORE_LINES/LW_GROUP)*LW_GROUP+:LW_GROUP];
+        group_live[group] = |cache_live[(group-STORE_GROUPS)*LW_GROUP+:LW_GROUP];
       end
     end
   end
@@ -402,8 +412,8 @@ module tpz_list_writer
     end
   end
 
-  assign walk_last = (walk_next >= (LW_LINE_W + 1)'(LW_LINES));
-  assign line_live = walk_store ? store_live[walk_line_q[LW_STORE_W-1:0]] : cache_live[walk_index];
+  assign walk_last = (walk_next >= (LW_LINE_W + 1)'(LINES));
+  assign line_live = walk_store ? store_live[walk_line_q[STORE_W-1:0]] : cache_live[walk_index];
   assign walk_ctx  = walk_store ? store_ctx : line_ctx[walk_index];
   assign walk_tile = walk_store ? TILE_IDX_W'(walk_line_q) : line_tile[walk_index];
 
@@ -431,7 +441,7 @@ module tpz_list_writer
         oldest_line_q  <= wr_line;
       end
       if (ev_rd_en
-          && (LW_LINE_W'(LW_STORE_LINES) + LW_LINE_W'(ev_rd_line)) == oldest_line_q) begin
+          && (LW_LINE_W'(STORE_LINES) + LW_LINE_W'(ev_rd_line)) == oldest_line_q) begin
         oldest_valid_q <= 1'b0;
       end
     end
@@ -720,6 +730,13 @@ module tpz_list_writer
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  // Store lines are addressed by the low bits of the tile index, and line
+  // numbers are sized for the full store
+  if (STORE_LINES != 2 ** STORE_W || STORE_LINES < LW_GROUP || STORE_LINES > LW_STORE_LINES)
+  begin : g_store_check
+    $error("tpz_list_writer: STORE_LINES must be a power of two from 64 to LW_STORE_LINES");
+  end
+
   `TPZ_ASSERT(a_lw_first_skip_tail, first_done_q |-> flush_tail_q)
   `TPZ_ASSERT(a_lw_first_shown, tail_flush_i && first_line_i |-> res_valid_o)
   `TPZ_ASSERT(a_lw_oldest_live, oldest_valid_q && (walk_q == WK_OLD_SHOW) |-> line_live)

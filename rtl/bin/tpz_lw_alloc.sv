@@ -6,7 +6,10 @@
 module tpz_lw_alloc
   import tpz_pkg::*;
   import tpz_lw_pkg::*;
-(
+#(
+    parameter int unsigned STORE_LINES = LW_STORE_LINES,
+    localparam int unsigned STORE_W = $clog2(STORE_LINES)
+) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  logic                                         enable_i,
@@ -45,7 +48,7 @@ module tpz_lw_alloc
     output logic       [   LW_CACHE_LINES-1:0]                 line_filled_o,
     output logic       [   LW_CACHE_LINES-1:0][     CTX_W-1:0] line_ctx_o,
     output logic       [   LW_CACHE_LINES-1:0][TILE_IDX_W-1:0] line_tile_o,
-    output logic       [LW_STORE_LINES-1:0]              store_live_o,
+    output logic       [   STORE_LINES-1:0]              store_live_o,
     output logic       [      CTX_W-1:0]                 store_ctx_o,
     output logic                                         victims_idle_o
 );
@@ -63,7 +66,8 @@ module tpz_lw_alloc
   logic [      LW_CACHE_LINES-1:0][       CTX_W-1:0] tag_ctx_q;
   logic [      LW_CACHE_LINES-1:0][  TILE_IDX_W-1:0] tag_tile_q;
   logic [      LW_CACHE_LINES-1:0][LW_PENDING_W-1:0] pending_q;
-  logic [     LW_CACHE_W-1:0]                   hand_q;
+  logic [LW_CACHE_LINES-1:0]                   hand_mask_q;
+  logic [LW_CACHE_LINES-1:0]                   pickable_q;
   logic                                        victim_ok_q;
   logic [     LW_CACHE_W-1:0]                   victim_q;
 
@@ -85,8 +89,8 @@ module tpz_lw_alloc
   logic [   LW_VICTIM_W-1:0]                   free_slot_q;
 
   logic [LW_FILTER_BITS-1:0]                   filter_q;
-  logic [LW_STORE_LINES-1:0]                   taken_q;
-  logic [LW_STORE_LINES-1:0]                   stored_q;
+  logic [   STORE_LINES-1:0]                   taken_q;
+  logic [   STORE_LINES-1:0]                   stored_q;
   logic [         CTX_W-1:0]                   store_ctx_q;
   logic [      REFILL_W-1:0]                   refills_q;
 
@@ -94,7 +98,7 @@ module tpz_lw_alloc
   // Lookup
   // ---------------------------------------------------------------------------
   function automatic logic [LW_LINE_W-1:0] cache_line(logic [LW_CACHE_W-1:0] index);
-    cache_line = LW_LINE_W'(LW_STORE_LINES) + LW_LINE_W'(index);
+    cache_line = LW_LINE_W'(STORE_LINES) + LW_LINE_W'(index);
   endfunction
   logic                                        is_tile;
   logic                                        hit;
@@ -121,11 +125,14 @@ module tpz_lw_alloc
   logic store_hit;
 
   assign is_tile   = !in_i.eop && !in_i.no_tile;
-  assign is_store  = is_tile && (in_i.tile < TILE_IDX_W'(LW_STORE_LINES));
+  assign is_store  = is_tile && (in_i.tile < TILE_IDX_W'(STORE_LINES));
   assign is_cache  = is_tile && !is_store;
-  assign store_hit = taken_q[in_i.tile[LW_STORE_W-1:0]];
+  assign store_hit = taken_q[in_i.tile[STORE_W-1:0]];
 
+  // A tile holds at most one line and one victim slot, so the line and slot
+  // numbers are the OR of the matching indices
   logic [LW_CACHE_LINES-1:0] match;
+  logic [    LW_VICTIMS-1:0] new_match;
 
   always_comb begin
     hit_line = '0;
@@ -133,7 +140,7 @@ module tpz_lw_alloc
       match[line] = is_cache && valid_q[line] && tag_ctx_q[line] == in_i.ctx
                  && tag_tile_q[line] == in_i.tile;
       if (match[line]) begin
-        hit_line = LW_CACHE_W'(line);
+        hit_line = hit_line | LW_CACHE_W'(line);
       end
     end
   end
@@ -141,15 +148,17 @@ module tpz_lw_alloc
   assign hit = (match != '0);
 
   always_comb begin
-    new_slot_hit = 1'b0;
-    new_slot     = '0;
+    new_slot = '0;
     for (int slot = 0; slot < LW_VICTIMS; slot++) begin
-      if (vs_valid_q[slot] && vs_ctx_q[slot] == in_i.ctx && vs_tile_q[slot] == in_i.tile) begin
-        new_slot_hit = 1'b1;
-        new_slot     = LW_VICTIM_W'(slot);
+      new_match[slot] = vs_valid_q[slot] && vs_ctx_q[slot] == in_i.ctx
+                     && vs_tile_q[slot] == in_i.tile;
+      if (new_match[slot]) begin
+        new_slot = new_slot | LW_VICTIM_W'(slot);
       end
     end
   end
+
+  assign new_slot_hit = (new_match != '0);
 
   // The victim line and its slot come from the registered look-ahead
   assign evict = vi_evict_q;
@@ -184,7 +193,7 @@ module tpz_lw_alloc
     q_item_o.line    = cache_line(hit ? hit_line : vi_line_q);
     q_item_o.victim  = new_slot;
     if (is_store) begin
-      q_item_o.line = LW_LINE_W'(in_i.tile[LW_STORE_W-1:0]);
+      q_item_o.line = LW_LINE_W'(in_i.tile[STORE_W-1:0]);
       q_item_o.fill = store_hit ? FILL_NONE : FILL_EMPTY;
     end else if (!is_tile || hit) begin
       q_item_o.fill = FILL_NONE;
@@ -221,43 +230,63 @@ module tpz_lw_alloc
   // Victim line choice
   // ---------------------------------------------------------------------------
   // A line is picked two clocks before a miss can take it. The pick leaves out
-  // the two lines already on their way, and reads no lookup of the entry, so
-  // the tag compare and the rotating pick stay in separate paths.
-  logic [LW_CACHE_LINES-1:0] touched;
+  // the two lines already on their way and reads no lookup of the entry, so
+  // the tag compare and the pick stay in separate paths. The lines it may
+  // take are registered a clock ahead, without the lines that an entry claims
+  // in that clock, and a line freed in that clock waits one clock more.
   logic [LW_CACHE_LINES-1:0] idle_line;
+  logic [LW_CACHE_LINES-1:0] claimed;
   logic [LW_CACHE_LINES-1:0] candidate;
   logic [LW_CACHE_LINES-1:0] preferred;
 
-  function automatic logic [LW_CACHE_W:0] first_from(logic [LW_CACHE_LINES-1:0] bits,
-                                                     logic [LW_CACHE_W-1:0] start);
-    logic [2*LW_CACHE_LINES-1:0] doubled;
-    doubled    = {bits, bits} >> start;
-    first_from = '0;
-    for (int step = LW_CACHE_LINES - 1; step >= 0; step--) begin
-      if (doubled[step]) begin
-        first_from = {1'b1, LW_CACHE_W'(start + LW_CACHE_W'(step))};
+  // Lowest set bit, by a tree of two-way choices
+  function automatic logic [LW_CACHE_W:0] first_set(logic [LW_CACHE_LINES-1:0] bits);
+    logic [LW_CACHE_LINES-1:0]                 found;
+    logic [LW_CACHE_LINES-1:0][LW_CACHE_W-1:0] index;
+    found = bits;
+    index = '0;
+    for (int level = 0; level < LW_CACHE_W; level++) begin
+      for (int node = 0; node < (LW_CACHE_LINES >> (level + 1)); node++) begin
+        index[node]        = found[2*node] ? index[2*node] : index[2*node+1];
+        index[node][level] = !found[2*node];
+        found[node]        = found[2*node] || found[2*node+1];
       end
     end
+    first_set = {found[0], index[0]};
   endfunction
 
   always_comb begin
-    touched           = '0;
-    touched[victim_q] = 1'b1;
+    claimed = '0;
     if (vi_ok_q) begin
-      touched[vi_line_q] = 1'b1;
+      claimed[vi_line_q] = 1'b1;
+    end
+    claimed[victim_q] = 1'b1;
+    if (accept && hit) begin
+      claimed = claimed | match;
     end
     for (int line = 0; line < LW_CACHE_LINES; line++) begin
       idle_line[line] = !valid_q[line] || (filled_q[line] && pending_q[line] == '0);
-      candidate[line] = !touched[line] && idle_line[line];
-      preferred[line] = candidate[line] && (!valid_q[line] || !ref_q[line]);
     end
+    candidate           = pickable_q;
+    candidate[victim_q] = 1'b0;
+    preferred           = candidate & ~(valid_q & ref_q);
   end
 
+  // The first line at or after the hand, else the first line
+  logic [LW_CACHE_W:0] pick_preferred_late;
+  logic [LW_CACHE_W:0] pick_preferred_early;
+  logic [LW_CACHE_W:0] pick_any_late;
+  logic [LW_CACHE_W:0] pick_any_early;
   logic [LW_CACHE_W:0] pick_preferred;
   logic [LW_CACHE_W:0] pick_any;
 
-  assign pick_preferred = first_from(preferred, hand_q);
-  assign pick_any       = first_from(candidate, hand_q);
+  assign pick_preferred_late  = first_set(preferred & hand_mask_q);
+  assign pick_preferred_early = first_set(preferred);
+  assign pick_any_late        = first_set(candidate & hand_mask_q);
+  assign pick_any_early       = first_set(candidate);
+  assign pick_preferred = pick_preferred_late[LW_CACHE_W] ? pick_preferred_late
+                                                          : pick_preferred_early;
+  assign pick_any       = pick_any_late[LW_CACHE_W] ? pick_any_late : pick_any_early;
 
   // ---------------------------------------------------------------------------
   // Victim tag and slot look-ahead
@@ -269,25 +298,27 @@ module tpz_lw_alloc
   logic                   next_evict;
   logic [      CTX_W-1:0] next_ctx;
   logic [ TILE_IDX_W-1:0] next_tile;
-  logic                   next_slot_hit;
+  logic [ LW_VICTIMS-1:0] next_match;
   logic [LW_VICTIM_W-1:0] next_slot;
   logic [ LW_VICTIMS-1:0] slot_drained;
+  logic [ LW_VICTIMS-1:0] slot_full;
 
   assign next_evict = valid_q[victim_q] && !epoch_change_i;
   assign next_ctx   = tag_ctx_q[victim_q];
   assign next_tile  = tag_tile_q[victim_q];
 
   always_comb begin
-    next_slot_hit = 1'b0;
-    next_slot     = '0;
+    next_slot = '0;
     for (int slot = 0; slot < LW_VICTIMS; slot++) begin
       slot_drained[slot] =
           (vs_pins_q[slot] == PIN_W'(unpin_valid_i && unpin_slot_i == LW_VICTIM_W'(slot)))
           && (vs_writes_q[slot]
               == WRITES_W'(release_valid_i && release_slot_i == LW_VICTIM_W'(slot)));
-      if (vs_valid_q[slot] && vs_ctx_q[slot] == next_ctx && vs_tile_q[slot] == next_tile) begin
-        next_slot_hit = 1'b1;
-        next_slot     = LW_VICTIM_W'(slot);
+      slot_full[slot] = (vs_writes_q[slot] == '1);
+      next_match[slot] = vs_valid_q[slot] && vs_ctx_q[slot] == next_ctx
+                      && vs_tile_q[slot] == next_tile;
+      if (next_match[slot]) begin
+        next_slot = next_slot | LW_VICTIM_W'(slot);
       end
     end
   end
@@ -295,14 +326,29 @@ module tpz_lw_alloc
   // ---------------------------------------------------------------------------
   // Victim slot choice
   // ---------------------------------------------------------------------------
-  logic [LW_VICTIMS-1:0] slot_free;
+  // Both picks are made from the registered slot flags, and the miss only
+  // selects between them, so the lookup does not run into the search
+  logic                   taking_free;
+  logic [ LW_VICTIMS-1:0] slot_open;
+  logic [ LW_VICTIMS-1:0] slot_other;
+  logic [   LW_CACHE_W:0] open_first;
+  logic [   LW_CACHE_W:0] other_first;
+  logic                   free_next_ok;
+  logic [LW_VICTIM_W-1:0] free_next;
+
+  assign taking_free = take_miss && evict && !old_slot_hit;
 
   always_comb begin
     for (int slot = 0; slot < LW_VICTIMS; slot++) begin
-      slot_free[slot] = !vs_valid_q[slot]
-                     && !(take_miss && evict && !old_slot_hit && free_slot_q == LW_VICTIM_W'(slot));
+      slot_open[slot]  = !vs_valid_q[slot];
+      slot_other[slot] = !vs_valid_q[slot] && !(free_slot_q == LW_VICTIM_W'(slot));
     end
   end
+
+  assign open_first   = first_set(LW_CACHE_LINES'(slot_open));
+  assign other_first  = first_set(LW_CACHE_LINES'(slot_other));
+  assign free_next_ok = taking_free ? other_first[LW_CACHE_W] : open_first[LW_CACHE_W];
+  assign free_next    = taking_free ? LW_VICTIM_W'(other_first) : LW_VICTIM_W'(open_first);
 
   // ---------------------------------------------------------------------------
   // Updates
@@ -310,10 +356,10 @@ module tpz_lw_alloc
   logic                      done_cache;
   logic [    LW_CACHE_W-1:0] done_index;
   logic [LW_CACHE_LINES-1:0] written_now;
-  logic [LW_STORE_LINES-1:0] stored_now;
+  logic [   STORE_LINES-1:0] stored_now;
 
-  assign done_cache = done_valid_i && (done_line_i >= LW_LINE_W'(LW_STORE_LINES));
-  assign done_index = LW_CACHE_W'(done_line_i - LW_LINE_W'(LW_STORE_LINES));
+  assign done_cache = done_valid_i && (done_line_i >= LW_LINE_W'(STORE_LINES));
+  assign done_index = LW_CACHE_W'(done_line_i - LW_LINE_W'(STORE_LINES));
 
   always_comb begin
     written_now = '0;
@@ -321,7 +367,7 @@ module tpz_lw_alloc
     if (done_cache) begin
       written_now[done_index] = 1'b1;
     end else if (done_valid_i) begin
-      stored_now[done_line_i[LW_STORE_W-1:0]] = 1'b1;
+      stored_now[done_line_i[STORE_W-1:0]] = 1'b1;
     end
   end
 
@@ -333,7 +379,8 @@ module tpz_lw_alloc
       tag_ctx_q      <= '0;
       tag_tile_q     <= '0;
       pending_q      <= '0;
-      hand_q         <= '0;
+      hand_mask_q    <= '1;
+      pickable_q     <= '0;
       victim_ok_q    <= 1'b0;
       victim_q       <= '0;
       vi_ok_q        <= 1'b0;
@@ -360,6 +407,7 @@ module tpz_lw_alloc
       // Victim choice, ref bits are swept when no line is left unreferenced
       // The found flags come from the candidate sets, not from the rotated
       // search, which keeps the hand out of the ref-bit clear
+      pickable_q  <= idle_line & ~claimed;
       victim_ok_q <= (candidate != '0);
       victim_q    <= (preferred != '0) ? pick_preferred[LW_CACHE_W-1:0]
                                        : pick_any[LW_CACHE_W-1:0];
@@ -367,7 +415,9 @@ module tpz_lw_alloc
         ref_q <= '0;
       end
       if (take_miss) begin
-        hand_q <= vi_line_q + 1'b1;
+        for (int line = 0; line < LW_CACHE_LINES; line++) begin
+          hand_mask_q[line] <= (LW_CACHE_W'(line) > vi_line_q);
+        end
       end
 
       // Look-ahead of the picked line, lost if an entry hits it in this clock
@@ -376,15 +426,13 @@ module tpz_lw_alloc
       vi_evict_q     <= next_evict;
       vi_ctx_q       <= next_ctx;
       vi_tile_q      <= next_tile;
-      vi_slot_hit_q  <= next_slot_hit && !slot_drained[next_slot];
+      vi_slot_hit_q  <= ((next_match & ~slot_drained) != '0);
       vi_slot_q      <= next_slot;
-      vi_slot_full_q <= (vs_writes_q[next_slot] == '1);
+      vi_slot_full_q <= ((next_match & slot_full) != '0);
 
-      free_ok_q      <= (slot_free != '0);
-      for (int slot = LW_VICTIMS - 1; slot >= 0; slot--) begin
-        if (slot_free[slot]) begin
-          free_slot_q <= LW_VICTIM_W'(slot);
-        end
+      free_ok_q      <= free_next_ok;
+      if (free_next_ok) begin
+        free_slot_q <= free_next;
       end
 
       // Lines
@@ -417,7 +465,7 @@ module tpz_lw_alloc
 
       // Store lines
       if (accept && is_store) begin
-        taken_q[in_i.tile[LW_STORE_W-1:0]] <= 1'b1;
+        taken_q[in_i.tile[STORE_W-1:0]] <= 1'b1;
         store_ctx_q                        <= in_i.ctx;
       end
       stored_q <= stored_q | stored_now;
@@ -493,11 +541,13 @@ module tpz_lw_alloc
                                   && (pick_any[LW_CACHE_W] == (candidate != '0)))
   `TPZ_ASSERT(a_alloc_victim_filled, take_miss && evict |-> filled_q[vi_line_q])
   `TPZ_ASSERT(a_alloc_victim_apart, vi_ok_q |-> victim_q != vi_line_q)
+  `TPZ_ASSERT(a_alloc_one_line_per_tile, $onehot0(match))
+  `TPZ_ASSERT(a_alloc_one_slot_match, $onehot0(new_match) && $onehot0(next_match))
   `TPZ_ASSERT(a_alloc_one_slot_per_tile,
               take_miss && evict && old_slot_hit |-> !(new_slot_hit && new_slot == old_slot))
   `TPZ_ASSERT(a_alloc_done_pending, done_cache |-> pending_q[done_index] != '0)
   `TPZ_ASSERT(a_alloc_store_taken, done_valid_i && !done_cache
-                                   |-> taken_q[done_line_i[LW_STORE_W-1:0]])
+                                   |-> taken_q[done_line_i[STORE_W-1:0]])
   // The store belongs to the binning context from one epoch change to the next
   `TPZ_ASSERT(a_alloc_store_one_ctx, accept && is_store && (taken_q != '0)
                                      |-> in_i.ctx == store_ctx_q)
@@ -507,7 +557,7 @@ module tpz_lw_alloc
               pipe_flush_i && done_cache && !epoch_change_i |=> valid_q[$past(done_index)])
   `TPZ_ASSERT(a_alloc_flush_keeps_stored,
               pipe_flush_i && done_valid_i && !done_cache && !epoch_change_i
-              |=> taken_q[$past(done_line_i[LW_STORE_W-1:0])])
+              |=> taken_q[$past(done_line_i[STORE_W-1:0])])
 
 `ifndef SYNTHESIS
   // Look-ahead against a search of the current tags and slots

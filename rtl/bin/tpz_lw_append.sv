@@ -6,7 +6,11 @@
 module tpz_lw_append
   import tpz_pkg::*;
   import tpz_lw_pkg::*;
-(
+#(
+    parameter int unsigned STORE_LINES = LW_STORE_LINES,
+    localparam int unsigned LINES = STORE_LINES + LW_CACHE_LINES,
+    localparam int unsigned LINE_ADDR_W = $clog2(LINES)
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    flush_i,
@@ -95,15 +99,15 @@ module tpz_lw_append
 
   tpz_ram_1r1w #(
       .WIDTH($bits(lw_line_t)),
-      .DEPTH(LW_LINES)
+      .DEPTH(LINES)
   ) u_lines (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_en_i  (issue || walk_rd_en_i),
-      .rd_addr_i(walk_rd_en_i ? walk_rd_line_i : q_item_i.line),
+      .rd_addr_i(LINE_ADDR_W'(walk_rd_en_i ? walk_rd_line_i : q_item_i.line)),
       .rd_data_o(ram_data),
       .wr_en_i  (wr_en_o),
-      .wr_addr_i(wr_line_o),
+      .wr_addr_i(LINE_ADDR_W'(wr_line_o)),
       .wr_data_i(wr_data_o),
       .wr_mask_i({$bits(lw_line_t) {1'b1}})
   );

@@ -53,9 +53,31 @@ module tpz_lw_mem
     logic [ADDR_W-1:0]      addr;
   } write_track_t;
 
+  // ---------------------------------------------------------------------------
+  // Base addresses
+  // ---------------------------------------------------------------------------
+  // Copies of the base registers, so that every address adder starts from a
+  // flop. Software writes a context's registers only while it is unbound and
+  // the heap registers only while the block is idle, so the copy's clock of
+  // delay is never seen.
+  logic [NUM_CTX-1:0][ADDR_W-1:0] table_base_q;
+  logic [ ADDR_W-1:0]             heap_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_base_q <= '0;
+      heap_base_q  <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CTX; index++) begin
+        table_base_q[index] <= ctx_cfg_i[index].table_base;
+      end
+      heap_base_q <= heap_base_i;
+    end
+  end
+
   function automatic logic [ADDR_W-1:0] table_addr(
-      ctx_cfg_t [NUM_CTX-1:0] cfg, logic [CTX_W-1:0] ctx, logic [TILE_IDX_W-1:0] tile);
-    table_addr = cfg[ctx].table_base + (ADDR_W'(tile) << 5);
+      logic [NUM_CTX-1:0][ADDR_W-1:0] base, logic [CTX_W-1:0] ctx, logic [TILE_IDX_W-1:0] tile);
+    table_addr = base[ctx] + (ADDR_W'(tile) << 5);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -359,12 +381,12 @@ module tpz_lw_mem
 
   always_comb begin
     if (load_table) begin
-      load_addr = table_addr(ctx_cfg_i, ev_head.ctx, ev_head.tile);
+      load_addr = table_addr(table_base_q, ev_head.ctx, ev_head.tile);
     end else if (load_part) begin
-      load_addr = heap_base_i + ADDR_W'({ev_head.line.list.tail, ev_head.line.list.offset[5:4],
+      load_addr = heap_base_q + ADDR_W'({ev_head.line.list.tail, ev_head.line.list.offset[5:4],
                                          4'd0});
     end else begin
-      load_addr = heap_base_i + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0});
+      load_addr = heap_base_q + ADDR_W'({bt_head.chunk, bt_head.beat, 4'd0});
     end
   end
 
@@ -411,7 +433,7 @@ module tpz_lw_mem
     axi_req_o.b_ready  = 1'b1;
     axi_req_o.ar_valid = rq_valid && rt_ready;
     axi_req_o.ar.id    = axi_id(CLS_LIST_WRITE, SUB_LIST);
-    axi_req_o.ar.addr  = table_addr(ctx_cfg_i, rq_head.ctx, rq_head.tile);
+    axi_req_o.ar.addr  = table_addr(table_base_q, rq_head.ctx, rq_head.tile);
     axi_req_o.ar.len   = 8'd1;
     axi_req_o.ar.size  = 3'd4;
     axi_req_o.r_ready  = 1'b1;
@@ -452,7 +474,7 @@ module tpz_lw_mem
     err_o.resp = b_err ? axi_rsp_i.b.resp : (r_bad ? axi_rsp_i.r.resp : RESP_SLVERR);
     err_o.ctx = b_err ? wt_head.ctx : rt_head.ctx;
     err_o.addr = b_err ? wt_head.addr :
-        table_addr(ctx_cfg_i, rt_head.ctx, rt_head.tile);
+        table_addr(table_base_q, rt_head.ctx, rt_head.tile);
   end
 
   // Counts kept for the checks, and table fields a refill does not use

@@ -9,14 +9,11 @@ package tpz_lw_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned LW_STORE_LINES = 4096;
-  localparam int unsigned LW_STORE_W = $clog2(LW_STORE_LINES);
   localparam int unsigned LW_CACHE_LINES = 128;
   localparam int unsigned LW_CACHE_W = $clog2(LW_CACHE_LINES);
   localparam int unsigned LW_LINES = LW_STORE_LINES + LW_CACHE_LINES;
   localparam int unsigned LW_LINE_W = $clog2(LW_LINES);
   localparam int unsigned LW_GROUP = 64;
-  localparam int unsigned LW_GROUPS = LW_LINES / LW_GROUP;
-  localparam int unsigned LW_GROUP_W = $clog2(LW_GROUPS);
   localparam int unsigned LW_VICTIMS = 64;
   localparam int unsigned LW_VICTIM_W = $clog2(LW_VICTIMS);
   localparam int unsigned LW_QUEUE_DEPTH = 256;
