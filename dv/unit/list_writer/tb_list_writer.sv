@@ -3,7 +3,9 @@
 // =============================================================================
 `timescale 1ns / 1ps
 
-module tb_list_writer;
+module tb_list_writer #(
+    parameter int unsigned STORE_LINES = tpz_lw_pkg::LW_STORE_LINES
+);
 
   import tpz_pkg::*;
 
@@ -14,7 +16,9 @@ module tb_list_writer;
   localparam int unsigned FRAME_TILES = 8160;
   localparam int unsigned MARKER_SEQ = 32'hffff_ffff;
   // Tiles from here on are kept in the tail cache, the others in the store
-  localparam int unsigned CACHE_TILE0 = 4096;
+  localparam int unsigned CACHE_TILE0 = STORE_LINES;
+  localparam int unsigned HALF_STORE = STORE_LINES * 2040 / 4096;
+  localparam int unsigned NEAR_STORE = STORE_LINES - STORE_LINES / 256;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -54,7 +58,9 @@ module tb_list_writer;
   axi_hp_rsp_t                               axi_rsp;
   err_report_t                               err;
 
-  tpz_list_writer u_dut (
+  tpz_list_writer #(
+      .STORE_LINES(STORE_LINES)
+  ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .heap_cfg_i       (heap_cfg),
@@ -656,17 +662,20 @@ module tb_list_writer;
     end_pass(0);
     compare_all(0, 1'b0, 0);
 
-    // Scattered single-tile entries over the store, shuffled in every round
+    // Scattered single-tile entries over half the store and nearly all of it,
+    // shuffled in every round (2,040 and 4,080 tiles at the full store)
     new_epoch(0);
-    shuffled(0, 2040, 3, pattern);
-    measure("scattered, 2040 tiles", 0, pattern, pattern.size(), rate);
-    check(rate >= 0.9, "scattered over 2040 tiles at 0.9 entries per clock or more");
+    shuffled(0, HALF_STORE, 3, pattern);
+    measure($sformatf("scattered, %0d tiles", HALF_STORE), 0, pattern, pattern.size(), rate);
+    check(rate >= 0.9, $sformatf("scattered over %0d tiles at 0.9 entries per clock or more",
+                                 HALF_STORE));
     end_pass(0);
     compare_all(0, 1'b0, 0);
     new_epoch(0);
-    shuffled(0, 4080, 2, pattern);
-    measure("scattered, 4080 tiles", 0, pattern, pattern.size(), rate);
-    check(rate >= 0.9, "scattered over 4080 tiles at 0.9 entries per clock or more");
+    shuffled(0, NEAR_STORE, 2, pattern);
+    measure($sformatf("scattered, %0d tiles", NEAR_STORE), 0, pattern, pattern.size(), rate);
+    check(rate >= 0.9, $sformatf("scattered over %0d tiles at 0.9 entries per clock or more",
+                                 NEAR_STORE));
     end_pass(0);
     compare_all(0, 1'b0, 0);
     u_mem.ready_pct = 80;
