@@ -8,6 +8,8 @@
 #   PNR_FILELIST  file list of the build, rtl/tpz_base.f if unset
 #   PNR_CORES     threads, 3 if unset
 #   EQ_WALL       wall-clock budget in seconds, 3600 if unset
+#   PNR_PARAMS    parameters of the unit's top as given to tools/pnr.sh, so
+#                 that the reference has the sizes of the routed netlist
 set -euo pipefail
 unit=$1
 out=$(cd "$2" && pwd)
@@ -16,6 +18,11 @@ flow=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}
 filelist=${PNR_FILELIST:-$root/rtl/tpz_base.f}
 cores=${PNR_CORES:-3}
 wall=${EQ_WALL:-3600}
+param_args=()
+for param in ${PNR_PARAMS:-}; do
+  [[ $param == *=* ]] || { echo "eqcheck: parameter $param is not NAME=VALUE" >&2; exit 1; }
+  param_args+=(-G "$param")
+done
 
 for tool in gatesyn eqcheck; do
   command -v "$tool" >/dev/null || { echo "eqcheck: missing tool $tool" >&2; exit 1; }
@@ -47,7 +54,7 @@ cp "$routed" "$work/in/routed.v"
 cp -r "$out/synth/stages" "$work/in/stages"
 
 # Reference of the RTL
-gatesyn ref --top "$unit" "${lib_args[@]}" -D TPZ_MACROS \
+gatesyn ref --top "$unit" "${lib_args[@]}" -D TPZ_MACROS "${param_args[@]}" \
   --findings "$work/in/findings.txt" -o "$work/in/ref.v" -f "$filelist" \
   > "$work/ref.log" 2>&1 || {
     tail -20 "$work/ref.log" >&2
@@ -85,7 +92,8 @@ start=$(date +%s)
 status=0
 (cd "$work" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 elapsed=$(( $(date +%s) - start ))
-echo "eqcheck: $unit status $status in $elapsed s (golden_x $golden_x)" | tee "$work/result.rpt"
+echo "eqcheck: $unit status $status in $elapsed s (golden_x $golden_x)${PNR_PARAMS:+ ($PNR_PARAMS)}" \
+  | tee "$work/result.rpt"
 tail -5 "$work/run.log"
 case $status in
   0) exit 0 ;;

@@ -6,6 +6,9 @@
 #   PNR_FILELIST  file list of the build, rtl/tpz_base.f if unset
 #   PNR_CORES     threads of each tool, 3 if unset
 #   PNR_TIMEOUT   wall-clock limit of the layout in seconds, 7200 if unset
+#   PNR_PARAMS    parameters of the unit's top, NAME=VALUE separated by
+#                 spaces, for a unit laid out at reduced size; eqcheck.sh
+#                 takes the same
 set -euo pipefail
 unit=$1
 out=$2
@@ -14,6 +17,11 @@ flow=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}
 filelist=${PNR_FILELIST:-$root/rtl/tpz_base.f}
 cores=${PNR_CORES:-3}
 limit=${PNR_TIMEOUT:-7200}
+param_args=()
+for param in ${PNR_PARAMS:-}; do
+  [[ $param == *=* ]] || { echo "pnr: parameter $param is not NAME=VALUE" >&2; exit 1; }
+  param_args+=(-G "$param")
+done
 
 [[ -f $flow/Makefile ]] || { echo "pnr: no flow scripts at $flow (set FLOW_HOME)" >&2; exit 1; }
 for tool in gatesyn laypnr; do
@@ -42,13 +50,13 @@ gatesyn --run-record "$out/synth/run.json" \
   --top "$unit" "${lib_args[@]}" --threads "$cores" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --sdc "$root/syn/constraints.sdc" --same-polarity \
-  --stages "$out/synth/stages" -D TPZ_MACROS \
+  --stages "$out/synth/stages" -D TPZ_MACROS "${param_args[@]}" \
   -o "$out/synth/$unit.v" -f "$filelist" > "$out/synth/synth.log" 2>&1 || {
     tail -20 "$out/synth/synth.log" >&2
     echo "pnr: synthesis of $unit failed" >&2
     exit 1
   }
-echo "pnr: $unit synthesized in $(( $(date +%s) - start )) s"
+echo "pnr: $unit synthesized in $(( $(date +%s) - start )) s${PNR_PARAMS:+ with $PNR_PARAMS}"
 
 # Stock flow on the layout tool, from the netlist to the final report
 start=$(date +%s)
@@ -59,7 +67,8 @@ timeout "$limit" make -f "$flow/Makefile" \
   PNR_UNIT="$unit" PNR_NETLIST="$out/synth/$unit.v" \
   OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   finish > "$out/layout.log" 2>&1 || status=$?
-echo "pnr: $unit layout ran $(( $(date +%s) - start )) s with status $status" | tee "$out/time.rpt"
+echo "pnr: $unit layout ran $(( $(date +%s) - start )) s with status $status${PNR_PARAMS:+ ($PNR_PARAMS)}" \
+  | tee "$out/time.rpt"
 if (( status != 0 )); then
   tail -30 "$out/layout.log" >&2
   exit 1
