@@ -101,6 +101,12 @@ PNR_OUT    = $(BUILD)/pnr/$(PNR_BUILD)
 
 export PNR_FILELIST = $(TPZ_ROOT)/rtl/tpz_$(PNR_BUILD).f
 
+# Parameters of a unit's top for its layout. The list writer is laid out with
+# a tail store of 512 lines, every other size at its full value, because the
+# full store of 4,224 lines tiles 330 register files, too many for one unit
+# layout in the time of a run. The product keeps the full store.
+PNR_PARAMS_tpz_list_writer ?= STORE_LINES=512
+
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@cat $(addprefix $(PNR_OUT)/,$(addsuffix /signoff.txt,$(PNR_UNITS)))
@@ -108,14 +114,17 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-%:
 	@echo "pnr $(PNR_BUILD) $*"
 	@rm -f $(PNR_OUT)/$*/signoff.txt
-	@bash $(call PNR_CMD,$*,$(PNR_OUT)/$*)
+	@PNR_PARAMS="$(PNR_PARAMS_$*)" bash $(call PNR_CMD,$*,$(PNR_OUT)/$*)
 	@status=0; \
 	python3 $(TPZ_ROOT)/syn/pnr/check_reports.py $* $(PNR_OUT)/$*/flow \
 	  --summary $(PNR_OUT)/$*/signoff.txt || status=1; \
-	if bash $(call EQCHECK_CMD,$*,$(PNR_OUT)/$*); then \
+	if PNR_PARAMS="$(PNR_PARAMS_$*)" bash $(call EQCHECK_CMD,$*,$(PNR_OUT)/$*); then \
 	  echo "$* routed netlist equivalent to its RTL" >> $(PNR_OUT)/$*/signoff.txt; \
 	else \
 	  echo "$* routed netlist not proved equivalent" >> $(PNR_OUT)/$*/signoff.txt; status=1; \
+	fi; \
+	if [ -n "$(PNR_PARAMS_$*)" ]; then \
+	  echo "$* laid out at reduced size: $(PNR_PARAMS_$*)" >> $(PNR_OUT)/$*/signoff.txt; \
 	fi; \
 	exit $$status
 
