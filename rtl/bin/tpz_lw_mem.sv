@@ -79,6 +79,10 @@ module tpz_lw_mem
   logic                       rf_push;
   logic                       rf_ready;
   logic         [READS_W-1:0] rf_count;
+  logic                       ar_valid;
+  logic                       ar_hold_q;
+  lw_read_t                   ar_hold_data_q;
+  lw_read_t                   ar_head;
 
   tpz_fifo #(
       .WIDTH($bits(lw_read_t)),
@@ -91,12 +95,30 @@ module tpz_lw_mem
       .in_ready_o (rd_ready_o),
       .in_data_i  (rd_i),
       .out_valid_o(rq_valid),
-      .out_ready_i(ar_fire),
+      .out_ready_i(ar_fire && !ar_hold_q),
       .out_data_o (rq_head),
       .count_o    (rq_count)
   );
 
-  assign ar_fire = rq_valid && rt_ready && axi_rsp_i.ar_ready;
+  // A read on AR at a fence stays there until it is taken, because a request
+  // may not be withdrawn, and its refill is dropped like the others
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q      <= 1'b0;
+      ar_hold_data_q <= '0;
+    end else if (ar_hold_q) begin
+      if (axi_rsp_i.ar_ready) begin
+        ar_hold_q <= 1'b0;
+      end
+    end else if (flush_i && ar_valid && !axi_rsp_i.ar_ready) begin
+      ar_hold_q      <= 1'b1;
+      ar_hold_data_q <= rq_head;
+    end
+  end
+
+  assign ar_head  = ar_hold_q ? ar_hold_data_q : rq_head;
+  assign ar_valid = (ar_hold_q || rq_valid) && rt_ready;
+  assign ar_fire  = ar_valid && axi_rsp_i.ar_ready;
 
   // Reads in flight, in issue order on one ID
   tpz_fifo #(
@@ -108,7 +130,7 @@ module tpz_lw_mem
       .flush_i    (1'b0),
       .in_valid_i (ar_fire),
       .in_ready_o (rt_ready),
-      .in_data_i  (rq_head),
+      .in_data_i  (ar_head),
       .out_valid_o(rt_valid),
       .out_ready_i(r_fire && r_table && axi_rsp_i.r.last),
       .out_data_o (rt_head),
@@ -142,9 +164,10 @@ module tpz_lw_mem
         beat_low_q <= axi_rsp_i.r.data;
       end
       // Refills of a discarded pipeline are dropped as they return
-      // A read issued in the flush clock is not counted yet, so it is added
+      // A read issued in the flush clock is not counted yet, so it is added,
+      // and so is a read that stays on AR
       if (flush_i) begin
-        drop_q <= READS_W'(rt_count) + READS_W'(ar_fire)
+        drop_q <= READS_W'(rt_count) + READS_W'(ar_valid)
                 - READS_W'(r_fire && r_table && axi_rsp_i.r.last);
       end else if (r_fire && r_table && axi_rsp_i.r.last && drop_q != '0) begin
         drop_q <= drop_q - 1'b1;
@@ -409,9 +432,9 @@ module tpz_lw_mem
     axi_req_o.w.strb   = w_head.strb;
     axi_req_o.w.last   = (w_beat_q == w_head.two_beats);
     axi_req_o.b_ready  = 1'b1;
-    axi_req_o.ar_valid = rq_valid && rt_ready;
+    axi_req_o.ar_valid = ar_valid;
     axi_req_o.ar.id    = axi_id(CLS_LIST_WRITE, SUB_LIST);
-    axi_req_o.ar.addr  = table_addr(ctx_cfg_i, rq_head.ctx, rq_head.tile);
+    axi_req_o.ar.addr  = table_addr(ctx_cfg_i, ar_head.ctx, ar_head.tile);
     axi_req_o.ar.len   = 8'd1;
     axi_req_o.ar.size  = 3'd4;
     axi_req_o.r_ready  = 1'b1;
@@ -423,7 +446,7 @@ module tpz_lw_mem
   assign writes_issued_o = !part_q && !ev_out_valid && !bt_out_valid;
   assign writes_out_o    = 9'(wt_count);
   assign write_done_o    = b_fire;
-  assign idle_o = writes_idle_o && !rq_valid && (rt_count == '0) && (drop_q == '0);
+  assign idle_o = writes_idle_o && !rq_valid && !ar_hold_q && (rt_count == '0) && (drop_q == '0);
 
   // ---------------------------------------------------------------------------
   // Errors
@@ -470,5 +493,6 @@ module tpz_lw_mem
   `TPZ_ASSERT(a_mem_r_expected, r_fire |-> r_table && rt_valid)
   `TPZ_ASSERT_HANDSHAKE(a_mem_aw_hold, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `TPZ_ASSERT_HANDSHAKE(a_mem_ar_hold, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `TPZ_ASSERT(a_mem_held_read_dropped, ar_hold_q |-> (drop_q != '0))
 
 endmodule
