@@ -29,6 +29,7 @@ module tpz_list_writer
     output logic                                      first_ready_o,
     output logic                                      evicted_valid_o,
     output logic           [TILE_IDX_W-1:0]           evicted_tile_o,
+    output logic                                      evicted_resident_o,
     output logic                                      idle_o,
     // Resident-tile lookup
     input  logic                                      res_start_i,
@@ -707,6 +708,30 @@ module tpz_list_writer
     end
   end
 
+  // Standby tile back in the tail cache
+  // The flag follows the line tags a clock late. Every valid line counts,
+  // filled or not, so a set flag means the tile may be resident and a clear
+  // flag means it is not. The sequencer reads it in the clock of the fence's
+  // tail flush, two clocks after the last allocation and eviction.
+  logic [LW_CACHE_LINES-1:0] evicted_match;
+  logic                      evicted_resident_q;
+
+  always_comb begin
+    for (int line = 0; line < LW_CACHE_LINES; line++) begin
+      evicted_match[line] = line_valid[line] && (line_tile[line] == evicted_tile_o);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evicted_resident_q <= 1'b0;
+    end else begin
+      evicted_resident_q <= (evicted_match != '0);
+    end
+  end
+
+  assign evicted_resident_o = evicted_resident_q;
+
   assign eop_pop = eop_done_o;
   assign commit_o = append_commit || eop_done_o;
   assign idle_o   = alive_q && !skid_valid && !q_out_valid && (q_count == '0) && !append_busy
@@ -730,6 +755,14 @@ module tpz_list_writer
                                  |-> (append_commit_seq >= committed_seq_q))
   `TPZ_ASSERT(a_lw_no_double_commit, !(append_commit && eop_done_o))
   `TPZ_ASSERT(a_lw_evicted_committed, evicted_valid_o |-> committed_q)
+  // The resident flag is current when the sequencer reads it
+  `TPZ_ASSERT(a_lw_resident_settled,
+              res_start_i || (tail_flush_i && first_wait_i && !first_line_i)
+              |-> !ev_valid && !(q_in_valid && q_in_ready)
+                  && $past(!ev_valid && !(q_in_valid && q_in_ready)))
+  `TPZ_ASSERT(a_lw_resident_exact,
+              evicted_valid_o && $stable(evicted_tile_o) && $stable(line_valid)
+              && $stable(line_tile) |-> evicted_resident_o == (evicted_match != '0))
   `TPZ_ASSERT(a_lw_epoch_change_idle, epoch_change_i |-> !q_out_valid && !append_busy)
   `TPZ_ASSERT(a_lw_ev_port, !(ev_rd_en && walk_rd_en))
   // A walk starts with every eviction in the write queue, so the chosen line
@@ -742,6 +775,6 @@ module tpz_list_writer
                              |=> res_valid_o && $stable(res_o))
   `TPZ_ASSERT_KNOWN(a_lw_ctrl_known, {entry_ready_o, commit_o, eop_done_o, tail_flush_done_o,
                                       idle_o, res_valid_o, res_done_o, lpage_req_o, first_ready_o,
-                                      evicted_valid_o})
+                                      evicted_valid_o, evicted_resident_o})
 
 endmodule

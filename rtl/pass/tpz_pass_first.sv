@@ -31,6 +31,7 @@ module tpz_pass_first
     input  logic                                         first_ready_i,
     input  logic                                         evicted_valid_i,
     input  logic           [  TILE_IDX_W-1:0]            evicted_tile_i,
+    input  logic                                         evicted_resident_i,
     output logic                                         res_start_o,
     input  logic                                         res_valid_i,
     output logic                                         res_ready_o,
@@ -66,6 +67,9 @@ module tpz_pass_first
   // eligible evicted tile taken when the lookup starts, is chosen. Both
   // candidates are split into x and y and have their stored bit read while
   // the lookup runs, so the choice never waits for one read after another.
+  // A standby tile that is not back in the tail cache is chosen at the fence
+  // with no lookup, because its list state is all in the list writer's
+  // queued writes.
   typedef enum logic [1:0] {
     FT_IDLE,
     FT_LOOKUP,
@@ -85,6 +89,7 @@ module tpz_pass_first
   logic                      res_take;
   logic                      res_none;
   logic                      take_standby;
+  logic                      standby_now;
 
   // Standby and resident candidates
   logic                      sb_valid_q;
@@ -107,11 +112,14 @@ module tpz_pass_first
   assign standby_change = (first_q == FT_LOOKUP) && evicted_valid_i
                        && (!sb_valid_q || (evicted_tile_i != sb_tile_q));
 
-  assign res_start_o = (first_q == FT_IDLE) && fence_flush_i;
+  assign standby_now = (first_q == FT_IDLE) && fence_flush_i && evicted_valid_i
+                    && !evicted_resident_i;
+
+  assign res_start_o = (first_q == FT_IDLE) && fence_flush_i && !standby_now;
   assign res_ready_o = (first_q == FT_LOOKUP) && !res_take;
-  assign tail_flush_o = res_take || res_none;
+  assign tail_flush_o = res_take || res_none || standby_now;
   assign first_line_o = res_take;
-  assign first_wait_o = res_take || take_standby;
+  assign first_wait_o = res_take || take_standby || standby_now;
 
   // ---------------------------------------------------------------------------
   // Index split
@@ -144,7 +152,7 @@ module tpz_pass_first
   end
 
   assign div_start_res = res_take;
-  assign div_start     = res_take || (standby_change && !rs_valid_q);
+  assign div_start     = res_take || standby_now || (standby_change && !rs_valid_q);
   assign div_tile      = res_take ? res_i.tile : evicted_tile_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,6 +344,16 @@ module tpz_pass_first
             first_ready <= 1'b0;
             flush_done  <= 1'b0;
             first_q     <= FT_LOOKUP;
+            if (standby_now) begin
+              sb_valid_q <= 1'b1;
+              sb_tile_q  <= evicted_tile_i;
+              sb_split_q <= 1'b0;
+              sb_known_q <= !flushed_i[bin_ctx_i];
+              sb_bit_q   <= 1'b0;
+              sb_want_q  <= flushed_i[bin_ctx_i];
+              first_tile <= evicted_tile_i;
+              first_q    <= FT_CHOSEN;
+            end
           end
         end
 
@@ -443,6 +461,9 @@ module tpz_pass_first
   // The pipeline is empty before the lookup ends, so no eviction moves the
   // standby register in the clock the lookup ends
   `TPZ_ASSERT(a_first_standby_settled, res_none |-> !standby_change)
+  // A standby tile chosen at the fence is never listed by a lookup
+  `TPZ_ASSERT(a_first_standby_alone, standby_now |-> !res_start_o && !first_line_o)
+  `TPZ_ASSERT(a_first_standby_kept, (first_q == FT_CHOSEN) && !rs_valid_q |-> sb_valid_q)
   `TPZ_ASSERT(a_first_ready_flush, first_ready_i |-> !flush_done)
   `TPZ_ASSERT(a_first_stable, first_chosen |-> (first_q == FT_IDLE))
   `TPZ_ASSERT(a_first_split_exact, first_chosen |-> (TILE_IDX_W'(first_y) * TILE_IDX_W'(tiles_x_q)

@@ -117,6 +117,7 @@ module tpz_core
   logic                               first_ready;
   logic                               evicted_valid;
   logic [TILE_IDX_W-1:0]              evicted_tile;
+  logic                               evicted_resident;
   logic                               eop_done;
   logic                               lw_idle;
   logic                               res_start;
@@ -367,6 +368,7 @@ module tpz_core
     .first_ready_o     (first_ready),
     .evicted_valid_o   (evicted_valid),
     .evicted_tile_o    (evicted_tile),
+    .evicted_resident_o(evicted_resident),
     .idle_o            (lw_idle),
     .res_start_i       (res_start),
     .res_valid_o       (res_valid),
@@ -473,6 +475,7 @@ module tpz_core
     .first_ready_i       (first_ready),
     .evicted_valid_i     (evicted_valid),
     .evicted_tile_i      (evicted_tile),
+    .evicted_resident_i  (evicted_resident),
     .eop_done_i          (eop_done),
     .lw_idle_i           (lw_idle),
     .res_start_o         (res_start),

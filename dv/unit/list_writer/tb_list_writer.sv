@@ -39,6 +39,7 @@ module tb_list_writer;
   logic                                      first_ready;
   logic                                      evicted_valid;
   logic           [TILE_IDX_W-1:0]           evicted_tile;
+  logic                                      evicted_resident;
   logic                                      idle;
   logic                                      res_start;
   logic                                      res_valid;
@@ -74,6 +75,7 @@ module tb_list_writer;
       .first_ready_o    (first_ready),
       .evicted_valid_o  (evicted_valid),
       .evicted_tile_o   (evicted_tile),
+      .evicted_resident_o(evicted_resident),
       .tail_flush_done_o(tail_flush_done),
       .idle_o           (idle),
       .res_start_i      (res_start),
@@ -470,6 +472,8 @@ module tb_list_writer;
   // sequence number, within 5 clocks. When it is the only one, the lookup
   // ended because no other line can be older, and otherwise the lookup walked
   // every line, so every store tile with a list must be shown.
+  int lookup_seen[int];
+
   task automatic lookup(int ctx, output int unsigned shown);
     int          seen      [int];
     int unsigned start;
@@ -511,6 +515,7 @@ module tb_list_writer;
       step();
     end
     res_ready = 1'b1;
+    lookup_seen = seen;
     if (shown == 1) begin
       check(first_at - start <= 5, $sformatf("oldest line shown %0d clocks after the start",
                                              first_at - start));
@@ -1002,6 +1007,133 @@ module tb_list_writer;
       lookup(0, shown);
       $display("tb_list_writer: lookup over the capacity shows %0d lines", shown);
       check(shown > 0, "lines shown by the lookup");
+    end
+
+    // The last eligible evicted tile and its resident flag. A miss on the
+    // recorded tile either leaves it recorded, and then it is resident, or
+    // evicts another tile, which is then recorded and not resident. At a fence
+    // a recorded tile that is not resident is flushed with first_wait alone,
+    // and its list must be complete in memory at first_ready.
+    phase = "standby tile";
+    begin
+      int unsigned taken_back;
+      int unsigned moved;
+      int unsigned chosen;
+      int unsigned walked;
+      taken_back = 0;
+      moved      = 0;
+      chosen     = 0;
+      walked     = 0;
+      for (int round = 0; round < 8; round++) begin
+        int unsigned committed;
+        int unsigned cut_seq;
+        int unsigned shown;
+        int          tile_e;
+        bit          resident_e;
+        bit          valid_e;
+        new_epoch(0);
+        prims_sent  = 0;
+        commits     = 0;
+        commit_base = 0;
+        random_prims(0, 500, CACHE_TILE0, FRAME_TILES - 1, 2);
+        for (int take = 0; take < 6; take++) begin
+          int tiles[$];
+          do step(); while (!idle);
+          wait_cycles(2);
+
+          // A primitive over 150 new tiles fills the cache with its own
+          // lines, so the miss right behind it evicts a line that is not
+          // yet eligible and the recorded tile stays
+          if (take % 2 == 1) begin
+            tiles.delete();
+            while (tiles.size() < 150) begin
+              int  tile;
+              bit  seen;
+              tile = CACHE_TILE0 + $urandom % (FRAME_TILES - CACHE_TILE0);
+              seen = 1'b0;
+              foreach (tiles[k]) if (tiles[k] == tile) seen = 1'b1;
+              if (!seen) tiles.push_back(tile);
+            end
+            send_prim(0, tiles);
+          end
+          if (!evicted_valid) break;
+          tile_e = int'(evicted_tile);
+          tiles  = '{tile_e};
+          send_prim(0, tiles, 1'b1, 1'b1);
+          do step(); while (!idle);
+          wait_cycles(2);
+          check(evicted_valid, "a tile stays recorded");
+          if (int'(evicted_tile) == tile_e) begin
+            check(evicted_resident, $sformatf("tile %0d taken again reads as resident", tile_e));
+            taken_back++;
+          end else begin
+            check(!evicted_resident, $sformatf("tile %0d just evicted reads as resident",
+                                               evicted_tile));
+            moved++;
+          end
+        end
+
+        // Fence with entries in flight, then the flag two clocks later
+        fork
+          random_prims(0, 400, (round % 2 == 0) ? CACHE_TILE0 : 0, FRAME_TILES - 1, 3);
+          begin
+            wait_cycles(60 + $urandom % 80);
+            stop_sending = 1'b1;
+          end
+        join
+        stop_sending = 1'b0;
+        entry_valid  = 1'b0;
+        step();
+        pipe_flush = 1'b1;
+        step();
+        pipe_flush = 1'b0;
+        committed  = commits;
+        step();
+        valid_e    = evicted_valid;
+        tile_e     = int'(evicted_tile);
+        resident_e = evicted_resident;
+        cut_seq    = 0;
+        for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+          if (cut_seq == 0) cut_seq = epoch_prims[j];
+          foreach (lists[0][tile]) begin
+            for (int k = lists[0][tile].size() - 1; k >= 0; k--) begin
+              if (lists[0][tile][k].seq == epoch_prims[j]) lists[0][tile].delete(k);
+            end
+          end
+        end
+        if (valid_e && !resident_e) begin
+          first_wait = 1'b1;
+          tail_flush = 1'b1;
+          step();
+          tail_flush = 1'b0;
+          first_wait = 1'b0;
+          do @(negedge clk); while (!first_ready && !tail_flush_done);
+          check(first_ready, "first_ready ahead of tail_flush_done");
+          check(lists[0].exists(tile_e) && lists[0][tile_e].size() != 0, $sformatf(
+                "recorded tile %0d has committed entries", tile_e));
+          compare_list(0, tile_e, cut_seq, 1'b1);
+          chosen++;
+          step();
+        end else begin
+          lookup(0, shown);
+          if (valid_e && shown > 1) begin
+            check(lookup_seen.exists(tile_e), $sformatf(
+                  "tile %0d with its resident flag set is listed by the lookup", tile_e));
+            walked++;
+          end
+          step();
+          tail_flush = 1'b1;
+          step();
+          tail_flush = 1'b0;
+        end
+        do @(negedge clk); while (!tail_flush_done);
+        step();
+        compare_all(0, 1'b1, cut_seq);
+      end
+      $display("tb_list_writer: standby tile taken back %0d, moved %0d, chosen at the fence %0d, walked %0d",
+               taken_back, moved, chosen, walked);
+      check(taken_back > 0 && moved > 0, "the recorded tile both taken back and replaced");
+      check(chosen > 0, "a recorded tile chosen at the fence");
     end
 
     // The minimum heap: one page left, and a primitive whose 64 tiles fill it

@@ -73,6 +73,12 @@ module tb_pass_seq;
   logic                                       epoch_change;
   logic                                       tail_flush;
   logic                                       tail_flush_done;
+  logic                                       first_line;
+  logic                                       first_wait;
+  logic                                       first_ready;
+  logic                                       sb_valid;
+  logic        [ TILE_IDX_W-1:0]              sb_tile;
+  logic                                       sb_resident;
   logic                                       eop_done;
   logic                                       lw_idle;
   logic                                       res_start;
@@ -162,12 +168,13 @@ module tb_pass_seq;
       .pipe_flush_o       (pipe_flush),
       .epoch_change_o     (epoch_change),
       .tail_flush_o       (tail_flush),
-      .first_line_o       (),
-      .first_wait_o       (),
+      .first_line_o       (first_line),
+      .first_wait_o       (first_wait),
       .tail_flush_done_i  (tail_flush_done),
-      .first_ready_i      (1'b0),
-      .evicted_valid_i    (1'b0),
-      .evicted_tile_i     ('0),
+      .first_ready_i      (first_ready),
+      .evicted_valid_i    (sb_valid),
+      .evicted_tile_i     (sb_tile),
+      .evicted_resident_i (sb_resident),
       .eop_done_i         (eop_done),
       .lw_idle_i          (lw_idle),
       .res_start_o        (res_start),
@@ -692,24 +699,53 @@ module tb_pass_seq;
     end
   end
 
-  // The resident lookup finds no line
+  // The resident lookup finds no line. With the standby tile in use it
+  // answers three clocks after the start, as the list writer does at the
+  // earliest.
+  logic [2:0] res_delay;
+
   always @(posedge clk) begin
-    res_empty <= rst_n && res_start;
+    res_delay <= {res_delay[1:0], rst_n && res_start};
+    res_empty <= rst_n && (sb_enable ? res_delay[1] : res_start);
   end
+
+  // Standby tile: with sb_enable set, the tile of the first entry of the
+  // binning context's epoch, which has committed and lies below every fence
+  // of the epoch, and a resident flag drawn at each epoch change
+  bit sb_enable;
+  bit sb_flag;
+  int sb_lookups;
+  int sb_direct;
+  int sb_first_scans;
+  bit sb_res_seen[NUM_CTX];
 
   // Tail flush and idle
   int tf_wait;
+  int fr_wait;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tail_flush_done <= 1'b0;
+      first_ready     <= 1'b0;
       lw_idle         <= 1'b0;
       tf_wait = -1;
+      fr_wait = -1;
     end else begin
       tail_flush_done <= 1'b0;
+      first_ready     <= 1'b0;
+      if (fr_wait == 0) begin
+        first_ready <= 1'b1;
+        fr_wait = -1;
+      end else if (fr_wait > 0) begin
+        fr_wait--;
+      end
       if (tail_flush) begin
         check(tf_wait < 0, "second tail flush before the first is done");
         tf_wait = $urandom_range(50, 1);
+        if (first_wait) begin
+          tf_wait = $urandom_range(60, 10);
+          fr_wait = $urandom_range(tf_wait - 5, 1);
+        end
       end else if (tf_wait > 0) begin
         tf_wait--;
       end else if (tf_wait == 0) begin
@@ -1045,6 +1081,96 @@ module tb_pass_seq;
     end
   endfunction
 
+  // Bookkeeping at the start of a render: by its scan, or by its first tile
+  // when that starts ahead
+  bit early_open;
+  bit first_scan;
+  int early_tile;
+  int cur_ctx;
+  int cur_pass;
+  bit cur_partial;
+  bit cur_read_ok;
+
+  task automatic open_render(int c, bit partial, int fence_seq, int unsigned scan_ep, bit early);
+    int p;
+    p = bound_pass[c];
+    check(!scan_active, "scan while a scan is active");
+    check(p >= 0, $sformatf("render of unbound context %0d", c));
+    for (int q = 0; q < p; q++) begin
+      check(p_done[q] || (!partial && (p_rendered[q] || p_abort_exp[q])), $sformatf(
+            "pass %0d rendered before pass %0d", p, q));
+    end
+    // A first tile with its stored bit clear may start before the previous
+    // render's stores have their responses
+    check(early || (ld_out == 0 && st_out == 0 && writes_out == 0 && ldst_idle), $sformatf(
+          "render started before the previous stores and stored bits were acknowledged (%0d %0d %0d %0d %0d %0d %0d)",
+          ld_out,
+          st_out,
+          writes_out,
+          ldst_idle,
+          aw_addr_q.size(),
+          b_id.size(),
+          ar_addr_q.size()
+          ));
+    if (p >= 0) begin
+      check(scan_ep == epoch[c] && scan_ep == p_epoch[p],
+            "scan epoch differs from the pass epoch");
+      if (!early) begin
+        check(int'(render_pass) == p && render_ctx == CTX_W'(c), "render context");
+      end
+      if (partial) begin
+        check(fl_phase[c] == 3 || (early && fl_phase[c] == 2) || ctx_abort[c], $sformatf(
+              "partial render in flush phase %0d", fl_phase[c]));
+        check(fence_seq == exp_n[c], $sformatf(
+              "partial render below %0d, fenced at %0d", fence_seq, exp_n[c]));
+        if (fl_phase[c] == 3 && !early) begin
+          fl_phase[c] = 4;
+        end
+      end else begin
+        check(fl_phase[c] == 0, "final render during a flush");
+        p_rendered[p] = 1'b1;
+        next_render   = p + 1;
+      end
+      // Stored bits in memory match every earlier partial render of the pass
+      scan_read_ok = (p_partials[p] > 0);
+      if (scan_read_ok) begin
+        check_bitmap(c, p);
+      end
+      // The stored-bitmap model follows a render started with its first tile
+      // from its start
+      if (early) begin
+        cur_ctx     = c;
+        cur_pass    = p;
+        cur_partial = 1'b1;
+        cur_read_ok = (p_partials[p] > 0);
+        check(bm_idle(), "render started before the previous stored bits were acknowledged");
+      end
+      if (partial) begin
+        p_partials[p]++;
+        renders_partial++;
+      end else begin
+        renders_final++;
+      end
+      scan_pass     = p;
+      scan_ctx      = c;
+      scan_partial  = partial;
+      scan_fence    = fence_seq;
+      scan_epoch    = scan_ep;
+      num_slots_cur = p_slots[p];
+      visit.delete();
+      if (!early) begin
+        for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
+          if (!partial || has_entries(c, p, t)) begin
+            visit.push_back(t);
+          end
+        end
+      end
+      if (p_tiles_x[p] * p_tiles_y[p] > max_tiles_seen) begin
+        max_tiles_seen = p_tiles_x[p] * p_tiles_y[p];
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       scan_ready  <= 1'b0;
@@ -1057,71 +1183,62 @@ module tb_pass_seq;
       visit.delete();
     end else begin
       scan_done <= 1'b0;
-      if (scan_valid && scan_ready) begin
-        int p;
+      // A partial render that starts with its first tile ahead of the scan
+      // is opened here, and its two scan commands only fill the visit list
+      if (u_dut.render_start && u_dut.render_first) begin
+        open_render(int'(u_dut.render_start_ctx), 1'b1, exp_n[u_dut.render_start_ctx],
+                    epoch[u_dut.render_start_ctx], 1'b1);
+        early_open = 1'b1;
+        early_tile = int'(u_dut.first_tile);
+        await_go.push_back(early_tile);
+      end
+      if (scan_valid && scan_ready && scan.first_valid) begin
+        int t;
+        t = int'(scan.first_tile);
+        check(!scan_active, "scan while a scan is active");
+        check(early_open && scan.partial && int'(scan.ctx) == scan_ctx,
+              "first-tile scan outside a render started ahead");
+        check(sb_valid && t == int'(sb_tile), $sformatf("first tile %0d, standby tile %0d", t,
+                                                         sb_tile));
+        check(int'(scan.first_x) == t % p_tiles_x[scan_pass]
+              && int'(scan.first_y) == t / p_tiles_x[scan_pass], $sformatf(
+              "first tile %0d at x %0d y %0d", t, scan.first_x, scan.first_y));
+        check(has_entries(scan_ctx, scan_pass, t), $sformatf(
+              "first tile %0d has no entry below the fence", t));
+        visit.delete();
+        visit.push_back(t);
+        first_scan    = 1'b1;
+        scan_active   = 1'b1;
+        found_gap     = $urandom_range(5);
+        sb_first_scans++;
+      end else if (scan_valid && scan_ready && scan.skip_valid) begin
         int c;
         c = int'(scan.ctx);
-        p = bound_pass[c];
         check(!scan_active, "scan while a scan is active");
-        check(p >= 0, $sformatf("render of unbound context %0d", c));
-        for (int q = 0; q < p; q++) begin
-          check(p_done[q] || (!scan.partial && (p_rendered[q] || p_abort_exp[q])), $sformatf(
-                "pass %0d rendered before pass %0d", p, q));
+        check(early_open && scan.partial && c == scan_ctx, "skip scan outside a render started ahead");
+        check(fl_phase[c] == 3 || ctx_abort[c], $sformatf(
+              "skip scan in flush phase %0d", fl_phase[c]));
+        if (fl_phase[c] == 3) begin
+          fl_phase[c] = 4;
         end
-        check(ld_out == 0 && st_out == 0 && writes_out == 0 && ldst_idle, $sformatf(
-              "render started before the previous stores and stored bits were acknowledged (%0d %0d %0d %0d %0d %0d %0d)",
-              ld_out,
-              st_out,
-              writes_out,
-              ldst_idle,
-              aw_addr_q.size(),
-              b_id.size(),
-              ar_addr_q.size()
-              ));
-        if (p >= 0) begin
-          check(scan.epoch == epoch[c] && scan.epoch == p_epoch[p],
-                "scan epoch differs from the pass epoch");
-          check(int'(render_pass) == p && render_ctx == scan.ctx, "render context");
-          if (scan.partial) begin
-            check(fl_phase[c] == 3 || ctx_abort[c], $sformatf(
-                  "partial render in flush phase %0d", fl_phase[c]));
-            check(int'(scan.fence_seq) == exp_n[c], $sformatf(
-                  "partial render below %0d, fenced at %0d", scan.fence_seq, exp_n[c]));
-            if (fl_phase[c] == 3) begin
-              fl_phase[c] = 4;
-            end
-          end else begin
-            check(fl_phase[c] == 0, "final render during a flush");
-            p_rendered[p] = 1'b1;
-            next_render   = p + 1;
-          end
-          // Stored bits in memory match every earlier partial render of the pass
-          scan_read_ok = (p_partials[p] > 0);
-          if (scan_read_ok) begin
-            check_bitmap(c, p);
-          end
-          if (scan.partial) begin
-            p_partials[p]++;
-            renders_partial++;
-          end else begin
-            renders_final++;
-          end
-          scan_pass     = p;
-          scan_ctx      = c;
-          scan_partial  = scan.partial;
-          scan_fence    = int'(scan.fence_seq);
-          scan_epoch    = scan.epoch;
-          num_slots_cur = p_slots[p];
-          visit.delete();
-          for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
-            if (!scan.partial || has_entries(c, p, t)) begin
-              visit.push_back(t);
-            end
-          end
-          if (p_tiles_x[p] * p_tiles_y[p] > max_tiles_seen) begin
-            max_tiles_seen = p_tiles_x[p] * p_tiles_y[p];
+        early_open = 1'b0;
+        first_scan = 1'b0;
+        visit.delete();
+        for (int t = 0; t < p_tiles_x[scan_pass] * p_tiles_y[scan_pass]; t++) begin
+          if (t != int'(scan.skip_tile) && has_entries(c, scan_pass, t)) begin
+            visit.push_back(t);
           end
         end
+        scan_active = 1'b1;
+        found_gap   = $urandom_range(5);
+        if (visit.size() == 0) begin
+          scan_done <= 1'b1;
+          scan_active = 1'b0;
+        end
+      end else if (scan_valid && scan_ready) begin
+        early_open = 1'b0;
+        first_scan = 1'b0;
+        open_render(int'(scan.ctx), scan.partial, int'(scan.fence_seq), scan.epoch, 1'b0);
         scan_active = 1'b1;
         found_gap   = $urandom_range(5);
         if (visit.size() == 0) begin
@@ -1135,14 +1252,20 @@ module tb_pass_seq;
       if (found_valid && found_ready) begin
         int t;
         t = int'(found.tile);
-        await_go.push_back(t);
+        // The render took the first tile's slot at its start
+        if (first_scan) begin
+          check(t == early_tile, "first-tile scan found another tile");
+        end else begin
+          await_go.push_back(t);
+        end
         render_tile(scan_ctx, scan_pass, t);
         found_valid <= 1'b0;
         void'(visit.pop_front());
         found_gap = $urandom_range(8);
         if (visit.size() == 0) begin
-          scan_done <= 1'b1;
+          scan_done <= !first_scan;
           scan_active = 1'b0;
+          first_scan  = 1'b0;
         end
       end else if (scan_active && !found_valid && visit.size() > 0) begin
         if (found_gap == 0) begin
@@ -1153,7 +1276,7 @@ module tb_pass_seq;
           found.tile_x   <= TILE_COORD_W'(t % p_tiles_x[scan_pass]);
           found.tile_y   <= TILE_COORD_W'(t / p_tiles_x[scan_pass]);
           found.has_list <= has_entries(scan_ctx, scan_pass, t);
-          found.last     <= (visit.size() == 1);
+          found.last     <= (visit.size() == 1) && !first_scan;
         end else begin
           found_gap--;
         end
@@ -1396,16 +1519,12 @@ module tb_pass_seq;
 
   // The render as the unit starts it, which is ahead of the scan handshake
   bit cur_scan_seen;
-  int cur_ctx;
-  int cur_pass;
-  bit cur_partial;
-  bit cur_read_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_scan_seen = 1'b0;
     end else begin
-      if (scan_valid && !cur_scan_seen) begin
+      if (scan_valid && !cur_scan_seen && !scan.first_valid && !scan.skip_valid) begin
         cur_ctx     = int'(scan.ctx);
         cur_pass    = bound_pass[cur_ctx];
         cur_partial = scan.partial;
@@ -1498,10 +1617,24 @@ module tb_pass_seq;
       // Read addresses, only for passes that have flushed
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         check(axi_req.ar.id == axi_id(CLS_BITMAP, 3'd1), "stored-bitmap read ID");
-        check(cur_read_ok, $sformatf(
-              "stored bitmap read for pass %0d, which has not flushed", cur_pass));
-        check(in_bitmap(longint'(axi_req.ar.addr), int'(axi_req.ar.len)), $sformatf(
-              "stored-bitmap read at %h outside the bitmap", axi_req.ar.addr));
+        // A candidate's word is read for the binning context's pass ahead of
+        // its render, and only on a later flush
+        if (u_dut.pre_ar_valid) begin
+          int c;
+          int p;
+          c = int'(bin_ctx);
+          p = bound_pass[c];
+          check(p >= 0 && p_partials[p] > 0, $sformatf(
+                "first tile's stored-bitmap word read on the first flush of pass %0d", p));
+          check(axi_req.ar.len == 8'd0 && longint'(axi_req.ar.addr) >= bm_base(c)
+                && longint'(axi_req.ar.addr) < bm_base(c) + longint'(bm_words(p)) * 16,
+                $sformatf("first tile's stored-bitmap read at %h", axi_req.ar.addr));
+        end else begin
+          check(cur_read_ok, $sformatf(
+                "stored bitmap read for pass %0d, which has not flushed", cur_pass));
+          check(in_bitmap(longint'(axi_req.ar.addr), int'(axi_req.ar.len)), $sformatf(
+                "stored-bitmap read at %h outside the bitmap", axi_req.ar.addr));
+        end
         check(((axi_req.ar.addr % 4096) + (int'(axi_req.ar.len) + 1) * 16) <= 4096,
               "read burst crosses 4 KB");
         ar_addr_q.push_back(longint'(axi_req.ar.addr));
@@ -1689,6 +1822,8 @@ module tb_pass_seq;
         bm_mem[bm_base(c)+longint'(w)*16] = {$urandom, $urandom, $urandom, $urandom};
       end
     end
+    sb_enable   = 1'b0;
+    sb_flag     = 1'b0;
     num_passes  = 0;
     next_bind   = 0;
     next_input  = 0;
@@ -1785,6 +1920,16 @@ module tb_pass_seq;
     run_until_done("clean passes after heap errors");
     check(rebuilds > 0, "no rebuild after heap errors");
 
+    // Standby tile at the fence, with its resident flag set or clear
+    sb_enable = 1'b1;
+    add_passes(40, 12, OVF_RANDOM, 3);
+    run_until_done("standby tile");
+    sb_enable = 1'b0;
+    $display("tb_pass_seq: standby tile taken at the fence %0d, after a lookup %0d, first-tile scans %0d",
+             sb_direct, sb_lookups, sb_first_scans);
+    check(sb_direct > 0 && sb_lookups > 0 && sb_first_scans > 0,
+          "standby tile not taken both at the fence and after a lookup");
+
     // Overflow path cover points
     check(cov_fence_ctx[0] > 0 && cov_fence_ctx[1] > 0, "no fence in one of the contexts");
     check(cov_fence_first > 0, "no fence on the first primitive");
@@ -1819,6 +1964,77 @@ module tb_pass_seq;
       $error("tb_pass_seq: FAILED");
     end
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Standby tile stand-in and its checks
+  // ---------------------------------------------------------------------------
+  // These processes come last, so the other processes keep their random streams
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sb_valid    <= 1'b0;
+      sb_tile     <= '0;
+      sb_resident <= 1'b0;
+    end else begin
+      int c;
+      int p;
+      bit found_tile;
+      c = int'(bin_ctx);
+      p = bound_pass[c];
+      found_tile = 1'b0;
+      if (epoch_change && sb_enable) begin
+        sb_flag = ($urandom_range(1) == 0);
+      end
+      // The list writer's register stops moving once the pipeline is flushed
+      if (sb_enable && p >= 0 && ctx_state[c] == ST_FENCE) begin
+        found_tile = sb_valid;
+      end else if (sb_enable && p >= 0) begin
+        foreach (e_pass[j]) begin
+          if (!found_tile && e_ctx[j] == c && e_pass[j] == p && e_epoch[j] == epoch[c]) begin
+            sb_tile <= TILE_IDX_W'(e_tile[j]);
+            found_tile = 1'b1;
+          end
+        end
+      end
+      sb_valid    <= found_tile && !epoch_change;
+      sb_resident <= sb_flag;
+    end
+  end
+
+  // A standby tile that is not resident is taken at the fence with no lookup.
+  // Otherwise the lookup runs, finds no line, and the standby tile follows.
+  bit sb_fence[NUM_CTX];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int c;
+      c = int'(bin_ctx);
+      if (fence_event) begin
+        sb_fence[c]    = 1'b1;
+        sb_res_seen[c] = 1'b0;
+      end
+      if (res_start) begin
+        check(!(sb_valid && !sb_resident), "lookup started for a standby tile that is not resident");
+        sb_res_seen[c] = 1'b1;
+      end
+      if (tail_flush && sb_fence[c]) begin
+        sb_fence[c] = 1'b0;
+        check(!first_line, "first line asked for with no line shown");
+        if (sb_valid && !sb_resident) begin
+          check(first_wait && fence_event && !res_start && !sb_res_seen[c],
+                "standby tile not resident: tail flush with first_wait at the fence");
+          sb_direct++;
+        end else if (sb_valid) begin
+          check(first_wait && sb_res_seen[c], "standby tile taken after the lookup");
+          sb_lookups++;
+        end else begin
+          check(!first_wait, "first_wait with no standby tile");
+        end
+      end
+      if (ctx_abort[c]) begin
+        sb_fence[c] = 1'b0;
+      end
+    end
   end
 
 endmodule
