@@ -259,6 +259,175 @@ module tpz_pass_first
   logic                    first_ready;
   logic                    flush_done;
 
+  // Next state of the lookup and the choice
+  first_e                    first_d;
+  logic   [       SEQ_W-1:0] first_seq_d;
+  logic   [       CTX_W-1:0] first_ctx_d;
+  logic   [  TILE_COORD_W:0] tiles_x_d;
+  logic                      later_d;
+  logic                      sb_valid_d;
+  logic   [  TILE_IDX_W-1:0] sb_tile_d;
+  logic                      sb_split_d;
+  logic   [TILE_COORD_W-1:0] sb_x_d;
+  logic   [TILE_COORD_W-1:0] sb_y_d;
+  logic                      sb_known_d;
+  logic                      sb_bit_d;
+  logic                      sb_want_d;
+  logic                      rs_valid_d;
+  logic   [  TILE_IDX_W-1:0] rs_tile_d;
+  logic                      rs_split_d;
+  logic                      rs_known_d;
+  logic                      rs_bit_d;
+  logic                      rs_want_d;
+  logic                      first_chosen_d;
+  logic   [  TILE_IDX_W-1:0] first_tile_d;
+  logic   [TILE_COORD_W-1:0] first_x_d;
+  logic   [TILE_COORD_W-1:0] first_y_d;
+  logic                      first_ready_d;
+  logic                      flush_done_d;
+
+  always_comb begin
+    first_d        = first_q;
+    first_seq_d    = first_seq_q;
+    first_ctx_d    = first_ctx_q;
+    tiles_x_d      = tiles_x_q;
+    later_d        = later_q;
+    sb_valid_d     = sb_valid_q;
+    sb_tile_d      = sb_tile_q;
+    sb_split_d     = sb_split_q;
+    sb_x_d         = sb_x_q;
+    sb_y_d         = sb_y_q;
+    sb_known_d     = sb_known_q;
+    sb_bit_d       = sb_bit_q;
+    sb_want_d      = sb_want_q;
+    rs_valid_d     = rs_valid_q;
+    rs_tile_d      = rs_tile_q;
+    rs_split_d     = rs_split_q;
+    rs_known_d     = rs_known_q;
+    rs_bit_d       = rs_bit_q;
+    rs_want_d      = rs_want_q;
+    first_chosen_d = first_chosen;
+    first_tile_d   = first_tile;
+    first_x_d      = first_x;
+    first_y_d      = first_y;
+    first_ready_d  = first_ready;
+    flush_done_d   = flush_done;
+
+    // The choice is held until the render starts with it or the tail
+    // flush ends, so a back end that drains after the choice still lets
+    // the tile start ahead
+    if (render_start_i || tail_flush_done_i || fence_flush_i || aborted_i[first_ctx_q]) begin
+      first_chosen_d = 1'b0;
+    end
+    if (first_ready_i) begin
+      first_ready_d = 1'b1;
+    end
+    if (tail_flush_done_i) begin
+      flush_done_d = 1'b1;
+    end
+
+    // Split results
+    if (div_busy_q && (div_left_q == '0) && !div_start) begin
+      if (div_res_q) begin
+        rs_split_d = 1'b1;
+      end else begin
+        sb_split_d = 1'b1;
+        sb_x_d = TILE_COORD_W'(div_rem_q);
+        sb_y_d = TILE_COORD_W'(div_quot_q);
+      end
+    end
+
+    // Stored bits, matched by tile
+    if (pre_issue) begin
+      if (pre_issue_rs) begin
+        rs_want_d = 1'b0;
+      end else begin
+        sb_want_d = 1'b0;
+      end
+    end
+    if (pre_r_valid) begin
+      if (sb_valid_q && (pre_track_tile == sb_tile_q)) begin
+        sb_known_d = 1'b1;
+        sb_bit_d = pre_r_bit;
+      end
+      if (rs_valid_q && (pre_track_tile == rs_tile_q)) begin
+        rs_known_d = 1'b1;
+        rs_bit_d = pre_r_bit;
+      end
+    end
+
+    case (first_q)
+      FT_IDLE: begin
+        if (fence_flush_i) begin
+          first_seq_d = fence_seq_i[bin_ctx_i];
+          first_ctx_d = bin_ctx_i;
+          tiles_x_d = ctx_part_i[bin_ctx_i].tiles_x;
+          later_d = flushed_i[bin_ctx_i];
+          sb_valid_d = 1'b0;
+          rs_valid_d = 1'b0;
+          sb_want_d = 1'b0;
+          rs_want_d = 1'b0;
+          first_ready_d = 1'b0;
+          flush_done_d = 1'b0;
+          first_d = FT_LOOKUP;
+          if (standby_now) begin
+            sb_valid_d = 1'b1;
+            sb_tile_d = evicted_tile_i;
+            sb_split_d = 1'b0;
+            sb_known_d = !flushed_i[bin_ctx_i];
+            sb_bit_d = 1'b0;
+            sb_want_d = flushed_i[bin_ctx_i];
+            first_tile_d = evicted_tile_i;
+            first_d = FT_CHOSEN;
+          end
+        end
+      end
+
+      FT_LOOKUP: begin
+        // The standby register may still move while the pipeline empties
+        if (standby_change && !res_take) begin
+          sb_valid_d = 1'b1;
+          sb_tile_d = evicted_tile_i;
+          sb_split_d = 1'b0;
+          sb_known_d = !later_q;
+          sb_bit_d = 1'b0;
+          sb_want_d = later_q;
+        end
+        if (res_take) begin
+          rs_valid_d = 1'b1;
+          rs_tile_d = res_i.tile;
+          rs_split_d = 1'b0;
+          rs_known_d = !later_q;
+          rs_bit_d = 1'b0;
+          rs_want_d = later_q;
+          sb_want_d = 1'b0;
+          first_tile_d = res_i.tile;
+          first_d = FT_CHOSEN;
+        end else if (res_none) begin
+          first_tile_d = sb_tile_q;
+          first_d = sb_valid_q ? FT_CHOSEN : FT_IDLE;
+        end
+      end
+
+      // Wait for the split of the chosen tile
+      FT_CHOSEN: begin
+        if (rs_valid_q && rs_split_q) begin
+          first_x_d = TILE_COORD_W'(div_rem_q);
+          first_y_d = TILE_COORD_W'(div_quot_q);
+          first_chosen_d = 1'b1;
+          first_d = FT_IDLE;
+        end else if (!rs_valid_q && sb_split_q) begin
+          first_x_d = sb_x_q;
+          first_y_d = sb_y_q;
+          first_chosen_d = 1'b1;
+          first_d = FT_IDLE;
+        end
+      end
+
+      default: first_d = FT_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q      <= FT_IDLE;
@@ -287,119 +456,31 @@ module tpz_pass_first
       first_ready  <= 1'b0;
       flush_done   <= 1'b0;
     end else begin
-      // The choice is held until the render starts with it or the tail
-      // flush ends, so a back end that drains after the choice still lets
-      // the tile start ahead
-      if (render_start_i || tail_flush_done_i || fence_flush_i || aborted_i[first_ctx_q]) begin
-        first_chosen <= 1'b0;
-      end
-      if (first_ready_i) begin
-        first_ready <= 1'b1;
-      end
-      if (tail_flush_done_i) begin
-        flush_done <= 1'b1;
-      end
-
-      // Split results
-      if (div_busy_q && (div_left_q == '0) && !div_start) begin
-        if (div_res_q) begin
-          rs_split_q <= 1'b1;
-        end else begin
-          sb_split_q <= 1'b1;
-          sb_x_q     <= TILE_COORD_W'(div_rem_q);
-          sb_y_q     <= TILE_COORD_W'(div_quot_q);
-        end
-      end
-
-      // Stored bits, matched by tile
-      if (pre_issue) begin
-        if (pre_issue_rs) begin
-          rs_want_q <= 1'b0;
-        end else begin
-          sb_want_q <= 1'b0;
-        end
-      end
-      if (pre_r_valid) begin
-        if (sb_valid_q && (pre_track_tile == sb_tile_q)) begin
-          sb_known_q <= 1'b1;
-          sb_bit_q   <= pre_r_bit;
-        end
-        if (rs_valid_q && (pre_track_tile == rs_tile_q)) begin
-          rs_known_q <= 1'b1;
-          rs_bit_q   <= pre_r_bit;
-        end
-      end
-
-      case (first_q)
-        FT_IDLE: begin
-          if (fence_flush_i) begin
-            first_seq_q <= fence_seq_i[bin_ctx_i];
-            first_ctx_q <= bin_ctx_i;
-            tiles_x_q   <= ctx_part_i[bin_ctx_i].tiles_x;
-            later_q     <= flushed_i[bin_ctx_i];
-            sb_valid_q  <= 1'b0;
-            rs_valid_q  <= 1'b0;
-            sb_want_q   <= 1'b0;
-            rs_want_q   <= 1'b0;
-            first_ready <= 1'b0;
-            flush_done  <= 1'b0;
-            first_q     <= FT_LOOKUP;
-            if (standby_now) begin
-              sb_valid_q <= 1'b1;
-              sb_tile_q  <= evicted_tile_i;
-              sb_split_q <= 1'b0;
-              sb_known_q <= !flushed_i[bin_ctx_i];
-              sb_bit_q   <= 1'b0;
-              sb_want_q  <= flushed_i[bin_ctx_i];
-              first_tile <= evicted_tile_i;
-              first_q    <= FT_CHOSEN;
-            end
-          end
-        end
-
-        FT_LOOKUP: begin
-          // The standby register may still move while the pipeline empties
-          if (standby_change && !res_take) begin
-            sb_valid_q <= 1'b1;
-            sb_tile_q  <= evicted_tile_i;
-            sb_split_q <= 1'b0;
-            sb_known_q <= !later_q;
-            sb_bit_q   <= 1'b0;
-            sb_want_q  <= later_q;
-          end
-          if (res_take) begin
-            rs_valid_q <= 1'b1;
-            rs_tile_q  <= res_i.tile;
-            rs_split_q <= 1'b0;
-            rs_known_q <= !later_q;
-            rs_bit_q   <= 1'b0;
-            rs_want_q  <= later_q;
-            sb_want_q  <= 1'b0;
-            first_tile <= res_i.tile;
-            first_q    <= FT_CHOSEN;
-          end else if (res_none) begin
-            first_tile <= sb_tile_q;
-            first_q    <= sb_valid_q ? FT_CHOSEN : FT_IDLE;
-          end
-        end
-
-        // Wait for the split of the chosen tile
-        FT_CHOSEN: begin
-          if (rs_valid_q && rs_split_q) begin
-            first_x      <= TILE_COORD_W'(div_rem_q);
-            first_y      <= TILE_COORD_W'(div_quot_q);
-            first_chosen <= 1'b1;
-            first_q      <= FT_IDLE;
-          end else if (!rs_valid_q && sb_split_q) begin
-            first_x      <= sb_x_q;
-            first_y      <= sb_y_q;
-            first_chosen <= 1'b1;
-            first_q      <= FT_IDLE;
-          end
-        end
-
-        default: first_q <= FT_IDLE;
-      endcase
+      first_q      <= first_d;
+      first_seq_q  <= first_seq_d;
+      first_ctx_q  <= first_ctx_d;
+      tiles_x_q    <= tiles_x_d;
+      later_q      <= later_d;
+      sb_valid_q   <= sb_valid_d;
+      sb_tile_q    <= sb_tile_d;
+      sb_split_q   <= sb_split_d;
+      sb_x_q       <= sb_x_d;
+      sb_y_q       <= sb_y_d;
+      sb_known_q   <= sb_known_d;
+      sb_bit_q     <= sb_bit_d;
+      sb_want_q    <= sb_want_d;
+      rs_valid_q   <= rs_valid_d;
+      rs_tile_q    <= rs_tile_d;
+      rs_split_q   <= rs_split_d;
+      rs_known_q   <= rs_known_d;
+      rs_bit_q     <= rs_bit_d;
+      rs_want_q    <= rs_want_d;
+      first_chosen <= first_chosen_d;
+      first_tile   <= first_tile_d;
+      first_x      <= first_x_d;
+      first_y      <= first_y_d;
+      first_ready  <= first_ready_d;
+      flush_done   <= flush_done_d;
     end
   end
 

@@ -315,10 +315,8 @@ module tpz_pass_render
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-    end else if (start_i) begin
-      active_q <= 1'b1;
-    end else if (done_o) begin
-      active_q <= 1'b0;
+    end else begin
+      active_q <= start_i || (active_q && !done_o);
     end
   end
 
