@@ -51,6 +51,13 @@ FLUSH_NOTES = {
     "overflow_wide_triangle": "fence inside a 512-tile sliver",
     "flush_start_standby_reload": "later fence inside a second sliver",
     "flush_start_drain":      "back end busy at the fence",
+    "flush_start_evicted":    "5,120 tiles, oldest line evicted",
+    "flush_start_store_at_fence": "5,120 tiles, oldest line evicted, store lines start at N",
+}
+# Scenes built so that the first flush takes its first tile by one path
+FLUSH_FIRST_PATH = {
+    "flush_start_evicted": "standby",
+    "flush_start_store_at_fence": "standby",
 }
 RENDER_LINE = re.compile(r"^rate: render pass (\d+) pixels (\d+) quads (\d+) beats (\d+) first (\d+) last (\d+) "
                          r"write (-?\d+) response (-?\d+)$")
@@ -235,7 +242,12 @@ def flush_main(args):
         for index, fence, tile_x, tile_y, job, start, kind, quad, done, idle, path in records:
             total += 1
             busy = ""
-            if job == "none" and path == "none":
+            want_path = FLUSH_FIRST_PATH.get(scene)
+            if index == "1" and want_path and path != want_path:
+                verdict = "FAIL"
+                busy = ", first tile taken by the %s path, the scene expects %s" % (path, want_path)
+                failed += 1
+            elif job == "none" and path == "none":
                 verdict = "EMPTY"
                 busy = ", no tile has entries below N"
             elif start == "none":
