@@ -290,10 +290,11 @@ from the tail cache. The lookup shows that line first, three clocks after
 ``res_start``. If the sequencer takes it, it is the chosen line of the tail
 flush. If the sequencer passes it, no other line can be eligible either, so
 the lookup ends with ``res_done`` in the next clock. Only when the oldest
-line has been evicted does the lookup walk the lines in order, and the last
-eligible evicted tile is then also available. A lookup therefore answers in
-at most 5 clocks whenever the oldest line is resident, which it always is
-for a pass within the capacity.
+line has been evicted does the lookup walk the lines in order. A lookup
+therefore answers in at most 5 clocks whenever the oldest line is resident,
+which it always is for a pass within the capacity. When the last eligible
+evicted tile, described below, is recorded and not resident, the sequencer
+asks for no lookup at all. Only a pass above the capacity evicts lines.
 
 A walk always completes, also when its context is aborted or one of its
 writes gets an error response, and ``idle`` stays low until the last write of
@@ -355,6 +356,27 @@ fence at N = 0 would start one of them ahead with nothing to render, adding
 render-target traffic that the model does not have. A tile recorded in the
 register has entries below any later fence point of the same epoch, because
 N is above every committed primitive.
+
+The list writer also reports whether that tile may be back in the tail
+cache (``evicted_resident``). The flag is a register loaded in every clock
+with the compare of the recorded tile against the tag of every valid cache
+line, filled or only taken, so it follows each of the events below one
+clock late:
+
+- the register records a new tile, which was evicted and is not resident
+  unless a miss has already taken a line for it again;
+- a miss takes a cache line for the recorded tile again, also in the clock in
+  which that tile's eviction is recorded;
+- a fence drops a taken line whose entries were all discarded.
+
+A set flag therefore means that the tile may be resident, and a clear flag
+that no line holds it. The sequencer reads the flag in the clock in which it
+asks for the tail flush or the lookup. No entry is allocated and no line is
+evicted in that clock or the one before, because the fence pulse comes at
+least two clocks earlier, so the flag is then current. With
+``evicted_valid`` set and ``evicted_resident`` clear, the tile's list state
+is all in the table writes already queued or in memory, so the sequencer
+chooses it at the fence without a lookup (section 5.5).
 
 Passes with more tiles
 ----------------------

@@ -794,15 +794,22 @@ and five other cases held.
        the lookup ends, and the standby tile waits for it (about 8,450 cycles
        for a 16384x2048 frame of 32x32 tiles).
      - high
-     - Not fixed. The lookup only has to tell whether the standby tile is
-       resident again. A list-writer output that says so in the clock of
-       ``res_start`` would let the standby tile start at once. The port is
-       proposed and not built. The tail store of this release shows its
-       oldest line first and ends the lookup in 5 clocks unless that line
-       was evicted, which only a pass above the store's capacity can do.
-     - No test. No flush scene of ``make rates`` takes the standby path,
-       because the tail store holds every tile of their passes. On the
+     - The list writer flags whether the last eligible evicted tile may be
+       back in the tail cache (``evicted_resident``, section 3.4). The flag
+       is the registered compare of that tile with the tag of every valid
+       cache line, because a flag set and cleared by events misses a tile
+       that is evicted and taken again in consecutive clocks. With the tile
+       recorded and the flag clear, the sequencer chooses it at the fence
+       with no lookup (section 5.5). A lookup still walks the lines when the
+       standby tile is absent or may be resident, which stays on the
        known-issues list.
+     - flush_start_store_at_fence (``make rates``): the first tile started
+       18 cycles after the fence in both builds, and 8,217 cycles after it
+       on the RTL before the flag (Base). flush_start_evicted: 26 and 223
+       cycles in both builds. The list-writer unit test takes the recorded
+       tile back and checks the flag, and checks the recorded tile's list in
+       memory at ``first_ready`` after a fence. The pass-sequencer unit test
+       checks that no lookup starts for a standby tile that is not resident.
    * - S-2
      - PARTIAL ended when the list reader had no read outstanding for two
        clocks after the last hand-off. A list reader held by back-pressure

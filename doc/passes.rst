@@ -201,13 +201,17 @@ to be read could otherwise be granted to the geometry stage at once.
 At the fence the partial render starts one tile ahead of the table scan. The
 steps are as follows.
 
-1. When N is taken, the list writer lists its resident lines (section 3.4),
-   and the sequencer takes the first tile whose first sequence number is
-   below N. In the same clock it takes the last eligible evicted tile of the
-   list writer as the standby tile. The pipeline is empty from then on, so
-   that register no longer changes.
+1. When N is taken, the sequencer reads the last eligible evicted tile of the
+   list writer and its resident flag (section 3.4). The pipeline is empty
+   from then on, so neither changes. When the tile is valid and not resident,
+   it is chosen at once as the standby tile. The tail flush is then asked for
+   in the same clock with ``first_wait`` and without ``first_line``, and no
+   lookup is made. Otherwise the list writer lists its resident lines, the
+   sequencer takes the first tile whose first sequence number is below N,
+   and a valid evicted tile is kept as the standby tile.
 2. The tile index of the standby tile is split into x and y while the lookup
-   runs, and that of a resident tile as soon as the lookup finds it. The
+   runs, or from the clock N is taken when there is no lookup, and that of a
+   resident tile as soon as the lookup finds it. The
    split starts at the top bit of the y coordinate, because the index bits
    above it hold less than the tile count of a row, and produces two quotient
    bits per clock, so x and y are known 7 clocks after the split starts.
@@ -277,6 +281,7 @@ cycles after the fence pulse.
 Step                                                   Start    End
 =====================================================  =======  =======
 pipeline emptied, N taken                              0        3
+standby tile not resident, chosen with no lookup       3        3
 standby tile split into x and y                        3        10
 bitmap word of the standby tile (a later flush)        4        210
 resident lookup shows the oldest line                  3        6
@@ -301,8 +306,14 @@ The measured figures are given in the table below, in cycles after the
 fence pulse. They were measured by ``make rates``, which runs each scene with
 the flush monitor bound into the core, in both builds, on the list writer's
 tail store. The first access is the first clear write or reload read of the
-first partial-render tile. Every tile of these scenes lies in the tail store,
-so every first tile was a resident line, and the standby tile was not taken.
+first partial-render tile. In the scenes within the tail store every first
+tile was a resident line. flush_start_evicted and flush_start_store_at_fence
+bin a frame of 5,120 tiles and start with triangles above the store only, so
+the oldest line has been evicted at the fence. Their first tile was the
+standby tile, chosen at the fence with no lookup. In flush_start_store_at_fence the fence falls
+inside one triangle over every store tile, so every filled store line starts
+at N. On the RTL before the resident flag, the same scene walked the lines
+and started its first tile 8,217 cycles after the fence.
 
 ==========================  =======  ======  ============  ============
 Scene                       Flushes  Load    Base          Wide
@@ -316,6 +327,8 @@ flush_start_standby_reload  5        reload  222           222
 flush_start_standby_reload  4        reload  busy          223
 flush_first_tile            1        clear   33            33
 flush_start_drain           1        clear   29            29
+flush_start_evicted         1, 2     clear   26, 223       26, 223
+flush_start_store_at_fence  1        clear   18            18
 ==========================  =======  ======  ============  ============
 
 Every flush above found the back end idle at the fence. Flush 3 of
@@ -353,10 +366,12 @@ stores are still in flight at the fence.
 
 The lookup with no eligible line ends by cycle 7 while the oldest line is
 resident, which it always is in a pass within the tail store (section 3.4).
-In a pass above the store whose oldest line has been evicted, the lookup
-walks the lines and can take up to 12,738 cycles, and a first tile found
-late, or the last evicted tile taken after the walk, starts beyond the 300
-cycles. Neither case has been measured.
+In a pass above the store whose oldest line has been evicted, the standby
+tile is chosen at the fence when it is valid and not resident. The lookup
+walks the lines only when the standby tile is absent or may be resident. The
+walk can take up to 12,738 cycles, and a first tile found late, or a standby
+tile taken after the walk, then starts beyond the 300 cycles. That case has
+not been measured.
 
 5.6 End of pass
 ===============
@@ -716,10 +731,10 @@ in the clock of its write.
 
 The measured limits of this release are listed below.
 
-- A standby tile is used only when the lookup has ended with no eligible
-  resident line. With the 128-line tail cache the lookup ends by cycle 260,
-  and the standby tile's first access follows at about cycle 281 (``make
-  rates``). A lookup that walks more lines delays it by two clocks a line.
+- In a pass above the tail store whose oldest line has been evicted, a
+  standby tile that may be resident, or no standby tile, leaves the choice
+  to a lookup that walks the filled lines at two clocks a line, up to 12,738
+  clocks, and the first tile starts after the walk.
 - On a later flush the first tile's stored bit is read when the previous
   render has completed. When the fence finds that render still running, the
   first tile starts one memory round trip after its completion, or after the
