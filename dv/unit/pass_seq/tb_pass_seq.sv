@@ -882,6 +882,11 @@ module tb_pass_seq;
         frees_seen++;
       end
       free_ready <= ($urandom_range(1) == 0);
+      // A heap error halts the free under way, which then never reports done
+      if (heap_error) begin
+        free_wait_q.delete();
+        free_ctx_q.delete();
+      end
       if (free_wait_q.size() > 0) begin
         if (free_wait_q[0] == 0) begin
           int c;
