@@ -170,6 +170,13 @@ def check_rejects(report, scene, last, counters):
                  "design %d, model %d" % (seen, counters.depth_rejects))
     if scene.depth_rejects == "nonzero":
         report.check(counters.depth_rejects > 0, "scene rejects quads", "the model rejects none")
+    if scene.counter_clear:
+        # The clear is timed to the last rejection of its pass, so only the
+        # later passes count, and the cleared pass must have rejected quads
+        print("depth bounds: %d quads rejected before the counter clear in pass %d"
+              % (counters.cleared_rejects, scene.counter_clear.pass_id))
+        report.check(counters.cleared_rejects > 0, "rejections before the counter clear",
+                     "the model rejects none in pass %d" % scene.counter_clear.pass_id)
 
 
 def check_traffic(report, directory, scene, expected):

@@ -220,7 +220,9 @@ def heap_setup(program, cfg, wait_ready=True):
 
 def submit(program, scene, cfg, p):
     error = scene.abort
-    alone = p.epoch is not None or (error is not None and p.pass_id in (error.pass_id, error.last + 1))
+    next_bound = scene.error is not None and scene.error.next_bound
+    waits = () if error is None else (error.pass_id,) if next_bound else (error.pass_id, error.last + 1)
+    alone = p.epoch is not None or p.pass_id in waits
     if alone:
         # Every earlier pass finished, so the count cannot step past the polled value
         program.poll(REG_DONE_PASS, p.pass_id << 16, 0xFFFF0000)
@@ -229,14 +231,20 @@ def submit(program, scene, cfg, p):
         program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
     if p.epoch is not None:
         program.write(REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE + CTX_EPOCH, p.epoch)
-    if error is not None and p.pass_id == error.last + 1:
+    if error is not None and p.pass_id == error.last + 1 and not next_bound:
         aborted_report(program, scene, cfg)
     descriptor(program, p)
     program.write(REG_SUBMIT, 1)
 
 
-def aborted_report(program, scene, cfg):
-    """Check the aborted pass's report, then clear the error and the counters."""
+def aborted_report(program, scene, cfg, next_bound=False):
+    """Check the aborted pass's report, then clear the error and the counters.
+
+    With the next pass already bound, the heap is in use and the counters
+    already count that pass, so the free count is read only at the end and
+    the counters are not cleared. The aborted pass moves no render-target
+    byte then, because it is aborted before its render.
+    """
     error = scene.abort
     done = error.last + 1
     program.read(REG_DONE_PASS, done << 16 | 1 << 8 | error.last, 0xFFFF01FF)
@@ -254,7 +262,8 @@ def aborted_report(program, scene, cfg):
     program.read(REG_ERR_INFO, info, mask)
     program.read(REG_ERR_ADDR_LO)
     program.read(REG_ERR_ADDR_HI)
-    program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
+    if not next_bound:
+        program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
     program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY | STATUS_HEAP_FAULTED)
 
     # Error interrupt, then the report is released
@@ -265,7 +274,8 @@ def aborted_report(program, scene, cfg):
     program.write(REG_IRQ_ENABLE, 0)
     program.read(REG_IRQ_STATUS, 0, IRQ_ERROR)
     program.read(REG_ERR_INFO, 0, 1)
-    program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
+    if not next_bound:
+        program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
 
 
 # Register values that interface section 2.2 implies after a reset: no pass
@@ -336,6 +346,16 @@ def apb_program(scene, cfg):
     heap_setup(program, cfg)
     for p in scene.passes:
         submit(program, scene, cfg, p)
+
+    # Report of a pass aborted while the next one was bound
+    if scene.error and scene.error.next_bound:
+        program.poll(REG_DONE_PASS, (scene.error.last + 1) << 16, 0xFFFF0000)
+        aborted_report(program, scene, cfg, next_bound=True)
+
+    # Counter clear timed from the last submission into the render of one pass
+    if scene.counter_clear:
+        program.lines.append("IDLE %d" % scene.counter_clear.idle)
+        program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
 
     # Empty the fence log while the passes run, as it holds only 16 entries
     for _ in range(scene.drain_times):

@@ -2,6 +2,7 @@
 # program.py : whole software program, with resets and aborts
 # =============================================================================
 from . import render
+from . import scene as scene_mod
 from .scene import STORE_RESOLVE
 
 
@@ -19,7 +20,9 @@ def run(scene, fences_by_pass=None, conservative=True):
 
     The counters hold only the bytes that the block's counters hold at the end:
     those after the reset, or after the counter clear that follows an aborted
-    pass. The fence points apply to the same passes.
+    pass or falls in the render of a pass. The fence points apply to the same
+    passes. The quads rejected by a pass rendered before a counter clear are
+    kept apart in ``cleared_rejects``.
     """
     memory = render.Memory(scene)
     fences_by_pass = fences_by_pass or {}
@@ -58,4 +61,8 @@ def run(scene, fences_by_pass=None, conservative=True):
         fences = fences_by_pass.get(render_pass.pass_id, []) if counted else []
         render.PassRenderer(scene, render_pass, memory, counters if counted else discarded).run(
             fences, conservative)
+    counters.cleared_rejects = discarded.depth_rejects
+    if scene.counter_clear and discarded.read_bytes + discarded.write_bytes:
+        raise scene_mod.SceneError("counter_clear: pass %d moves render-target bytes, so the count "
+                                   "across the clear is not defined" % scene.counter_clear.pass_id)
     return memory, counters

@@ -29,6 +29,7 @@ class Counters:
         self.write_bytes = 0
         self.renders = 0
         self.depth_rejects = 0
+        self.cleared_rejects = 0
 
 
 def compare(func, new, stored):

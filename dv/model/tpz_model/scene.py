@@ -369,7 +369,8 @@ class Scene:
     def __init__(self, spec, build):
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
-                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small"), "scene")
+                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear"),
+               "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -390,8 +391,11 @@ class Scene:
         self.error = BusError(spec["error"], len(self.passes)) if "error" in spec else None
         self.reset = MidReset(spec["reset"], len(self.passes)) if "reset" in spec else None
         self.too_small = HeapTooSmall(spec["too_small"], len(self.passes)) if "too_small" in spec else None
-        if sum(item is not None for item in (self.error, self.reset, self.too_small)) > 1:
-            raise SceneError("a scene has at most one of an error, a reset and a heap-too-small abort")
+        self.counter_clear = (CounterClear(spec["counter_clear"], len(self.passes), build)
+                              if "counter_clear" in spec else None)
+        if sum(item is not None for item in (self.error, self.reset, self.too_small, self.counter_clear)) > 1:
+            raise SceneError("a scene has at most one of an error, a reset, a heap-too-small abort and a "
+                             "counter clear")
         # The passes aborted, by a bus error or as too small
         self.abort = self.error or self.too_small
         self.fence_cover = list(spec.get("fence_cover", []))
@@ -412,6 +416,8 @@ class Scene:
         """First pass whose render-target bytes the counters hold at the end."""
         if self.abort:
             return self.abort.last + 1
+        if self.counter_clear:
+            return self.counter_clear.pass_id + 1
         return 0
 
     def settle_heap(self, pages, vertex_cap):
@@ -451,19 +457,40 @@ class BusError:
     """One error response that aborts the passes listed, which run without earlier passes."""
 
     def __init__(self, spec, passes):
-        _known(spec, ("class", "nth", "after_heap_init", "resp", "pass"), "error")
+        _known(spec, ("class", "nth", "after_heap_init", "resp", "pass", "next_bound"), "error")
         self.traffic_class = _pick(TRAFFIC_CLASSES, spec["class"], "traffic class")
         self.nth = int(spec.get("nth", 1))
         self.after_heap_init = bool(spec.get("after_heap_init", False))
         self.resp = _pick(RESPONSES, spec.get("resp", "slverr"), "error response")
         aborted = spec.get("pass", 0)
         self.passes = sorted(int(v) for v in (aborted if isinstance(aborted, list) else [aborted]))
+        # The clean pass is submitted with the aborted ones, so it waits bound in the other context
+        self.next_bound = bool(spec.get("next_bound", False))
         self.pass_id = self.passes[0]
         self.last = self.passes[-1]
         if self.passes != list(range(self.pass_id, self.last + 1)):
             raise SceneError("error: the aborted passes must be consecutive")
         if self.nth < 1 or not 0 <= self.pass_id <= self.last < passes - 1:
             raise SceneError("error: nth from 1, and a clean pass must follow the aborted ones")
+        if self.next_bound and (self.traffic_class == TRAFFIC_CLASSES["heap"] or self.pass_id != self.last):
+            raise SceneError("error: next_bound needs one aborted pass and an error that aborts only its owner")
+
+
+class CounterClear:
+    """A counter clear written in the render of one pass, after the last submission and idle clocks.
+
+    The clear must move no render-target byte of that pass out of the count,
+    so the pass moves none at all, and its own rejections are all counted
+    before the clear. The idle count may be given per build.
+    """
+
+    def __init__(self, spec, passes, build):
+        _known(spec, ("pass", "idle"), "counter_clear")
+        self.pass_id = int(spec.get("pass", 0))
+        idle = spec["idle"]
+        self.idle = int(idle[build] if isinstance(idle, dict) else idle)
+        if not 0 <= self.pass_id < passes - 1 or self.idle < 0:
+            raise SceneError("counter_clear: a counted pass must follow the cleared one, and idle is not negative")
 
 
 class HeapTooSmall:
