@@ -30,6 +30,7 @@ CTX_STATE_BOUND = 1 << 16
 CTX_FINAL = 6
 STATUS_HEAP_FAULTED = 1 << 4
 STATUS_IDLE = 1 << 7
+STATUS_HEAP_REFUSED = 1 << 8
 
 
 def align(value, step=PAGE):
@@ -198,11 +199,11 @@ def descriptor(program, p):
         program.write(base + RT_RESOLVE_PITCH, resolve.pitch if resolve else 0)
 
 
-def heap_setup(program, cfg, wait_ready=True):
+def heap_setup(program, cfg, wait_ready=True, pages=None):
     program.read(REG_ID, TPZ_ID_VALUE, 0xFFFFFFFF)
 
     program.write64(REG_HEAP_BASE_LO, REG_HEAP_BASE_HI, cfg["heap_base"])
-    program.write(REG_HEAP_PAGES, cfg["pages"])
+    program.write(REG_HEAP_PAGES, cfg["pages"] if pages is None else pages)
     program.write64(REG_STACK_BASE_LO, REG_STACK_BASE_HI, cfg["stack_base"])
     program.write(REG_LOW_MARK, cfg["low_mark"])
     program.write(REG_RESUME_MARK, cfg["resume_mark"])
@@ -343,7 +344,17 @@ def apb_program(scene, cfg):
         if reset.check_state == "zero":
             reset_zero(program, scene.build)
 
+    # An initialization above 2^20 pages starts nothing and is reported in
+    # STATUS[8] until an initialization starts (interface section 2.7)
+    if scene.heap_refused:
+        heap_setup(program, cfg, wait_ready=False, pages=int(scene.heap_refused))
+        program.lines.append("IDLE 64")
+        program.read(REG_STATUS, STATUS_HEAP_REFUSED, STATUS_HEAP_REFUSED | STATUS_HEAP_READY | STATUS_HEAP_FAULTED)
+        program.read(REG_HEAP_FREE, 0, 0x001FFFFF)
+
     heap_setup(program, cfg)
+    if scene.heap_refused:
+        program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_REFUSED | STATUS_HEAP_READY)
     for p in scene.passes:
         submit(program, scene, cfg, p)
 

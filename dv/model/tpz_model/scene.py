@@ -20,6 +20,9 @@ BUILDS = {
     "wide": {"max_targets": 8, "max_samples": 8, "bank_bytes": 65536},
 }
 
+# List chunks hold 20-bit page numbers (interface section 2.7)
+MAX_HEAP_PAGES = 1 << 20
+
 TILE_SHAPES = ((32, 32), (32, 16), (16, 16), (16, 8), (8, 8))
 
 COLOUR_FORMATS = {"rgba8": fm.FMT_RGBA8, "rgb10a2": fm.FMT_RGB10A2,
@@ -369,8 +372,8 @@ class Scene:
     def __init__(self, spec, build):
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
-                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear"),
-               "scene")
+                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear",
+                      "heap_refused"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -398,6 +401,10 @@ class Scene:
                              "counter clear")
         # The passes aborted, by a bus error or as too small
         self.abort = self.error or self.too_small
+        # HEAP_PAGES of a first initialization that the block must refuse
+        self.heap_refused = spec.get("heap_refused")
+        if self.heap_refused is not None and not MAX_HEAP_PAGES < int(self.heap_refused) < 2 * MAX_HEAP_PAGES:
+            raise SceneError("heap_refused must be above 2^20 and fit the 21 bits of HEAP_PAGES")
         self.fence_cover = list(spec.get("fence_cover", []))
         self.no_error = bool(spec.get("no_error", False))
         self.no_rt_traffic = bool(spec.get("no_rt_traffic", False))
