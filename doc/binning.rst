@@ -302,8 +302,10 @@ FENCE only at the walk's pulse (sections 5.6 and 5.7). An aborted context
 leaves them at once, and its drain waits for the list writer to go idle, so
 the pages of an aborted pass are freed only after every write of the walk is
 in memory. The other context can then enter BIN while those writes are still
-in flight. No test places an abort inside a marker's tail flush with the other
-context waiting to bin, so that order is covered by no run.
+in flight. The scene abort_marker_flush_next_bound places an error on a
+write of a marker's walk over about 800 tiles while the next pass waits bound
+in the other context, which enters BIN during the walk and renders cleanly
+(``make test-long``, both builds).
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.

@@ -530,9 +530,13 @@ twenty-eight that are not listed held.
        load read of the tile started ahead aborts the pass in FENCE, then a
        clean pass. It passes on the previous RTL too, because the list writer
        completes its walk after an abort, so the commands of the started
-       render still go out. No test injects a HEAP-class error in this
-       window, because in the scenes tried the free stack stays on chip and
-       no heap transfer falls between the fence and the tile's store.
+       render still go out. abort_fence_heap_fill (``make test``, and Wide in
+       ``make test-long``) fails the stack fill read issued in the clock of
+       the fence, whose response arrives after the tile started ahead has its
+       slot and before its scan command is sent, so the command is withdrawn.
+       No test lands a HEAP-class error after that command, because the
+       command waits for the tile's list writes, which are issued after the
+       last heap transfer before the fence.
    * - R-4
      - The stored-bitmap word of the last eligible evicted tile is read at
        the fence, while the store and bitmap writes of the previous partial
@@ -683,8 +687,11 @@ table below.
      - The counter wraps modulo 2^32, and a clear in the clock of a
        rejection leaves zero, as for the other counters.
      - The register unit test checks the counter with the others after
-       events and after a clear (``make test``). No test clears it in the
-       clock of a rejection.
+       events and after a clear (``make test``). bounds_counter_clear writes
+       ``CTRL[1]`` in the clock of the last rejection of a pass that moves no
+       render-target byte, and reads zero (``make test``, both builds). The
+       clock was set from the register unit's inputs in a probe run, and in
+       the Base build a write one clock earlier reads one.
 
 6 Review of the list-writer tail store
 ======================================

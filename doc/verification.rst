@@ -74,6 +74,17 @@ error.
    depth_rejects    ``exact`` compares ``DEPTH_REJECTS`` with the model's
                     count, and ``nonzero`` also requires that count to be
                     above zero
+   error            one bus error: ``class``, ``nth`` burst of that class
+                    (counted after heap initialization with
+                    ``after_heap_init``), ``resp`` and the aborted ``pass``
+                    or passes, followed by a clean pass that is submitted
+                    once they are done, or at once with ``next_bound``
+   counter_clear    a ``CTRL[1]`` write ``idle`` clocks after the last
+                    submission (a count, or one per build), in the render of
+                    ``pass``, which must move no render-target byte. Only
+                    the rejections of later passes are compared.
+   heap_refused     ``HEAP_PAGES`` of a first initialization that must be
+                    refused (above 2^20), before the one that is used
    no_rt_traffic    ``true`` when the model moves no render-target byte in
                     the whole scene, which the checker otherwise refuses
    reset            a reset in mid-traffic: ``after_pass``, ``wait``
