@@ -85,6 +85,10 @@ error.
                     the rejections of later passes are compared.
    heap_refused     ``HEAP_PAGES`` of a first initialization that must be
                     refused (above 2^20), before the one that is used
+   queue_race       seven passes: six submitted at once, then the seventh
+                    ``idle`` clocks later (a count, or one per build), which
+                    must be ``refused`` (default) and is submitted again, or
+                    accepted
    no_rt_traffic    ``true`` when the model moves no render-target byte in
                     the whole scene, which the checker otherwise refuses
    reset            a reset in mid-traffic: ``after_pass``, ``wait``

@@ -31,6 +31,8 @@ CTX_FINAL = 6
 STATUS_HEAP_FAULTED = 1 << 4
 STATUS_IDLE = 1 << 7
 STATUS_HEAP_REFUSED = 1 << 8
+IRQ_SUBMIT_REFUSED = 1 << 2
+ERR_QUEUE_FULL = 4
 
 
 def align(value, step=PAGE):
@@ -279,6 +281,31 @@ def aborted_report(program, scene, cfg, next_bound=False):
         program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
 
 
+def queue_race(program, scene):
+    """Six passes at once, so two are bound and four fill the queue, then the
+    seventh is submitted next to the clock that the third is bound.
+
+    A submission while the queue still holds four passes is refused with code
+    4 and IRQ_STATUS[2] (interface section 2.7), and is then submitted again.
+    One made once the third pass has left the queue takes identity 6. Either
+    way the seventh pass runs exactly once.
+    """
+    for p in scene.passes[:6]:
+        descriptor(program, p)
+        program.write(REG_SUBMIT, 1)
+    program.lines.append("IDLE %d" % scene.queue_race)
+    descriptor(program, scene.passes[6])
+    program.write(REG_SUBMIT, 1)
+    if scene.queue_race_refused:
+        program.read(REG_SUBMIT_STATUS, 6 << 16 | ERR_QUEUE_FULL << 9 | 1 << 8 | 5, 0x00FF0FFF)
+        program.read(REG_IRQ_STATUS, IRQ_SUBMIT_REFUSED, IRQ_SUBMIT_REFUSED)
+        program.write(REG_IRQ_STATUS, IRQ_SUBMIT_REFUSED)
+        program.poll(REG_STATUS, 3, 0x7)
+        program.write(REG_SUBMIT, 1)
+    program.read(REG_SUBMIT_STATUS, 7 << 16 | 6, 0x00FF01FF)
+    program.read(REG_IRQ_STATUS, 0, IRQ_SUBMIT_REFUSED)
+
+
 # Register values that interface section 2.2 implies after a reset: no pass
 # queued, bound or finished, the heap not ready, every counter, the fence log
 # and the error report empty, identities from zero, both contexts IDLE
@@ -355,8 +382,11 @@ def apb_program(scene, cfg):
     heap_setup(program, cfg)
     if scene.heap_refused:
         program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_REFUSED | STATUS_HEAP_READY)
-    for p in scene.passes:
-        submit(program, scene, cfg, p)
+    if scene.queue_race is not None:
+        queue_race(program, scene)
+    else:
+        for p in scene.passes:
+            submit(program, scene, cfg, p)
 
     # Report of a pass aborted while the next one was bound
     if scene.error and scene.error.next_bound:

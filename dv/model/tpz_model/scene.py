@@ -373,7 +373,7 @@ class Scene:
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
                       "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear",
-                      "heap_refused"), "scene")
+                      "heap_refused", "queue_race"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -401,6 +401,18 @@ class Scene:
                              "counter clear")
         # The passes aborted, by a bus error or as too small
         self.abort = self.error or self.too_small
+        # Clocks from the sixth submission to the first submission of the
+        # seventh pass, which meets the bind of the third pass
+        self.queue_race = None
+        if "queue_race" in spec:
+            race = spec["queue_race"]
+            _known(race, ("idle", "refused"), "queue_race")
+            idle = race["idle"]
+            self.queue_race = int(idle[build] if isinstance(idle, dict) else idle)
+            self.queue_race_refused = bool(race.get("refused", True))
+            if len(self.passes) != 7 or self.error or self.reset or self.too_small or self.counter_clear:
+                raise SceneError("queue_race needs exactly seven passes and no error, reset or counter clear")
+
         # HEAP_PAGES of a first initialization that the block must refuse
         self.heap_refused = spec.get("heap_refused")
         if self.heap_refused is not None and not MAX_HEAP_PAGES < int(self.heap_refused) < 2 * MAX_HEAP_PAGES:
