@@ -232,6 +232,8 @@ def submit(program, scene, cfg, p):
     elif p.pass_id >= QUEUE_DEPTH:
         # Keep the queue from overflowing: wait for the pass four places back
         program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
+    if p.submit_idle:
+        program.lines.append("IDLE %d" % p.submit_idle)
     if p.epoch is not None:
         program.write(REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE + CTX_EPOCH, p.epoch)
     if error is not None and p.pass_id == error.last + 1 and not next_bound:

@@ -246,7 +246,7 @@ class Pass:
         where = "pass %d" % pass_id
         _known(spec, ("frame", "samples", "cull", "front_ccw", "scissor", "sample_pos", "blend_const",
                       "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step",
-                      "epoch"), where)
+                      "epoch", "submit_idle"), where)
         limits = BUILDS[build]
         self.pass_id = pass_id
         self.width, self.height = (int(v) for v in spec["frame"])
@@ -296,6 +296,9 @@ class Pass:
         self.tiles_x = -(-self.width // self.tile_w)
         self.tiles_y = -(-self.height // self.tile_h)
         self.triangles = self._triangles(spec, where)
+        # Idle clocks of the software program before this pass is submitted
+        idle = spec.get("submit_idle", 0)
+        self.submit_idle = int(idle[build] if isinstance(idle, dict) else idle)
         self.epoch = None
         if "epoch" in spec:
             self.epoch = int(str(spec["epoch"]), 16)
