@@ -534,9 +534,10 @@ twenty-eight that are not listed held.
        ``make test-long``) fails the stack fill read issued in the clock of
        the fence, whose response arrives after the tile started ahead has its
        slot and before its scan command is sent, so the command is withdrawn.
-       No test lands a HEAP-class error after that command, because the
-       command waits for the tile's list writes, which are issued after the
-       last heap transfer before the fence.
+       abort_fence_heap_grant (the same lists) submits pass 1 during the
+       fence, so its page grant issues a fill read whose SLVERR arrives after
+       the scan command and before the tail flush ends, the failing case
+       above. Both pass in both builds.
    * - R-4
      - The stored-bitmap word of the last eligible evicted tile is read at
        the fence, while the store and bitmap writes of the previous partial

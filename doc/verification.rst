@@ -159,6 +159,8 @@ index in ``passes``, which matches the order of submission from reset.
                      ``area`` rectangle, appended after ``triangles``
    seq_start         first sequence number (default 0)
    seq_step          sequence step (default 1)
+   submit_idle       idle clocks of the program before the pass is submitted,
+                     a count or one per build (default 0)
    ================  ==========================================================
 
 Coordinates are in pixels and are rounded to the nearest 1/256 pixel (ties
