@@ -831,8 +831,11 @@ and five other cases held.
      - An abort of any class drops a choice that has not started, and a
        render whose scan command is withdrawn counts its scan as ended
        (section 5.7).
-     - abort_fence_first_tile (``make test-long``) for a started tile. No
-       test aborts while a choice waits.
+     - abort_fence_first_tile (``make test-long``) for a started tile.
+       abort_fence_choice_waits (``make test``, and Wide in ``make
+       test-long``) fails the table write of the line chosen at a second
+       fence while the previous partial render still runs, so the abort
+       drops a choice that has not started. It passes in both builds.
    * - S-4
      - The previous render completes in the clock of ``tail_flush_done``
        while a choice is held. If the tile starts ahead and the plain scan
