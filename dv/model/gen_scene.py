@@ -30,6 +30,9 @@ CTX_STATE_BOUND = 1 << 16
 CTX_FINAL = 6
 STATUS_HEAP_FAULTED = 1 << 4
 STATUS_IDLE = 1 << 7
+STATUS_HEAP_REFUSED = 1 << 8
+IRQ_SUBMIT_REFUSED = 1 << 2
+ERR_QUEUE_FULL = 4
 
 
 def align(value, step=PAGE):
@@ -198,11 +201,11 @@ def descriptor(program, p):
         program.write(base + RT_RESOLVE_PITCH, resolve.pitch if resolve else 0)
 
 
-def heap_setup(program, cfg, wait_ready=True):
+def heap_setup(program, cfg, wait_ready=True, pages=None):
     program.read(REG_ID, TPZ_ID_VALUE, 0xFFFFFFFF)
 
     program.write64(REG_HEAP_BASE_LO, REG_HEAP_BASE_HI, cfg["heap_base"])
-    program.write(REG_HEAP_PAGES, cfg["pages"])
+    program.write(REG_HEAP_PAGES, cfg["pages"] if pages is None else pages)
     program.write64(REG_STACK_BASE_LO, REG_STACK_BASE_HI, cfg["stack_base"])
     program.write(REG_LOW_MARK, cfg["low_mark"])
     program.write(REG_RESUME_MARK, cfg["resume_mark"])
@@ -220,23 +223,33 @@ def heap_setup(program, cfg, wait_ready=True):
 
 def submit(program, scene, cfg, p):
     error = scene.abort
-    alone = p.epoch is not None or (error is not None and p.pass_id in (error.pass_id, error.last + 1))
+    next_bound = scene.error is not None and scene.error.next_bound
+    waits = () if error is None else (error.pass_id,) if next_bound else (error.pass_id, error.last + 1)
+    alone = p.epoch is not None or p.pass_id in waits
     if alone:
         # Every earlier pass finished, so the count cannot step past the polled value
         program.poll(REG_DONE_PASS, p.pass_id << 16, 0xFFFF0000)
     elif p.pass_id >= QUEUE_DEPTH:
         # Keep the queue from overflowing: wait for the pass four places back
         program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
+    if p.submit_idle:
+        program.lines.append("IDLE %d" % p.submit_idle)
     if p.epoch is not None:
         program.write(REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE + CTX_EPOCH, p.epoch)
-    if error is not None and p.pass_id == error.last + 1:
+    if error is not None and p.pass_id == error.last + 1 and not next_bound:
         aborted_report(program, scene, cfg)
     descriptor(program, p)
     program.write(REG_SUBMIT, 1)
 
 
-def aborted_report(program, scene, cfg):
-    """Check the aborted pass's report, then clear the error and the counters."""
+def aborted_report(program, scene, cfg, next_bound=False):
+    """Check the aborted pass's report, then clear the error and the counters.
+
+    With the next pass already bound, the heap is in use and the counters
+    already count that pass, so the free count is read only at the end and
+    the counters are not cleared. The aborted pass moves no render-target
+    byte then, because it is aborted before its render.
+    """
     error = scene.abort
     done = error.last + 1
     program.read(REG_DONE_PASS, done << 16 | 1 << 8 | error.last, 0xFFFF01FF)
@@ -254,7 +267,8 @@ def aborted_report(program, scene, cfg):
     program.read(REG_ERR_INFO, info, mask)
     program.read(REG_ERR_ADDR_LO)
     program.read(REG_ERR_ADDR_HI)
-    program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
+    if not next_bound:
+        program.read(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
     program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_READY | STATUS_HEAP_FAULTED)
 
     # Error interrupt, then the report is released
@@ -265,7 +279,33 @@ def aborted_report(program, scene, cfg):
     program.write(REG_IRQ_ENABLE, 0)
     program.read(REG_IRQ_STATUS, 0, IRQ_ERROR)
     program.read(REG_ERR_INFO, 0, 1)
-    program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
+    if not next_bound:
+        program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
+
+
+def queue_race(program, scene):
+    """Six passes at once, so two are bound and four fill the queue, then the
+    seventh is submitted next to the clock that the third is bound.
+
+    A submission while the queue still holds four passes is refused with code
+    4 and IRQ_STATUS[2] (interface section 2.7), and is then submitted again.
+    One made once the third pass has left the queue takes identity 6. Either
+    way the seventh pass runs exactly once.
+    """
+    for p in scene.passes[:6]:
+        descriptor(program, p)
+        program.write(REG_SUBMIT, 1)
+    program.lines.append("IDLE %d" % scene.queue_race)
+    descriptor(program, scene.passes[6])
+    program.write(REG_SUBMIT, 1)
+    if scene.queue_race_refused:
+        program.read(REG_SUBMIT_STATUS, 6 << 16 | ERR_QUEUE_FULL << 9 | 1 << 8 | 5, 0x00FF0FFF)
+        program.read(REG_IRQ_STATUS, IRQ_SUBMIT_REFUSED, IRQ_SUBMIT_REFUSED)
+        program.write(REG_IRQ_STATUS, IRQ_SUBMIT_REFUSED)
+        program.poll(REG_STATUS, 3, 0x7)
+        program.write(REG_SUBMIT, 1)
+    program.read(REG_SUBMIT_STATUS, 7 << 16 | 6, 0x00FF01FF)
+    program.read(REG_IRQ_STATUS, 0, IRQ_SUBMIT_REFUSED)
 
 
 # Register values that interface section 2.2 implies after a reset: no pass
@@ -333,9 +373,32 @@ def apb_program(scene, cfg):
         if reset.check_state == "zero":
             reset_zero(program, scene.build)
 
+    # An initialization above 2^20 pages starts nothing and is reported in
+    # STATUS[8] until an initialization starts (interface section 2.7)
+    if scene.heap_refused:
+        heap_setup(program, cfg, wait_ready=False, pages=int(scene.heap_refused))
+        program.lines.append("IDLE 64")
+        program.read(REG_STATUS, STATUS_HEAP_REFUSED, STATUS_HEAP_REFUSED | STATUS_HEAP_READY | STATUS_HEAP_FAULTED)
+        program.read(REG_HEAP_FREE, 0, 0x001FFFFF)
+
     heap_setup(program, cfg)
-    for p in scene.passes:
-        submit(program, scene, cfg, p)
+    if scene.heap_refused:
+        program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_REFUSED | STATUS_HEAP_READY)
+    if scene.queue_race is not None:
+        queue_race(program, scene)
+    else:
+        for p in scene.passes:
+            submit(program, scene, cfg, p)
+
+    # Report of a pass aborted while the next one was bound
+    if scene.error and scene.error.next_bound:
+        program.poll(REG_DONE_PASS, (scene.error.last + 1) << 16, 0xFFFF0000)
+        aborted_report(program, scene, cfg, next_bound=True)
+
+    # Counter clear timed from the last submission into the render of one pass
+    if scene.counter_clear:
+        program.lines.append("IDLE %d" % scene.counter_clear.idle)
+        program.write(REG_CTRL, CTRL_CLEAR_COUNTERS)
 
     # Empty the fence log while the passes run, as it holds only 16 entries
     for _ in range(scene.drain_times):

@@ -20,6 +20,9 @@ BUILDS = {
     "wide": {"max_targets": 8, "max_samples": 8, "bank_bytes": 65536},
 }
 
+# List chunks hold 20-bit page numbers (interface section 2.7)
+MAX_HEAP_PAGES = 1 << 20
+
 TILE_SHAPES = ((32, 32), (32, 16), (16, 16), (16, 8), (8, 8))
 
 COLOUR_FORMATS = {"rgba8": fm.FMT_RGBA8, "rgb10a2": fm.FMT_RGB10A2,
@@ -243,7 +246,7 @@ class Pass:
         where = "pass %d" % pass_id
         _known(spec, ("frame", "samples", "cull", "front_ccw", "scissor", "sample_pos", "blend_const",
                       "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step",
-                      "epoch"), where)
+                      "epoch", "submit_idle"), where)
         limits = BUILDS[build]
         self.pass_id = pass_id
         self.width, self.height = (int(v) for v in spec["frame"])
@@ -293,6 +296,9 @@ class Pass:
         self.tiles_x = -(-self.width // self.tile_w)
         self.tiles_y = -(-self.height // self.tile_h)
         self.triangles = self._triangles(spec, where)
+        # Idle clocks of the software program before this pass is submitted
+        idle = spec.get("submit_idle", 0)
+        self.submit_idle = int(idle[build] if isinstance(idle, dict) else idle)
         self.epoch = None
         if "epoch" in spec:
             self.epoch = int(str(spec["epoch"]), 16)
@@ -369,7 +375,8 @@ class Scene:
     def __init__(self, spec, build):
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
-                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small"), "scene")
+                      "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear",
+                      "heap_refused", "queue_race"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -390,10 +397,29 @@ class Scene:
         self.error = BusError(spec["error"], len(self.passes)) if "error" in spec else None
         self.reset = MidReset(spec["reset"], len(self.passes)) if "reset" in spec else None
         self.too_small = HeapTooSmall(spec["too_small"], len(self.passes)) if "too_small" in spec else None
-        if sum(item is not None for item in (self.error, self.reset, self.too_small)) > 1:
-            raise SceneError("a scene has at most one of an error, a reset and a heap-too-small abort")
+        self.counter_clear = (CounterClear(spec["counter_clear"], len(self.passes), build)
+                              if "counter_clear" in spec else None)
+        if sum(item is not None for item in (self.error, self.reset, self.too_small, self.counter_clear)) > 1:
+            raise SceneError("a scene has at most one of an error, a reset, a heap-too-small abort and a "
+                             "counter clear")
         # The passes aborted, by a bus error or as too small
         self.abort = self.error or self.too_small
+        # Clocks from the sixth submission to the first submission of the
+        # seventh pass, which meets the bind of the third pass
+        self.queue_race = None
+        if "queue_race" in spec:
+            race = spec["queue_race"]
+            _known(race, ("idle", "refused"), "queue_race")
+            idle = race["idle"]
+            self.queue_race = int(idle[build] if isinstance(idle, dict) else idle)
+            self.queue_race_refused = bool(race.get("refused", True))
+            if len(self.passes) != 7 or self.error or self.reset or self.too_small or self.counter_clear:
+                raise SceneError("queue_race needs exactly seven passes and no error, reset or counter clear")
+
+        # HEAP_PAGES of a first initialization that the block must refuse
+        self.heap_refused = spec.get("heap_refused")
+        if self.heap_refused is not None and not MAX_HEAP_PAGES < int(self.heap_refused) < 2 * MAX_HEAP_PAGES:
+            raise SceneError("heap_refused must be above 2^20 and fit the 21 bits of HEAP_PAGES")
         self.fence_cover = list(spec.get("fence_cover", []))
         self.no_error = bool(spec.get("no_error", False))
         self.no_rt_traffic = bool(spec.get("no_rt_traffic", False))
@@ -412,6 +438,8 @@ class Scene:
         """First pass whose render-target bytes the counters hold at the end."""
         if self.abort:
             return self.abort.last + 1
+        if self.counter_clear:
+            return self.counter_clear.pass_id + 1
         return 0
 
     def settle_heap(self, pages, vertex_cap):
@@ -451,19 +479,40 @@ class BusError:
     """One error response that aborts the passes listed, which run without earlier passes."""
 
     def __init__(self, spec, passes):
-        _known(spec, ("class", "nth", "after_heap_init", "resp", "pass"), "error")
+        _known(spec, ("class", "nth", "after_heap_init", "resp", "pass", "next_bound"), "error")
         self.traffic_class = _pick(TRAFFIC_CLASSES, spec["class"], "traffic class")
         self.nth = int(spec.get("nth", 1))
         self.after_heap_init = bool(spec.get("after_heap_init", False))
         self.resp = _pick(RESPONSES, spec.get("resp", "slverr"), "error response")
         aborted = spec.get("pass", 0)
         self.passes = sorted(int(v) for v in (aborted if isinstance(aborted, list) else [aborted]))
+        # The clean pass is submitted with the aborted ones, so it waits bound in the other context
+        self.next_bound = bool(spec.get("next_bound", False))
         self.pass_id = self.passes[0]
         self.last = self.passes[-1]
         if self.passes != list(range(self.pass_id, self.last + 1)):
             raise SceneError("error: the aborted passes must be consecutive")
         if self.nth < 1 or not 0 <= self.pass_id <= self.last < passes - 1:
             raise SceneError("error: nth from 1, and a clean pass must follow the aborted ones")
+        if self.next_bound and (self.traffic_class == TRAFFIC_CLASSES["heap"] or self.pass_id != self.last):
+            raise SceneError("error: next_bound needs one aborted pass and an error that aborts only its owner")
+
+
+class CounterClear:
+    """A counter clear written in the render of one pass, after the last submission and idle clocks.
+
+    The clear must move no render-target byte of that pass out of the count,
+    so the pass moves none at all, and its own rejections are all counted
+    before the clear. The idle count may be given per build.
+    """
+
+    def __init__(self, spec, passes, build):
+        _known(spec, ("pass", "idle"), "counter_clear")
+        self.pass_id = int(spec.get("pass", 0))
+        idle = spec["idle"]
+        self.idle = int(idle[build] if isinstance(idle, dict) else idle)
+        if not 0 <= self.pass_id < passes - 1 or self.idle < 0:
+            raise SceneError("counter_clear: a counted pass must follow the cleared one, and idle is not negative")
 
 
 class HeapTooSmall:
