@@ -338,6 +338,22 @@ module tpz_depth
   `TPZ_ASSERT_HANDSHAKE(a_depth_issue_hold, issue_valid_o, issue_ready_i, issue_o)
   `TPZ_ASSERT_HANDSHAKE(a_depth_blend_hold, blend_valid_o, blend_ready_i, blend_o)
   `TPZ_ASSERT(a_depth_ready_in_reset, !active_q |-> !quad_ready_o && !retire_ready_o)
+
+`ifndef SYNTHESIS
+  // The mode and test flags taken a clock late equal the descriptor whenever
+  // a beat is offered, because the descriptor holds still under traffic
+  logic late_mode_now;
+  logic tests_on_now;
+  logic mode_steady;
+  assign late_mode_now = (desc_i.ds.mode == DEPTH_LATE);
+  assign tests_on_now = (desc_i.ds.depth_test && ds_has_depth(
+      desc_i.ds.fmt
+  )) || (desc_i.ds.stencil_test && ds_has_stencil(
+      desc_i.ds.fmt
+  ));
+  assign mode_steady = (late_mode_q == late_mode_now) && (tests_on_q == tests_on_now);
+`endif
+  `TPZ_ASSERT(a_depth_mode_steady, active_q && (quad_valid_i || retire_valid_i) |-> mode_steady)
   if (DS_HALVES == 2) begin : g_block_check
     // Both quads of a tested beat must share one tile-buffer row group
     `TPZ_ASSERT(a_depth_early_block,

@@ -309,6 +309,22 @@ module tpz_depth_rmw
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_rmw_write_valid_row, tb_wr_valid_o |-> r4_valid_q)
+
+`ifndef SYNTHESIS
+  // The settings taken a clock late equal the descriptor while rows are
+  // compared and written
+  logic settings_now;
+  assign settings_now = (ds_q.fmt == ds_i.fmt) && (ds_q.depth_func == ds_i.depth_func)
+                     && (ds_q.front == ds_i.front) && (ds_q.back == ds_i.back)
+                     && (depth_on_q == (ds_i.depth_test && ds_has_depth(
+      ds_i.fmt
+  ))) && (stencil_on_q == (ds_i.stencil_test && ds_has_stencil(
+      ds_i.fmt
+  ))) && (depth_writes_q == (ds_i.depth_test && ds_has_depth(
+      ds_i.fmt
+  ) && ds_i.depth_write));
+`endif
+  `TPZ_ASSERT(a_rmw_settings_steady, r2_valid_q || r3_valid_q |-> settings_now)
   `TPZ_ASSERT_KNOWN(a_rmw_read_data_known, tb_rd_data_i,
                     r2_valid_q && (|r2_ctrl_q.active) && !r2_skip_q)
   `TPZ_ASSERT(a_rmw_skip_no_write, r3_skip_q |-> write_mask == '0 && !row_writes)

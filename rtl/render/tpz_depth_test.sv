@@ -360,6 +360,8 @@ module tpz_depth_test
   `TPZ_ASSERT(a_test_credit_range,
               RESULT_COUNT_W'(credits_q) + result_count <= RESULT_COUNT_W'(RESULT_DEPTH))
   `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !room_o && !test_room_o)
+  `TPZ_ASSERT(a_test_samples_steady,
+              seq_busy_q |-> last_sample_q == DS_SAMPLE_W'((1 << samples_log2_i) - 1))
   `TPZ_ASSERT_KNOWN(a_test_in_known, in_test_i, in_valid_i)
 
 endmodule
