@@ -889,6 +889,14 @@ checked against the model like every other scene.
                                   reported aborted, every page back, the
                                   target unwritten, and the next pass equal
                                   to the model
+   cover_frame_16384       both   a 16384x16384 frame with no attachment. An
+                                  error on its first list-writer burst, a
+                                  write of its marker's tail flush, aborts it
+                                  after its table clear of 262,144 entries, so
+                                  the run takes about 585,000 clocks instead
+                                  of 3.6 million with its final render. The
+                                  abort in ENDING also fences with the marker
+                                  oldest
    ======================  =====  ==============================================
 
 The list-write bus error is reached by error_list_write, which now passes
@@ -904,9 +912,12 @@ table below, each with the reason.
                                oldest replay entry (section 5.3), so the point
                                can only be met in the clock or two between a
                                wait for the older pass ending in a fence and the
-                               fence pulse, or when an abort meets the marker's
-                               one-clock report delay. No scene reaches those
-                               clocks.
+                               fence pulse, or by the fence of a context aborted
+                               in ENDING (section 5.7). The runs above had no
+                               scene aborted in ENDING. abort_marker_flush_next_bound
+                               and cover_frame_16384 are, and they hit it (below).
+                               The clock after a wait is still reached by no
+                               scene.
    ``cp_heap_too_small``       cover_heap_too_small failed in the runs above,
                                because the pass never finished, and a failing
                                test adds no data. It passes now, and coverage
@@ -915,7 +926,8 @@ table below, each with the reason.
                                its generator took more than 6 GB before it was
                                stopped, so it runs in ``make test-range`` only,
                                in the event simulator, which counts no cover
-                               point.
+                               point. cover_frame_16384 now reaches the point in
+                               the coverage list (below).
    ==========================  =====================================================
 
 66 of the 69 cover points were hit in the runs above, every parameter-range
@@ -924,3 +936,13 @@ coverage`` reports the 3 misses as a shortfall. The two cover points of the
 per-tile depth bounds (``cp_depth_bounds_reject`` and ``cp_depth_bounds_kept``)
 joined the plan after those runs, and their figure is the one of the last
 ``make coverage`` in the README.
+
+The scenes added to the list since were measured on their own, with
+``dv/coverage/run.sh --list`` on a list of the ``fp`` unit test and the scenes
+cover_frame_16384 and abort_marker_flush_next_bound in both builds, at
+``JOBS=2`` on the shared machine. Every test passed, and ``cp_frame_16384``,
+``cp_fence_marker_oldest`` and ``cp_fence_full_width`` were hit in each build.
+cover_frame_16384 took 88 s (Base) and 130 s (Wide) of processor time. The
+line and branch figures of that run cover only those tests and are not
+figures of the RTL, and ``make coverage`` has not been run again with the
+whole list.
