@@ -166,8 +166,16 @@ def check_rejects(report, scene, last, counters):
         return
     seen = last[REG_DEPTH_REJECTS]
     print("depth bounds: design rejected %d quads, model %d" % (seen, counters.depth_rejects))
-    report.check(seen == counters.depth_rejects, "quads rejected on the depth bounds",
-                 "design %d, model %d" % (seen, counters.depth_rejects))
+    clear = scene.counter_clear
+    if clear and clear.before_last:
+        # Between one and all of the cleared pass's rejections count after the clear
+        report.check(counters.depth_rejects < seen <= counters.depth_rejects + counters.cleared_rejects,
+                     "quads rejected on the depth bounds after a clear before the last rejection",
+                     "design %d, model %d later and %d in the cleared pass"
+                     % (seen, counters.depth_rejects, counters.cleared_rejects))
+    else:
+        report.check(seen == counters.depth_rejects, "quads rejected on the depth bounds",
+                     "design %d, model %d" % (seen, counters.depth_rejects))
     if scene.depth_rejects == "nonzero":
         report.check(counters.depth_rejects > 0, "scene rejects quads", "the model rejects none")
     if scene.counter_clear:

@@ -507,8 +507,11 @@ class CounterClear:
     """
 
     def __init__(self, spec, passes, build):
-        _known(spec, ("pass", "idle"), "counter_clear")
+        _known(spec, ("pass", "idle", "before_last"), "counter_clear")
         self.pass_id = int(spec.get("pass", 0))
+        # The clear falls before the pass's last rejection, so some of its
+        # rejections count after it, which the model cannot say how many
+        self.before_last = bool(spec.get("before_last", False))
         idle = spec["idle"]
         self.idle = int(idle[build] if isinstance(idle, dict) else idle)
         if not 0 <= self.pass_id < passes - 1 or self.idle < 0:
