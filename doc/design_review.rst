@@ -691,8 +691,10 @@ table below.
        events and after a clear (``make test``). bounds_counter_clear writes
        ``CTRL[1]`` in the clock of the last rejection of a pass that moves no
        render-target byte, and reads zero (``make test``, both builds). The
-       clock was set from the register unit's inputs in a probe run, and in
-       the Base build a write one clock earlier reads one.
+       clock was set from the register unit's inputs in a probe run.
+       bounds_counter_clear_early writes it one clock earlier, between the
+       last two rejections, and must read a count above zero, so a shift of
+       the rejection clocks fails one of the two.
 
 6 Review of the list-writer tail store
 ======================================

@@ -82,7 +82,9 @@ error.
    counter_clear    a ``CTRL[1]`` write ``idle`` clocks after the last
                     submission (a count, or one per build), in the render of
                     ``pass``, which must move no render-target byte. Only
-                    the rejections of later passes are compared.
+                    the rejections of later passes are compared, or with
+                    ``before_last`` at least one and at most all of that
+                    pass's own are expected on top of them.
    heap_refused     ``HEAP_PAGES`` of a first initialization that must be
                     refused (above 2^20), before the one that is used
    queue_race       seven passes: six submitted at once, then the seventh
