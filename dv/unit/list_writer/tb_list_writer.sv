@@ -1031,6 +1031,8 @@ module tb_list_writer;
         int          tile_e;
         bit          resident_e;
         bit          valid_e;
+        bit          back_e;
+        back_e = 1'b0;
         new_epoch(0);
         prims_sent  = 0;
         commits     = 0;
@@ -1063,7 +1065,8 @@ module tb_list_writer;
           do step(); while (!idle);
           wait_cycles(2);
           check(evicted_valid, "a tile stays recorded");
-          if (int'(evicted_tile) == tile_e) begin
+          back_e = (int'(evicted_tile) == tile_e);
+          if (back_e) begin
             check(evicted_resident, $sformatf("tile %0d taken again reads as resident", tile_e));
             taken_back++;
           end else begin
@@ -1073,14 +1076,18 @@ module tb_list_writer;
           end
         end
 
-        // Fence with entries in flight, then the flag two clocks later
-        fork
-          random_prims(0, 400, (round % 2 == 0) ? CACHE_TILE0 : 0, FRAME_TILES - 1, 3);
-          begin
-            wait_cycles(60 + $urandom % 80);
-            stop_sending = 1'b1;
-          end
-        join
+        // Fence with entries in flight, then the flag two clocks later. In
+        // odd rounds whose last miss took the recorded tile back, the fence
+        // follows at once, so the flag is still set and the lookup walks.
+        if (!(back_e && round % 2 == 1)) begin
+          fork
+            random_prims(0, 400, (round % 2 == 0) ? CACHE_TILE0 : 0, FRAME_TILES - 1, 3);
+            begin
+              wait_cycles(60 + $urandom % 80);
+              stop_sending = 1'b1;
+            end
+          join
+        end
         stop_sending = 1'b0;
         entry_valid  = 1'b0;
         step();
@@ -1114,26 +1121,30 @@ module tb_list_writer;
           compare_list(0, tile_e, cut_seq, 1'b1);
           chosen++;
           step();
+          do @(negedge clk); while (!tail_flush_done);
+          step();
         end else begin
+          // The lookup runs after the tail flush here, so that the lines it
+          // shows can be checked against their table entries
+          tail_flush = 1'b1;
+          step();
+          tail_flush = 1'b0;
+          do @(negedge clk); while (!tail_flush_done);
+          step();
           lookup(0, shown);
           if (valid_e && shown > 1) begin
             check(lookup_seen.exists(tile_e), $sformatf(
                   "tile %0d with its resident flag set is listed by the lookup", tile_e));
             walked++;
           end
-          step();
-          tail_flush = 1'b1;
-          step();
-          tail_flush = 1'b0;
         end
-        do @(negedge clk); while (!tail_flush_done);
-        step();
         compare_all(0, 1'b1, cut_seq);
       end
       $display("tb_list_writer: standby tile taken back %0d, moved %0d, chosen at the fence %0d, walked %0d",
                taken_back, moved, chosen, walked);
       check(taken_back > 0 && moved > 0, "the recorded tile both taken back and replaced");
       check(chosen > 0, "a recorded tile chosen at the fence");
+      check(walked > 0, "a recorded tile taken back listed by the lookup");
     end
 
     // The minimum heap: one page left, and a primitive whose 64 tiles fill it
