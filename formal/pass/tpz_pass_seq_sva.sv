@@ -35,7 +35,10 @@ module tpz_pass_seq_sva
     input free_req_t                           free_o,
     input logic        [NUM_CTX-1:0]           ctx_hold_o,
     input axi_hp_req_t                         axi_req_o,
-    input axi_hp_rsp_t                         axi_rsp_i
+    input axi_hp_rsp_t                         axi_rsp_i,
+    input logic                                render_start,
+    input logic        [  CTX_W-1:0]           render_start_ctx,
+    input logic                                render_first
 );
 
   localparam int unsigned CNT_W = 16;
@@ -55,6 +58,9 @@ module tpz_pass_seq_sva
   logic                          scan_take;
   logic                          found_take;
   logic                          go_take;
+  logic                          early_open;
+  logic                          render_open;
+  logic                          absorb_q;
   logic [NUM_CTX-1:0]            partial_scanned_q;
   logic                          quiet;
 
@@ -66,6 +72,13 @@ module tpz_pass_seq_sva
   assign found_take = found_valid_i && found_ready_o;
   assign go_take    = go_valid_o && go_ready_i;
 
+  // A render opens with its scan, or with its first tile when that starts
+  // ahead. The first tile then counts as found at once, and the found tile
+  // that its own scan returns is not counted again. The skip scan that
+  // follows continues the same render.
+  assign early_open  = render_start && render_first;
+  assign render_open = early_open || (scan_take && !scan_o.first_valid && !scan_o.skip_valid);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_n_q         <= '0;
@@ -74,6 +87,7 @@ module tpz_pass_seq_sva
       partial_scanned_q <= '0;
       scan_ctx_q        <= '0;
       scan_ended_q      <= 1'b0;
+      absorb_q          <= 1'b0;
       found_count_q     <= '0;
       go_count_q        <= '0;
       done_count_q      <= '0;
@@ -90,14 +104,19 @@ module tpz_pass_seq_sva
       if (fence_event_o) fence_n_q[bin_ctx_o] <= fence_seq_o;
       if (scan_take && scan_o.partial) stale_q[scan_o.ctx] <= 1'b1;
       if (epoch_change_o) stale_q[bin_ctx_o] <= 1'b0;
-      if (scan_take) begin
-        scan_ctx_q    <= scan_o.ctx;
+      if (scan_take && scan_o.first_valid) begin
+        absorb_q <= 1'b1;
+      end else if (found_take) begin
+        absorb_q <= 1'b0;
+      end
+      if (render_open) begin
+        scan_ctx_q    <= early_open ? render_start_ctx : scan_o.ctx;
         scan_ended_q  <= 1'b0;
-        found_count_q <= '0;
+        found_count_q <= CNT_W'(early_open);
         go_count_q    <= '0;
         done_count_q  <= '0;
       end else begin
-        found_count_q <= found_count_q + CNT_W'(found_take);
+        found_count_q <= found_count_q + CNT_W'(found_take && !absorb_q);
         go_count_q    <= go_count_q + CNT_W'(go_take);
         done_count_q  <= done_count_q + CNT_W'(tile_done_o);
         if (scan_done_i) scan_ended_q <= 1'b1;
@@ -129,7 +148,9 @@ module tpz_pass_seq_sva
     else $error("%m: partial scan filter differs from the fence");
 
   a_once_scan_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scan_valid_o |-> scan_o.partial == (ctx_state_o[scan_o.ctx] == 4'(CS_PARTIAL)))
+      scan_valid_o |-> scan_o.partial == ((ctx_state_o[scan_o.ctx] == 4'(CS_PARTIAL))
+                                        || (scan_o.first_valid
+                                            && (ctx_state_o[scan_o.ctx] == 4'(CS_FENCE)))))
     else $error("%m: scan kind differs from the context state");
 
   a_once_scan_epoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
