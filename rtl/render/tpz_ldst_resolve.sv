@@ -296,16 +296,16 @@ module tpz_ldst_resolve
   // ---------------------------------------------------------------------------
   // Operand selection, one stage ahead of the units
   // ---------------------------------------------------------------------------
-  logic  [       3:0][ 3:0][LANES-1:0][31:0] psum_q;
-  logic                                      op_valid_q;
-  logic                                      op_mul_q;
-  logic  [ LANES-1:0][31:0]                  op_a_q;
-  logic  [ LANES-1:0][31:0]                  op_b_q;
-  dest_t [OP_LAT-1:0]                        dest_q;
-  logic  [      31:0]                        avg_scale;
-  logic  [      31:0]                        unorm_scale;
-  logic  [ RAW_IDX_W-1:0]                    row_a;
-  logic  [ RAW_IDX_W-1:0]                    row_b;
+  logic  [          3:0][ 3:0][LANES-1:0][31:0] psum_q;
+  logic                                         op_valid_q;
+  logic                                         op_mul_q;
+  logic  [    LANES-1:0][31:0]                  op_a_q;
+  logic  [    LANES-1:0][31:0]                  op_b_q;
+  dest_t [   OP_LAT-1:0]                        dest_q;
+  logic  [         31:0]                        avg_scale;
+  logic  [         31:0]                        unorm_scale;
+  logic  [RAW_IDX_W-1:0]                        row_a;
+  logic  [RAW_IDX_W-1:0]                        row_b;
 
   always_comb begin
     unique case (cfg_q.s_log2)
@@ -516,8 +516,9 @@ module tpz_ldst_resolve
       a_res_wb_unit,
       wb.valid |-> (wb.mul ? (mul_valid == '1 && add_valid == '0) : (add_valid == '1 && mul_valid == '0)))
   `TPZ_ASSERT(a_res_sum2_pairs, run_q && phase_q == P_SUM2 |-> m_q <= 2'd1)
-  `TPZ_ASSERT(a_res_raw_rows, run_q && phase_q == P_SUM1 |->
-              ((((2 * 32'(m_q) + 1) << cfg_q.e_log2) + 32'(e_q)) < RAW_ROWS))
+  `TPZ_ASSERT(
+      a_res_raw_rows,
+      run_q && phase_q == P_SUM1 |-> ((((2 * 32'(m_q) + 1) << cfg_q.e_log2) + 32'(e_q)) < RAW_ROWS))
   `TPZ_ASSERT(a_res_wb_only, !wb.valid |-> (add_valid == '0 && mul_valid == '0))
   `TPZ_ASSERT(a_res_no_overwrite, issue && phase_q == P_OUT |-> !out_valid_q || out_take)
   `TPZ_ASSERT_KNOWN(a_res_out_known, out_row_o, out_valid_o)

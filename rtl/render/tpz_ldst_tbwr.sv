@@ -232,8 +232,8 @@ module tpz_ldst_tbwr
         pixel = group * GROUP_W + lane_col(l);
         if (pixel < 32'(winfo.w_px) && (lane_row(l) == 0 || winfo.row1_valid)) begin
           wr_d.mask[32*l+:32] = mask;
-          wr_d.data[32*l+:32] = wbuf[L_LOG2'(beat_slot(i&(LANES-1), l, se))]
-                                    [L_LOG2'(beat_word(i&(LANES-1), l, se))] & mask;
+          wr_d.data[32*l+:32] = wbuf[L_LOG2'(beat_slot(i&(LANES-1), l, se))][
+              L_LOG2'(beat_word(i&(LANES-1), l, se))] & mask;
         end
       end
     end
