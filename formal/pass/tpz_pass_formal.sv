@@ -1006,7 +1006,9 @@ module tpz_pass_formal
   // to check, a second flush of one pass and a tile started ahead of the
   // scan. The prompt task shortens the traces by having the memory, the heap
   // and the render units answer at once, which only narrows the traces the
-  // proof task searches.
+  // proof task searches. The tail flush still ends at a time of the
+  // solver's choice, because a flush that ends at once always drops the
+  // choice of a tile to start ahead.
   logic [NUM_CTX-1:0] second_fence_q;
 
   always @(posedge clk) begin
@@ -1026,8 +1028,7 @@ module tpz_pass_formal
     assume (any_aw_ready && any_w_ready && any_ar_ready && any_b_valid && any_r_valid);
     assume (any_scan_ready && any_found && any_go_ready && any_ld_ready && any_st_ready);
     assume (any_free_ready && any_free_done && any_heap_ready && any_drained);
-    assume (any_flush_done && any_lr_idle && any_ldst_idle && any_order_idle);
-    assume (any_first_ready);
+    assume (any_lr_idle && any_ldst_idle && any_order_idle && any_first_ready);
   end
 `endif
 
