@@ -432,22 +432,23 @@ pages. Each unit is wrapped in a harness (``formal/*/tpz_*_formal.sv``)
 that drives its inputs freely within the rules of its interfaces and keeps
 the shadow state that the properties need. ``make formal`` runs every proof
 task in parallel, each under a wall-clock limit of 900 s, and then runs the
-same properties in simulation (section 8.9.3). A failed, timed-out or
+same properties in simulation (section 8.9.4). A failed, timed-out or
 undecided task fails the target, and so does a failed simulation run.
 
 The whole run must finish within about 8 minutes on 8 cores. The figures in
-this section come from one run of ``make formal`` on a machine shared with
-other jobs, with the task limit raised to 3000 s (``LIMIT=3000``). Every
-task passed, the run took 397 s of wall time, and its longest task took
-389 s of wall time and 316 s of processor time. The next run, with the
-default limit on the same machine under a heavier load, failed because the
-two bounded sequencer tasks reached the limit. The time on 8 free cores has
-not been measured.
+this section were measured with ``formal/run.sh``, which ``make formal``
+calls, on a machine shared with other jobs at a load of about 45, running
+at most three tasks at a time and with the task limit raised
+(``LIMIT=2400``). Under that load the longest task of ``make formal``
+(``pass:once_cover``) took 976 s of wall time and 367 s of processor time,
+so at such a load the target fails on its time limit. The processor time
+is therefore given for each task. The time on 8 free cores has not been
+measured.
 
 8.9.1 Properties
 ----------------
 
-The requirement names four properties, proved at the depths below:
+The requirement names four properties:
 
 - no page is ever held twice or lost, including after an abort (page
   ownership);
@@ -456,41 +457,68 @@ The requirement names four properties, proved at the depths below:
 - retire order at each sample follows sequence (retire order);
 - a partial render never waits on the heap (no heap wait).
 
-The proofs are listed in the table below. Every proof of ``make formal`` is
-bounded. It holds for every input sequence up to the stated depth in clock
-steps, counted from the first step of reset, and says nothing past it. The
-processor time is that of each task in that run.
+The proofs are listed in the table below. An unbounded proof holds in every
+reachable state. A bounded proof holds for every input sequence up to the
+stated depth in clock steps, counted from the first step of reset, and says
+nothing past it.
 
 .. table:: Proofs
 
-   ==============  =====  ======  =====  ============================================
-   Property        Depth  Result  CPU s  Unit and size
-   ==============  =====  ======  =====  ============================================
-   page ownership  20     PASS    111    heap manager, 6 pages, two contexts, a
-                                         64-word memory with one bus error
-   exactly once    31     PASS    250    pass sequencer, 2x2 tiles, up to 8
-                                         primitives a pass, 6 pages, one bus error
-   retire order    20     PASS    31     ordering buffer, 4 tags, 2 positions, one
-                                         quad a clock
-   no heap wait    28     PASS    316    two pass sequencers, as above
-   ==============  =====  ======  =====  ============================================
+   ==============  ====================  ======  =====  =====================================
+   Property        Kind                  Result  CPU s  Unit and size
+   ==============  ====================  ======  =====  =====================================
+   page ownership  bounded, 20 steps     PASS    132    heap manager, 6 pages, two contexts,
+                                                        a 64-word memory with one bus error
+   exactly once    bounded, 31 steps     PASS    319    pass sequencer, 2x2 tiles, up to 8
+                                                        primitives a pass, 6 pages, one bus
+                                                        error
+   retire order    unbounded, induction  PASS    197    ordering buffer, 4 tags, 2 positions,
+                   of depth 4                           one quad a clock
+   no heap wait    bounded, 28 steps     PASS    361    two pass sequencers, as above
+   ==============  ====================  ======  =====  =====================================
 
-Unbounded proofs of page ownership and retire order were tried by PDR
-(the ``prove`` tasks of ``formal/heap/heap.sby`` and
-``formal/order/order.sby``), with no invariant added by hand. Neither
-converged within 2400 s of wall time on the shared machine, so both
-properties remain bounded, and the ``prove`` tasks are kept out of
-``make formal``. An undecided task is no result, and neither property is
-claimed beyond the depth of its bounded task. Induction with invariants
-written by hand, tying the free stack, its cache and the logs to the shadow
-owner, and the ordering buffer's per-position chains to the issue tickets,
-has not been written.
+Retire order is proved by k-induction (``smtbmc`` with yices) in the
+``prove`` task of ``formal/order/order.sby``. The property alone is not
+inductive, so the harness asserts invariants on the design's own state that
+make it so, and every invariant is proved with the property and never
+assumed:
+
+- every busy tag is in exactly one stage: issue stage 1, the shader queue,
+  awaiting its result, the result register, complete, the pick register,
+  the beat sequencer, the read stage, the retire queue, or retired and
+  awaiting its write-back, and a free tag is in none;
+- the tickets of the tags at one position are distinct and run from the
+  position's write-back count to its issue count, the head flag marks the
+  oldest, each next link names the tag with the following ticket, the tag
+  with no next link is the one in the tail RAM, and a tail flag is set
+  exactly when its position holds a tag;
+- the entries of the shader queue and the retire queue, the meta RAM, the
+  read stage and the tail forward carry the ticket and position of their
+  tag, and the queue pointers, head copies and pick summaries agree with
+  the state they were formed from.
+
+Induction passes at depth 4. The same task run against a copy of the RTL
+with the deliberate test bug of section 8.9.4 (retire ignores the head of
+its position) ends with no proof, because the invariant that a picked tag
+is the head of its position fails in the induction step. The bounded task
+(20 steps) is kept in ``order.sby`` and is no longer run by ``make formal``.
+
+Page ownership stays bounded. PDR was undecided after 2400 s (the ``prove``
+task of ``formal/heap/heap.sby``, outside ``make formal``), and induction
+with no invariant added fails in its step at depth 10, because the stack's
+cache can then hold a page number outside the heap, which a grant hands
+out. An inductive proof
+needs invariants that tie the free stack in memory, its cache, the spills
+and fills in flight and the page logs in memory to the shadow owner. They
+have not been written. Exactly once and no heap wait also stay bounded.
 
 The exactly-once proof of ``make formal`` stops at step 31, before either
-end-of-render check can be reached (section 8.9.2). The same proof is run
-to step 37 by the ``once_bmc_deep`` task, outside ``make formal``, because
-a render ends at step 35 at the earliest. It passed to step 37 in one run
-on the shared machine, in 4622 s of wall time and 994 s of processor time.
+end-of-render check can be reached (section 8.9.3). The same proof is run
+to step 37 by the ``once_bmc_deep`` task, outside ``make formal``, which
+holds the end of a partial render with a pair to check (step 34 in the
+prompt task) and of a final render (step 36). It passed to step 37 in one
+run before the harness gained the resident lookup, in 4622 s of wall time
+and 994 s of processor time, and has not been run since.
 
 Page ownership is checked against a shadow owner for every page, set by a
 grant and cleared by a return. A grant must take a page in range that no log
@@ -521,12 +549,30 @@ load and store commands and memory requests must equal those of the first
 copy up to the clock in which PARTIAL is left. Heap errors stay shared,
 because they abort the pass.
 
-8.9.2 Reachability
+8.9.2 Flush-Start Stand-in
+--------------------------
+
+The list-writer stand-in of the exactly-once harness answers the flush
+start's lookup as section 5.5 describes. A tile is resident while the tail
+cache holds entries of its list in the current epoch, and the lookup shows
+every resident tile in tile order with the first sequence number of its
+list, then pulses ``res_done``. The stand-in keeps the last tile evicted
+while binning whose list starts at a committed triangle as the standby
+tile, clears it at an epoch change or a new pass, and reports it only for
+its own context. After a tail flush with ``first_wait`` it pulses
+``first_ready`` at a time of the solver's choice, writes the chosen line
+back at that pulse, and holds ``tail_flush_done`` until after it. The list
+reader visits only the named tile on a first command and passes over the
+named tile on a skip command. The twin proof keeps a lookup that answers
+with no line, so in it no tile is started ahead.
+
+8.9.3 Reachability
 ------------------
 
-Each proof has cover statements that show the interesting states are
-reachable. They are listed in the table below, with the step in which the
-cover task of ``make formal`` reached each one.
+Each proof has cover statements that show its checks are reached. They are
+listed in the table below, with the step in which the cover task of
+``make formal`` reached each one. A cover that is not reached is listed
+with the depth searched.
 
 .. table:: Cover statements
 
@@ -541,38 +587,47 @@ cover task of ``make formal`` reached each one.
    order  18    a quad retires whose result returned before the older quad
                 at its position wrote back (out-of-order return)
    pass   25    a final-render tile handed over
-   pass   28    a partial-render tile below the fence handed over
-   pass   25    a partial render issues its scan after the heap inputs of
+   pass   29    a partial-render tile below the fence handed over
+   pass   23    a resident line shown by the lookup
+   pass   24    a resident tile chosen as the first tile
+   pass   26    an evicted tile chosen as the standby tile
+   pass   26    a partial render issues its scan after the heap inputs of
                 the two copies have differed
    =====  ====  ==========================================================
 
-The end-of-render checks of exactly-once rendering lie deeper than the cover
-task of ``make formal``. They are covered by the ``once_deep_prompt`` task of
-``formal/pass/pass.sby``, run by hand, in which the memory, the heap and the
-units around the sequencer answer at once and no error is injected. These
-assumptions only remove traces, so a step reached there is reachable in the
-proof harness. The task was run with a wall-clock limit of 3000 s, which
-ended it while it searched step 53. Its covers are listed in the table
-below.
+The end-of-render checks of exactly-once rendering, a tile started ahead of
+the scan and a second flush of one pass lie deeper. Their covers are in the
+``once_reach`` task of ``formal/pass/pass.sby``, which searches them to the
+depth of the exactly-once proof, and in the ``once_deep_prompt`` task, in
+which the memory, the heap and the units around the sequencer other than
+the list writer's tail flush answer at once and no error is injected. These assumptions only remove traces, so a
+step reached there is reachable in the proof harness. Both tasks are run by
+hand. Their results are listed in the table below.
 
 .. table:: Deep cover statements
 
-   =======  ==============================================================
-   Step     Cover
-   =======  ==============================================================
-   27       a final-render tile handed over
-   31       a partial-render tile below the fence handed over
-   35       end of a partial render, where its check of every pair below
-            N is made
-   36       end of a final render, where its check of every binned pair is
-            made
-   none     end of a final render of a pass that flushed (not reached by
-            step 52)
-   none     end of a second partial render of one pass (not reached by
-            step 52)
-   =======  ==============================================================
+   ========  ======  ============================================================
+   Depth 31  Prompt  Cover
+   ========  ======  ============================================================
+   none      34      end of a partial render with a pair below N, where its
+                     check of every pair below N is made
+   none      36      end of a final render with a binned pair, where its
+                     check of every binned pair is made
+   none      none    end of a final render of a pass that flushed
+   none      none    end of a second partial render of one pass
+   none      35      a tile started ahead of the scan, its own scan command taken
+   none      36      that tile found with entries below the fence
+   ========  ======  ============================================================
 
-8.9.3 Properties in Simulation
+The ``once_reach`` task searched every step to 31 in 1278 s of wall time
+and 482 s of processor time. The prompt task searched every step to 70 in
+1893 s of wall time and 1769 s of processor time, so "none" in its column
+means not reached by step 70. In an earlier run of the prompt task the tail
+flush also ended at once, which always drops the choice of a tile to start
+ahead, so no tile was started there. The figures above come from the run in
+which the solver chooses when the flush ends.
+
+8.9.4 Properties in Simulation
 ------------------------------
 
 Each property is also written as concurrent assertions and bound into the
@@ -585,28 +640,28 @@ fence lies above every committed triangle and at the oldest uncommitted one,
 the partial scan filters at the fence, the replay follows the epoch advance,
 every tile found by a partial render is handed over before PARTIAL ends, and
 every tile found by a final render is rendered and stored before RELEASE. A
-partial render must make no
-free request, keep the page port closed, and start and end within five
-clocks once the back end is idle, whatever the heap does. A run passes when
-the simulator reports no error and every checker has seen at least one event
-of each kind it counts.
+partial render must make no free request, keep the page port closed, and
+start and end within five clocks once the back end is idle, whatever the
+heap does. A run passes when the simulator reports no error and every
+checker has seen at least one event of each kind it counts. The sequencer
+check also counts the tiles started ahead of the scan, which the unit
+testbench does not reach. The induction invariants of the retire-order
+proof are stated on the 4-tag harness and are not run in simulation.
 
-The runs are listed in the table below, as measured by ``make formal``. The
-heap rows come from ``formal/sim.sh heap:base heap:wide``, run again after
-the stale-spill case of the heap testbench was added.
+The runs are listed in the table below, as measured by ``formal/sim.sh``.
 
 .. table:: Simulation runs
 
-   ===========  =====  ===================================================  ======
-   Testbench    Build  Checked                                              Result
-   ===========  =====  ===================================================  ======
-   tb_heap      base   6653 grants, 6446 returns, 86 free requests          PASS
-   tb_heap      wide   6653 grants, 6446 returns, 86 free requests          PASS
-   tb_order     base   16225 retire beats                                   PASS
-   tb_order     wide   22626 retire beats                                   PASS
-   tb_pass_seq  base   28 fences, 28 partial scans, 28 partial-render ends  PASS
-   tb_pass_seq  wide   28 fences, 28 partial scans, 28 partial-render ends  PASS
-   ===========  =====  ===================================================  ======
+   ===========  =====  ===================================================================  ======
+   Testbench    Build  Checked                                                              Result
+   ===========  =====  ===================================================================  ======
+   tb_heap      base   6653 grants, 6446 returns, 86 free requests                          PASS
+   tb_heap      wide   6653 grants, 6446 returns, 86 free requests                          PASS
+   tb_order     base   16225 retire beats                                                   PASS
+   tb_order     wide   22626 retire beats                                                   PASS
+   tb_pass_seq  base   33 fences, 33 partial scans, 33 partial ends, no tile started ahead  PASS
+   tb_pass_seq  wide   33 fences, 33 partial scans, 33 partial ends, no tile started ahead  PASS
+   ===========  =====  ===================================================================  ======
 
 Each checker was run once against a copy of the RTL with a deliberate test
 bug, and failed the run. The bugs are listed in the table below.
@@ -622,38 +677,40 @@ bug, and failed the run. The bugs are listed in the table below.
    ``tpz_pass_ctx.sv``     partial render starts only on resume     ``a_nowait_start``
    ======================  =======================================  =========================
 
-8.9.4 Limits
+8.9.5 Limits
 ------------
 
 The proofs leave the following out:
 
+- Page ownership, exactly once and no heap wait are proved to a bounded
+  depth only. PDR did not converge on page ownership within 2400 s, and
+  induction on it needs invariants over the stack and logs in memory that
+  have not been written.
 - Within the depth of 31 of ``make formal`` the end-of-render checks of
   exactly-once rendering are not reached, so there they hold vacuously and
-  only the per-tile check is proved. A render ends at step 35 at the
-  earliest (section 8.9.2), so only the 37-step task ``once_bmc_deep``
-  reaches them, and it is too long for ``make formal``.
-- A final render of a pass that flushed and a second flush of one pass were
-  not reached by step 52, so the proofs check neither. Both are exercised
-  in simulation only (overflow_heap_half, flush_first_tile and
+  only the per-tile check is proved. Only the 37-step task
+  ``once_bmc_deep`` reaches them, and it is too long for ``make formal``.
+- A final render of a pass that flushed and a second flush of one pass are
+  reached by no proof, and by no cover task up to step 70. Both are
+  exercised in simulation only (overflow_heap_half, flush_first_tile and
   cover_flush_heap_empty).
-- Page ownership and retire order are proved to a bounded depth only. PDR
-  did not converge on either within 2400 s.
+- A tile started ahead of the scan takes its scan command at step 35 at
+  the earliest found, beyond the depth of the exactly-once proof, so the
+  proof checks that path only up to the choice of the tile.
 - The twin proof covers the first clocks of the first partial render of a
-  run, up to its scan. A tile handed over inside the window needs more than
-  28 steps.
+  run, up to its scan, with a lookup that answers with no line. A tile
+  handed over inside the window needs more than 28 steps.
 - A free of the vertex pages below a kept page is checked by the page count
   alone, not against the pages it should return.
 - The heap proof runs the free-stack cache at a reduced size (two lines of
   four pages instead of eight of sixteen, and a spill limit of two instead
   of four) and allows one bus error in a run.
 - The ordering proof has one colour target, so one beat a quad, and the
-  Base build's one quad a clock.
+  Base build's one quad a clock, at 4 tags and 2 positions.
 - The heap testbench never frees an aborted context that holds pages, so the
   abort case of page ownership is proved but not exercised in simulation.
-- The harness answers the list writer's resident lookup with no line and
-  gives no evicted tile, so every partial render in the proofs starts with
-  the table scan, and a tile started ahead of the scan (section 5.5) is
-  exercised in simulation only.
+- The pass-sequencer unit testbench starts no tile ahead of the scan, so
+  that path is exercised only by the top-level flush scenes.
 
 8.10 Coverage
 =============
