@@ -152,6 +152,7 @@ module tpz_pass_formal
   logic                                     res_valid;
   resident_tile_t                           res_show;
   logic                                     res_done;
+  logic                                     evicted_resident;
   logic                                     alt_res_start;
   logic                                     alt_res_none = 1'b0;
   logic                                     first_line;
@@ -250,7 +251,7 @@ module tpz_pass_formal
       .first_ready_i      (first_ready),
       .evicted_valid_i    (evicted_valid),
       .evicted_tile_i     (evicted_tile),
-      .evicted_resident_i (1'b1),
+      .evicted_resident_i (evicted_resident),
       .heap_ready_i       (heap_ready),
       .ctx_hold_o         (ctx_hold),
       .ctx_abort_o        (ctx_abort),
@@ -569,6 +570,7 @@ module tpz_pass_formal
     first_ready        = first_pend_q && any_first_ready;
     evicted_valid      = ev_valid_q && (ev_ctx_q == bc);
     evicted_tile       = TILE_IDX_W'(ev_tile_q);
+    evicted_resident   = resident[ev_tile_q];
     for (int t = 0; t < TILES; t++) begin
       first_move[t] = first_ready && first_has_line_q && (first_line_tile_q == 2'(t));
     end
