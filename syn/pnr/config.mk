@@ -56,6 +56,14 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_SPARSE_UNITS)),)
 endif
 export PLACE_DENSITY    ?= 0.60
 
+# Hold is repaired to a small margin in the rasterizer, because the Wide
+# build ended detailed routing 0.4 ps short of hold at the fast corner on a
+# data pin of a setup-queue register file after repair to zero margin
+PNR_HOLD_MARGIN_UNITS = tpz_raster
+ifneq ($(filter $(PNR_UNIT),$(PNR_HOLD_MARGIN_UNITS)),)
+  export HOLD_SLACK_MARGIN = 5
+endif
+
 # Some units have more ports than a die of their cell area has pin slots on
 # two layers, so pins take every track of four layers
 export IO_PLACER_H      = M4 M6
