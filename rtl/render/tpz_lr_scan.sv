@@ -71,7 +71,8 @@ module tpz_lr_scan
   logic [TILE_COORD_W-1:0] next_x_d, next_x_q;
   logic [TILE_COORD_W-1:0] next_y_d, next_y_q;
   logic [  TILE_IDX_W-1:0] next_tile_d, next_tile_q;
-  logic [      ADDR_W-1:0] next_addr_d, next_addr_q;
+  logic [      ADDR_W-1:0] table_base_q;
+  logic [      ADDR_W-1:0] next_addr;
   logic [TILE_COORD_W-1:0] last_x;
   logic [TILE_COORD_W-1:0] last_y;
   logic                    last_tile;
@@ -80,6 +81,10 @@ module tpz_lr_scan
   assign last_x       = TILE_COORD_W'(ctx_part_i[ctx_q].tiles_x - 1'b1);
   assign last_y       = TILE_COORD_W'(ctx_part_i[ctx_q].tiles_y - 1'b1);
   assign last_tile    = (next_x_q == last_x) && (next_y_q == last_y);
+
+  // The entry address is formed from registers, to keep the adder off the
+  // scan command input, which arrives late in the clock
+  assign next_addr    = table_base_q + (ADDR_W'(next_tile_q) << $clog2(TABLE_ENTRY_BYTES));
 
   assign scan_ready_o = (state_q == ST_IDLE);
   assign ctx_o        = ctx_q;
@@ -118,7 +123,7 @@ module tpz_lr_scan
   always_comb begin
     ar_o      = '0;
     ar_o.id   = axi_id(CLS_LIST_READ, SUB_TABLE);
-    ar_o.addr = next_addr_q;
+    ar_o.addr = next_addr;
     ar_o.len  = 8'd0;
     ar_o.size = 3'($clog2(HP_DATA_W / 8));
   end
@@ -130,7 +135,7 @@ module tpz_lr_scan
     pend_in.tile   = next_tile_q;
     pend_in.tile_x = next_x_q;
     pend_in.tile_y = next_y_q;
-    pend_in.addr   = next_addr_q;
+    pend_in.addr   = next_addr;
   end
 
   tpz_fifo #(
@@ -308,24 +313,19 @@ module tpz_lr_scan
     next_x_d    = next_x_q;
     next_y_d    = next_y_q;
     next_tile_d = next_tile_q;
-    next_addr_d = next_addr_q;
     if (scan_take) begin
       issuing_d = 1'b1;
       if (scan_i.first_valid) begin
         next_x_d    = scan_i.first_x;
         next_y_d    = scan_i.first_y;
         next_tile_d = scan_i.first_tile;
-        next_addr_d = ctx_cfg_i[scan_i.ctx].table_base
-                    + (ADDR_W'(scan_i.first_tile) << $clog2(TABLE_ENTRY_BYTES));
       end else begin
         next_x_d    = '0;
         next_y_d    = '0;
         next_tile_d = '0;
-        next_addr_d = ctx_cfg_i[scan_i.ctx].table_base;
       end
     end else if (pend_push) begin
       next_tile_d = next_tile_q + 1'b1;
-      next_addr_d = next_addr_q + ADDR_W'(TABLE_ENTRY_BYTES);
       if (last_tile || first_q) begin
         issuing_d = 1'b0;
       end else if (next_x_q == last_x) begin
@@ -351,14 +351,13 @@ module tpz_lr_scan
       next_x_q    <= '0;
       next_y_q    <= '0;
       next_tile_q <= '0;
-      next_addr_q <= '0;
+      table_base_q <= '0;
     end else begin
       state_q     <= state_d;
       issuing_q   <= issuing_d;
       next_x_q    <= next_x_d;
       next_y_q    <= next_y_d;
       next_tile_q <= next_tile_d;
-      next_addr_q <= next_addr_d;
       if (scan_take) begin
         ctx_q       <= scan_i.ctx;
         partial_q   <= scan_i.partial;
@@ -367,6 +366,7 @@ module tpz_lr_scan
         first_q      <= scan_i.first_valid;
         skip_valid_q <= scan_i.skip_valid;
         skip_tile_q  <= scan_i.skip_tile;
+        table_base_q <= ctx_cfg_i[scan_i.ctx].table_base;
       end
     end
   end
