@@ -78,9 +78,15 @@ module tpz_lr_chain
   logic    [LR_LIST_W-1:0] order_head;
   logic    [  LR_LIST_W:0] order_count;
 
+  // A slot whose next chunk address is still being formed waits one clock
+  logic                 link_valid_q;
+  logic [LR_LIST_W-1:0] link_slot_q;
+  logic [         31:0] link_chunk_q;
+
   always_comb begin
     for (int i = 0; i < LR_LISTS; i++) begin
-      candidate[i] = busy_q[i] && more_q[i] && !pending_q[i] && !buf_valid_q[i][wr_sel_q[i]];
+      candidate[i] = busy_q[i] && more_q[i] && !pending_q[i] && !buf_valid_q[i][wr_sel_q[i]]
+          && !(link_valid_q && (link_slot_q == LR_LIST_W'(unsigned'(i))));
     end
   end
 
@@ -294,6 +300,22 @@ module tpz_lr_chain
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
+  // The link of a chunk is registered before the address add, because it
+  // arrives late on the read data and the add would follow it in one clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+      link_slot_q  <= '0;
+      link_chunk_q <= '0;
+    end else begin
+      link_valid_q <= rsp_done && !(rsp_any_err || rsp_is_tail);
+      if (rsp_done) begin
+        link_slot_q  <= order_head;
+        link_chunk_q <= rsp_link;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q        <= '0;
@@ -338,8 +360,12 @@ module tpz_lr_chain
           more_q[order_head] <= 1'b0;
         end else begin
           fetch_chunk_q[order_head] <= rsp_link;
-          fetch_addr_q[order_head]  <= chunk_addr(heap_base_i, rsp_link);
         end
+      end
+
+      // Next chunk address, a clock after the link arrives
+      if (link_valid_q) begin
+        fetch_addr_q[link_slot_q] <= chunk_addr(heap_base_i, link_chunk_q);
       end
 
       // Chunk consumed
@@ -368,6 +394,7 @@ module tpz_lr_chain
   `TPZ_ASSERT(a_chain_rsp_buffer_free, r_valid_i |-> !buf_valid_q[order_head][wr_sel_q[order_head]])
   `TPZ_ASSERT(a_chain_rsp_last, r_valid_i && (beat_q == BEAT_W'(CHUNK_BEATS - 1)) |-> r_i.last)
   `TPZ_ASSERT(a_chain_free_idle, emit_end |-> !pending_q[dec_ptr_q])
+  `TPZ_ASSERT(a_chain_link_settled, ar_load |-> !(link_valid_q && (link_slot_q == pick)))
   `TPZ_ASSERT(
       a_chain_first_long,
       emit_entry && (offset_q == '0) && (buf_chunk_q[dec_ptr_q][dec_sel] == dec_info.head) |-> is_long)
