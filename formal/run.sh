@@ -9,7 +9,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export TPZ_ROOT=$root
 out=$root/build/formal
-limit=${LIMIT:-900}
+limit=${LIMIT:-1800}
 
 # Proof tasks, as sby file and task name
 tasks=(
