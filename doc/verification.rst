@@ -454,14 +454,14 @@ task in parallel, each under a wall-clock limit of 1,800 s, and then runs the
 same properties in simulation (section 8.9.4). A failed, timed-out or
 undecided task fails the target, and so does a failed simulation run.
 
-The limit is twice the longest task's wall time seen on a loaded machine,
+The limit is nearly twice the longest wall time seen on a loaded machine,
 so that a machine with fewer free cores still decides every task. The figures in
 this section were measured with ``formal/run.sh``, which ``make formal``
 calls, on a machine shared with other jobs at a load of about 45, running
 at most three tasks at a time and with the task limit raised
 (``LIMIT=2400``). Under that load the longest task of ``make formal``
-(``pass:once_cover``) took 976 s of wall time and 367 s of processor time,
-which the earlier limit of 900 s did not allow. The processor time
+(``pass:once_cover``) took 976 s of wall time and 367 s of processor time.
+The processor time
 is therefore given for each task. The time on 8 free cores has not been
 measured.
 
