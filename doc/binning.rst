@@ -132,7 +132,10 @@ wrapper, which places it as 66 rows of five 64x64 1R1W register-file macros
 (330 macros, 1.2 Mbit). Only the append loop and the walks of this section
 use it, with one read and one write in every clock, so no banking or write
 buffer is needed. Evictions read the 128 cache lines from an eviction copy
-of their own, which every write of a cache line also updates.
+of their own, which every write of a cache line also updates. The store
+depth is the list writer's ``STORE_LINES`` parameter, 4,096 in both builds.
+The unit layout of ``make pnr`` uses 512, because the full line RAM alone
+is 330 macros.
 
 A store line is taken by the first entry of its tile after an
 ``epoch_change`` and is filled by that entry's write-back. Every later entry
