@@ -56,6 +56,19 @@ module tpz_lr_chain
     return base + ADDR_W'({chunk, 6'b0});
   endfunction
 
+  // Heap base copy. The base register is written only while no pass is
+  // bound, so a copy a clock late is exact, and the input port stays out of
+  // the address adds.
+  logic [ADDR_W-1:0] heap_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heap_base_q <= '0;
+    end else begin
+      heap_base_q <= heap_base_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Allocation
   // ---------------------------------------------------------------------------
@@ -338,7 +351,7 @@ module tpz_lr_chain
         info_q[alloc_ptr_q]        <= list_i;
         more_q[alloc_ptr_q]        <= list_i.has_list;
         fetch_chunk_q[alloc_ptr_q] <= list_i.head;
-        fetch_addr_q[alloc_ptr_q]  <= chunk_addr(heap_base_i, list_i.head);
+        fetch_addr_q[alloc_ptr_q]  <= chunk_addr(heap_base_q, list_i.head);
         wr_sel_q[alloc_ptr_q]      <= 1'b0;
         rd_sel_q[alloc_ptr_q]      <= 1'b0;
         alloc_ptr_q                <= alloc_ptr_q + 1'b1;
@@ -365,7 +378,7 @@ module tpz_lr_chain
 
       // Next chunk address, a clock after the link arrives
       if (link_valid_q) begin
-        fetch_addr_q[link_slot_q] <= chunk_addr(heap_base_i, link_chunk_q);
+        fetch_addr_q[link_slot_q] <= chunk_addr(heap_base_q, link_chunk_q);
       end
 
       // Chunk consumed
