@@ -775,53 +775,40 @@ leaves the exit status at 0. ``make coverage COVERAGE_STRICT=1`` exits with
 Figures
 -------
 
-The figures are listed in the table below. The Base columns come from
-``dv/coverage/run.sh --build base``, the Base half of ``make coverage``,
-which ran 52 of its 53 tests. The 16384x16384 scene was then in the list,
-and it was stopped in its generator and has since been taken out (see the
-cover points below). The Wide columns come from ``dv/coverage/run.sh
---build wide`` with every Wide scene of the list, in another order, merged
-when 1 of its 16 unit tests (``ldst``) had finished. They are a lower bound
-of what ``make coverage`` measures in Wide, and the other Wide unit tests
-have not been measured.
+The figures are listed in the table below. They come from ``make
+coverage`` on a clean clone of this release (97 test runs, every one
+passed), which took 2,252 s of wall time with 8 jobs on a machine of 8 cores
+shared with layout runs. Every test-plan cover point was hit in both builds
+(71 of 71).
 
 .. table:: Line and branch coverage
 
    ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
    Unit              Base lines       %       Base branches    %       Wide lines       %       Wide branches    %
    ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
-   registers         369 / 370        99.7    170 / 171        99.4    351 / 370        94.9    157 / 171        91.8
-   setup             298 / 314        94.9    121 / 132        91.7    298 / 314        94.9    121 / 132        91.7
-   walker            260 / 264        98.5    77 / 80          96.2    260 / 264        98.5    78 / 80          97.5
-   list writer       649 / 653        99.4    232 / 237        97.9    631 / 653        96.6    220 / 237        92.8
-   heap manager      514 / 519        99.0    199 / 204        97.5    506 / 519        97.5    187 / 204        91.7
-   pass sequencer    848 / 893        95.0    368 / 395        93.2    821 / 893        91.9    349 / 395        88.4
-   list reader       357 / 357        100.0   123 / 125        98.4    352 / 357        98.6    119 / 125        95.2
-   rasterizer        576 / 584        98.6    273 / 282        96.8    576 / 584        98.6    272 / 282        96.5
-   depth             319 / 337        94.7    100 / 119        84.0    319 / 337        94.7    101 / 119        84.9
-   ordering buffer   327 / 329        99.4    91 / 94          96.8    329 / 329        100.0   94 / 94          100.0
-   blend             383 / 432        88.7    126 / 155        81.3    393 / 432        91.0    127 / 155        81.9
+   registers         396 / 397        99.7    178 / 179        99.4    397 / 397        100.0   179 / 179        100.0
+   setup             319 / 319        100.0   132 / 132        100.0   319 / 319        100.0   132 / 132        100.0
+   walker            271 / 271        100.0   79 / 80          98.8    271 / 271        100.0   80 / 80          100.0
+   list writer       746 / 759        98.3    281 / 293        95.9    746 / 759        98.3    281 / 293        95.9
+   heap manager      576 / 581        99.1    220 / 225        97.8    576 / 581        99.1    220 / 225        97.8
+   pass sequencer    1017 / 1082      94.0    408 / 444        91.9    1012 / 1082      93.5    405 / 444        91.2
+   list reader       375 / 375        100.0   134 / 136        98.5    375 / 375        100.0   134 / 136        98.5
+   rasterizer        608 / 608        100.0   277 / 278        99.6    608 / 608        100.0   277 / 278        99.6
+   depth             723 / 747        96.8    213 / 222        95.9    740 / 747        99.1    218 / 222        98.2
+   ordering buffer   328 / 330        99.4    91 / 94          96.8    330 / 330        100.0   94 / 94          100.0
+   blend             427 / 441        96.8    145 / 152        95.4    437 / 441        99.1    148 / 152        97.4
    tile buffer       34 / 36          94.4    7 / 8            87.5    34 / 36          94.4    7 / 8            87.5
-   load and store    888 / 916        96.9    400 / 423        94.6    894 / 917        97.5    407 / 424        96.0
-   memory fabric     47 / 53          88.7    15 / 22          68.2    41 / 53          77.4    11 / 22          50.0
-   common            393 / 393        100.0   105 / 105        100.0   390 / 393        99.2    104 / 105        99.0
-   top               24 / 24          100.0   2 / 2            100.0   24 / 24          100.0   2 / 2            100.0
-   total             6286 / 6474      97.1    2409 / 2554      94.3    6219 / 6475      96.0    2356 / 2555      92.2
+   load and store    937 / 952        98.4    415 / 430        96.5    945 / 953        99.2    422 / 431        97.9
+   memory fabric     57 / 57          100.0   21 / 22          95.5    51 / 57          89.5    17 / 22          77.3
+   common            394 / 394        100.0   105 / 105        100.0   394 / 394        100.0   105 / 105        100.0
+   top               25 / 25          100.0   2 / 2            100.0   25 / 25          100.0   2 / 2            100.0
+   total             7233 / 7374      98.1    2708 / 2802      96.6    7260 / 7375      98.4    2721 / 2803      97.1
    ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
 
-Both builds meet the 90% target in total. On their own, the branches of the
-depth unit, the blend unit, the tile buffer and the memory fabric are below
-90% in both builds, and so are the Wide branches of the pass sequencer.
-These figures count the blocks that end in a ``return`` as missed (see the
-exclusions below).
-
-The Base run took 4638 s of wall time at ``JOBS=2`` on a machine shared
-with other jobs, at a load between 23 and 40 on 8 cores, and its tests took
-8678 s between them. Neither says much about 8 idle cores, and the time of
-``make coverage`` on 8 idle cores has not been measured. An earlier Base
-run took 41 minutes of processor time, and the Wide half has a similar
-list, so the whole target is expected to need about 10 minutes of wall time
-on 8 idle cores. This is derived, not measured.
+Both builds meet the 90% target in total and in the lines of every unit
+except the Wide memory fabric (89.5%). On their own, the branches of the
+tile buffer (87.5%, one of 8 missed) and the Wide memory fabric (77.3%) are
+below 90%.
 
 Exclusions
 ----------
