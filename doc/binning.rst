@@ -277,9 +277,8 @@ Tail flush and resident lookup
 A tail flush writes back every filled line of the context, table entry first
 and then the partial beat, and pulses ``tail_flush_done`` (``eop_done`` for a
 marker) when every write of the list writer, including earlier evictions,
-has its response. The resident lookup lists each filled line's tile and first
-sequence number. Both walks read the line RAM through the append loop's read
-port, which the loop does not use while a walk runs, and visit the 4,224
+has its response. The walk reads the line RAM through the append loop's read
+port, which the loop does not use while a walk runs, and visits the 4,224
 lines in order, store lines first. A line takes one clock and a filled line
 two, and a group of 64 lines none of which is filled is passed in one clock.
 A walk over a pass of T tiles in the store therefore takes at most
@@ -287,17 +286,31 @@ A walk over a pass of T tiles in the store therefore takes at most
 
 Entries reach the write-back in sequence order, so the first line written
 after an ``epoch_change`` holds the smallest first sequence number of the
-epoch. Its line number and first sequence number are kept in the oldest-line
-register, which is cleared at ``epoch_change`` and when the line is evicted
-from the tail cache. The lookup shows that line first, three clocks after
-``res_start``. If the sequencer takes it, it is the chosen line of the tail
-flush. If the sequencer passes it, no other line can be eligible either, so
-the lookup ends with ``res_done`` in the next clock. Only when the oldest
-line has been evicted does the lookup walk the lines in order. A lookup
-therefore answers in at most 5 clocks whenever the oldest line is resident,
-which it always is for a pass within the capacity. When the last eligible
-evicted tile, described below, is recorded and not resident, the sequencer
-asks for no lookup at all. Only a pass above the capacity evicts lines.
+epoch, and no list of the epoch starts below it. The list writer keeps that
+line's number, its tile index and its first sequence number in the
+oldest-tile register (60 bits), which is cleared at ``epoch_change``. A bit
+of the register marks the line resident and is cleared when the line is
+evicted from the tail cache. The tile index and the sequence number stay
+valid after the eviction, because a list only grows within an epoch and an
+eviction and a refill keep its first sequence number.
+
+The resident lookup answers from this register and does not walk the lines.
+Three clocks after ``res_start`` it shows the oldest tile with its first
+sequence number on ``res``, whether its line is resident or not. If the
+sequencer takes it, it is the chosen tile of the tail flush. If the
+sequencer passes it, no list of the epoch starts below N, so the lookup ends
+with ``res_done`` in the next clock. When no line has been written in the
+epoch, the lookup shows nothing and pulses ``res_done`` three clocks after
+``res_start``. A lookup therefore answers in at most 5 clocks in every pass,
+within the tail store or above it.
+
+The chosen line of a tail flush is the line that holds the chosen tile. A
+resident oldest line is its own chosen line. When the oldest line has been
+evicted, the chosen line is the line that holds the tile again after a
+refill, found by the tag compare described below, and when no line holds it
+there is no chosen line and the request acts as ``first_wait`` alone. The
+tile's list state is then all in the table writes already queued or in
+memory.
 
 A walk always completes, also when its context is aborted or one of its
 writes gets an error response, and ``idle`` stays low until the last write of
@@ -317,9 +330,11 @@ request are listed in the table below.
 ==================  =========================================================
 Signal              Meaning
 ==================  =========================================================
-``first_line``      write back the line shown by the lookup in the request's
-                    clock ahead of the other lines, and behind every eviction
-                    already made
+``first_line``      write back the line that holds the chosen tile ahead of
+                    the other lines, and behind every eviction already made.
+                    The chosen tile is the one shown by the lookup in the
+                    request's clock, or, with no lookup under way, the last
+                    eligible evicted tile while ``evicted_resident`` is set
 ``first_wait``      after that line, or at once without it, wait until every
                     queued write has been issued, then pulse ``first_ready``
                     when all of them have their responses
@@ -365,8 +380,10 @@ N is above every committed primitive.
 The list writer also reports whether that tile may be back in the tail
 cache (``evicted_resident``). The flag is a register loaded in every clock
 with the compare of the recorded tile against the tag of every valid cache
-line, filled or only taken, so it follows each of the events below one
-clock late:
+line, filled or only taken, and the number of the matching line (the
+standby line) is loaded with it. At most one valid line holds a tile,
+because the cache is fully associative and every valid line belongs to the
+binning context. The flag follows each of the events below one clock late:
 
 - the register records a new tile, which was evicted and is not resident
   unless a miss has already taken a line for it again;
@@ -374,14 +391,26 @@ clock late:
   which that tile's eviction is recorded;
 - a fence drops a taken line whose entries were all discarded.
 
+While no tile is recorded, the same compare is made against the tile of the
+oldest-tile register, and it gives the chosen line of an evicted oldest tile.
+
 A set flag therefore means that the tile may be resident, and a clear flag
 that no line holds it. The sequencer reads the flag in the clock in which it
 asks for the tail flush or the lookup. No entry is allocated and no line is
 evicted in that clock or the one before, because the fence pulse comes at
-least two clocks earlier, so the flag is then current. With
-``evicted_valid`` set and ``evicted_resident`` clear, the tile's list state
-is all in the table writes already queued or in memory, so the sequencer
-chooses it at the fence without a lookup (section 5.5).
+least two clocks earlier, so the flag and the standby line are then
+current. With ``evicted_valid`` set the sequencer chooses the tile at the
+fence without a lookup (section 5.5). With the flag clear, the tile's list
+state is all in the table writes already queued or in memory, and the tail
+flush is asked for without ``first_line``. With the flag set, the standby
+line is filled, because the fence keeps only the lines that were written
+back, and it holds the tile's list state after a refill from the victim
+buffer or the table. That list still starts at a committed triangle below
+N, so the standby line is eligible, and the tail flush is asked for with
+``first_line`` and writes it first. A line that was only taken at the fence,
+with its refill in flight or its entries discarded by the fence, is dropped
+in the clock after the fence, and the flag is clear when the sequencer
+reads it. The tile is then chosen without a chosen line, as above.
 
 Passes with more tiles
 ----------------------
@@ -508,7 +537,8 @@ A tail flush writes three beats for every filled line, so a fence in a pass
 of T store tiles puts 3T beats (12,288 at the capacity) on the write channel
 before ``tail_flush_done``. The first partial-render tile is written ahead
 of them (section 3.4), but the scan of the other tiles starts after the last
-of them.
+of them. The choice of that tile does not depend on T, because the lookup
+answers from registers in at most 5 clocks (section 3.4).
 
 Passes are binned one after another. The next pass's input is taken only
 after the tail flush of the previous marker has been acknowledged (section

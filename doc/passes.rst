@@ -203,26 +203,25 @@ steps are as follows.
 
 1. When N is taken, the sequencer reads the last eligible evicted tile of the
    list writer and its resident flag (section 3.4). The pipeline is empty
-   from then on, so neither changes. When the tile is valid and not resident,
-   it is chosen at once as the standby tile. The tail flush is then asked for
-   in the same clock with ``first_wait`` and without ``first_line``, and no
-   lookup is made. Otherwise the list writer lists its resident lines, the
-   sequencer takes the first tile whose first sequence number is below N,
-   and a valid evicted tile is kept as the standby tile.
-2. The tile index of the standby tile is split into x and y while the lookup
-   runs, or from the clock N is taken when there is no lookup, and that of a
-   resident tile as soon as the lookup finds it. The
+   from then on, so neither changes. When the tile is valid, it is chosen at
+   once as the standby tile, and no lookup is made. The tail flush is then
+   asked for in the same clock with ``first_wait``, and also with
+   ``first_line`` when the flag is set, so that the line that holds the tile
+   again is written first. Otherwise the list writer shows the oldest tile of
+   the epoch (section 3.4), and the sequencer takes it when its first
+   sequence number is below N. Its list is then the oldest list of the
+   epoch, and no other tile can be eligible when it is passed.
+2. The tile index of the standby tile is split into x and y from the clock N
+   is taken, and that of the oldest tile as soon as the lookup shows it. The
    split starts at the top bit of the y coordinate, because the index bits
    above it hold less than the tile count of a row, and produces two quotient
    bits per clock, so x and y are known 7 clocks after the split starts.
-3. When no resident tile is eligible, the standby tile is chosen. When there
-   is no standby tile either, no tile is started ahead, and the render begins
-   with the scan.
+3. When the lookup's tile is passed, no tile has an entry below N, no tile
+   is started ahead, and the render begins with the scan.
 4. On a later flush of the pass the sequencer reads the stored-bitmap word of
    each candidate on its own, as soon as the candidate is known and the
    previous render has completed, because only then have its stored-bit
-   writes their responses. The word of the standby tile is therefore read
-   while the lookup runs. The first flush of a pass reads no word, because no
+   writes their responses. The first flush of a pass reads no word, because no
    tile of the pass has been stored.
 5. The partial render starts with the chosen tile once its x and y and its
    stored bit are known and the previous render has completed. The tile is
@@ -234,12 +233,13 @@ steps are as follows.
    it).
 6. The list writer writes the chosen tile's line back before every other
    line and after every eviction made before the tail flush (section 3.4),
-   so an earlier eviction of the same tile never lands after it.
+   so an earlier eviction of the same tile never lands after it. A chosen
+   tile that no line holds has no line to write.
 7. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
-   them, have their responses (``first_ready``). A standby tile has no flush
-   writes, and its list is read once every write queued before the tail
-   flush has its response. Because every list-writer write uses one ID, one
+   them, have their responses (``first_ready``). A chosen tile with no line
+   has no flush writes, and its list is read once every write queued before
+   the tail flush has its response. Because every list-writer write uses one ID, one
    response count covers the earlier evictions and chunk writes of the tile
    (finding M1-3).
 8. The scan of the other tiles starts after ``tail_flush_done``, and it skips
@@ -281,18 +281,17 @@ cycles after the fence pulse.
 Step                                                   Start    End
 =====================================================  =======  =======
 pipeline emptied, N taken                              0        3
-standby tile not resident, chosen with no lookup       3        3
+standby tile chosen with no lookup                     3        3
 standby tile split into x and y                        3        10
 bitmap word of the standby tile (a later flush)        4        210
-resident lookup shows the oldest line                  3        6
-resident lookup with no eligible line                  3        7
-resident lookup, oldest line evicted (walk)            3        up to 12,738
-resident tile split into x and y                       6        13
+lookup shows the oldest tile                           3        6
+lookup with no eligible tile                           3        7
+oldest tile split into x and y                         6        13
 first tile granted a slot, first clear write issued    13       23
-bitmap word of a resident tile (a later flush)         7        211
+bitmap word of the oldest tile (a later flush)         7        211
 first reload read issued (stored bit set)              211      224
 standby tile granted a slot, first clear write issued  10       25
-first tile's table entry and partial beat, 3 beats     8        11
+chosen line's table entry and partial beat, 3 beats    8        11
 their write responses                                  11       211
 first tile's table entry read                          212      412
 first tile's first chunk read                          413      613
@@ -364,14 +363,10 @@ fabric. The later fences of this scene come soon after the frees of the
 previous flush, which now start at the list reader's last read, so the last
 stores are still in flight at the fence.
 
-The lookup with no eligible line ends by cycle 7 while the oldest line is
-resident, which it always is in a pass within the tail store (section 3.4).
-In a pass above the store whose oldest line has been evicted, the standby
-tile is chosen at the fence when it is valid and not resident. The lookup
-walks the lines only when the standby tile is absent or may be resident. The
-walk can take up to 12,738 cycles, and a first tile found late, or a standby
-tile taken after the walk, then starts beyond the 300 cycles. That case has
-not been measured.
+No step of the table depends on the number of tiles or on which lines have
+been evicted, so the first tile starts by cycle 25 on a first flush and by
+cycle 224 on a reload, in a pass within the tail store or above it. The
+bound assumes the back end idle at the fence, as the target does.
 
 5.6 End of pass
 ===============
@@ -739,10 +734,6 @@ in the clock of its write.
 
 The measured limits of this release are listed below.
 
-- In a pass above the tail store whose oldest line has been evicted, a
-  standby tile that may be resident, or no standby tile, leaves the choice
-  to a lookup that walks the filled lines at two clocks a line, up to 12,738
-  clocks, and the first tile starts after the walk.
 - On a later flush the first tile's stored bit is read when the previous
   render has completed. When the fence finds that render still running, the
   first tile starts one memory round trip after its completion, or after the
