@@ -59,8 +59,6 @@ module tpz_list_writer
     WK_FLUSH_READ,
     WK_FLUSH_PUSH,
     WK_FLUSH_WAIT,
-    WK_RES_READ,
-    WK_RES_SHOW,
     WK_FIRST_READ,
     WK_FIRST_PUSH,
     WK_FIRST_DRAIN,
@@ -419,19 +417,29 @@ module tpz_list_writer
   assign walk_tile = walk_store ? TILE_IDX_W'(walk_line_q) : line_tile[walk_index];
 
   // ---------------------------------------------------------------------------
-  // Oldest line
+  // Oldest tile
   // ---------------------------------------------------------------------------
   // Entries are written back in sequence order, so the first line written in
-  // an epoch has the smallest first sequence number of every line.
-  logic                 oldest_seen_q;
-  logic                 oldest_valid_q;
-  logic [LW_LINE_W-1:0] oldest_line_q;
+  // an epoch has the smallest first sequence number of every list. Its tile
+  // and sequence number stay exact after an eviction, because a list only
+  // grows within the epoch.
+  logic                  oldest_seen_q;
+  logic                  oldest_valid_q;
+  logic [ LW_LINE_W-1:0] oldest_line_q;
+  logic [TILE_IDX_W-1:0] oldest_tile_q;
+  logic [     SEQ_W-1:0] oldest_seq_q;
+  logic [TILE_IDX_W-1:0] wr_tile;
+
+  assign wr_tile = (wr_line < LW_LINE_W'(STORE_LINES)) ? TILE_IDX_W'(wr_line)
+                 : line_tile[LW_CACHE_W'(wr_line - LW_LINE_W'(STORE_LINES))];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       oldest_seen_q  <= 1'b0;
       oldest_valid_q <= 1'b0;
       oldest_line_q  <= '0;
+      oldest_tile_q  <= '0;
+      oldest_seq_q   <= '0;
     end else if (epoch_change_i) begin
       oldest_seen_q  <= 1'b0;
       oldest_valid_q <= 1'b0;
@@ -440,6 +448,8 @@ module tpz_list_writer
         oldest_seen_q  <= 1'b1;
         oldest_valid_q <= 1'b1;
         oldest_line_q  <= wr_line;
+        oldest_tile_q  <= wr_tile;
+        oldest_seq_q   <= wr_data.list.first_seq;
       end
       if (ev_rd_en
           && (LW_LINE_W'(STORE_LINES) + LW_LINE_W'(ev_rd_line)) == oldest_line_q) begin
@@ -449,7 +459,7 @@ module tpz_list_writer
   end
 
   // ---------------------------------------------------------------------------
-  // Tail flush and resident walk
+  // Tail flush and resident lookup
   // ---------------------------------------------------------------------------
   logic                 pipe_empty;
   logic                 flush_req_q;
@@ -464,10 +474,12 @@ module tpz_list_writer
   logic                 start_eop;
   logic                 start_tail;
   logic                 start_res;
+  logic                 standby_resident_q;
+  logic [LW_CACHE_W-1:0] standby_line_q;
 
   assign pipe_empty = !append_busy && !ev_valid;
-  assign walk_rd_en = (walk_q == WK_FLUSH_READ) || (walk_q == WK_RES_READ)
-                   || (walk_q == WK_FIRST_READ) || (walk_q == WK_OLD_READ);
+  assign walk_rd_en = (walk_q == WK_FLUSH_READ) || (walk_q == WK_FIRST_READ)
+                   || (walk_q == WK_OLD_READ);
 
   // A fence keeps the marker in the replay buffer, so its flush never starts
   // in the clock of a fence
@@ -480,9 +492,10 @@ module tpz_list_writer
   assign first_skip = first_done_q && (walk_line_q == first_at_q);
   assign walk_push  = ((walk_q == WK_FLUSH_PUSH) || (walk_q == WK_FIRST_PUSH)) && ev_room;
 
-  assign res_valid_o     = (walk_q == WK_RES_SHOW) || (walk_q == WK_OLD_SHOW);
-  assign res_o.tile      = walk_tile;
-  assign res_o.first_seq = walk_data.list.first_seq;
+  // The lookup shows the oldest tile, resident or not
+  assign res_valid_o     = (walk_q == WK_OLD_SHOW);
+  assign res_o.tile      = oldest_tile_q;
+  assign res_o.first_seq = oldest_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -534,13 +547,9 @@ module tpz_list_writer
               walk_q <= WK_FLUSH_READ;
             end
           end else if (start_res) begin
-            res_req_q <= 1'b0;
-            if (oldest_valid_q) begin
-              walk_line_q <= oldest_line_q;
-              walk_q      <= WK_OLD_READ;
-            end else begin
-              walk_q <= WK_RES_READ;
-            end
+            res_req_q   <= 1'b0;
+            walk_line_q <= oldest_line_q;
+            walk_q      <= WK_OLD_READ;
           end
         end
         WK_FIRST_READ: begin
@@ -592,43 +601,30 @@ module tpz_list_writer
             end
           end
         end
-        WK_RES_READ: begin
+        // With no line written in the epoch nothing is shown
+        WK_OLD_READ: begin
           if (tail_flush_i) begin
             walk_q <= WK_IDLE;
-          end else if (line_live) begin
-            walk_q <= WK_RES_SHOW;
-          end else if (walk_last) begin
+          end else if (oldest_seen_q) begin
+            walk_q <= WK_OLD_SHOW;
+          end else begin
             walk_q     <= WK_IDLE;
             res_done_o <= 1'b1;
-          end else begin
-            walk_line_q <= LW_LINE_W'(walk_next);
           end
         end
-        // A tail flush ends the lookup, and the shown line is the chosen one
-        // when the flush asks for it
-        WK_RES_SHOW: begin
-          if (tail_flush_i) begin
-            first_at_q <= walk_line_q;
-            walk_q     <= WK_IDLE;
-          end else if (res_ready_i) begin
-            if (walk_last) begin
-              walk_q     <= WK_IDLE;
-              res_done_o <= 1'b1;
-            end else begin
-              walk_line_q <= LW_LINE_W'(walk_next);
-              walk_q      <= WK_RES_READ;
-            end
-          end
-        end
-        WK_OLD_READ: begin
-          walk_q <= tail_flush_i ? WK_IDLE : WK_OLD_SHOW;
-        end
-        // Every other line has a first sequence number at or above the
-        // oldest line's, so none is eligible when this one is passed
+        // Every other list starts at or above the oldest tile's, so none is
+        // eligible when this one is passed. A tail flush ends the lookup, and
+        // the line that holds the shown tile, if any, goes first.
         WK_OLD_SHOW: begin
           if (tail_flush_i) begin
-            first_at_q <= walk_line_q;
-            walk_q     <= WK_IDLE;
+            walk_q <= WK_IDLE;
+            if (oldest_valid_q) begin
+              first_at_q <= walk_line_q;
+            end else if (standby_resident_q) begin
+              first_at_q <= LW_LINE_W'(STORE_LINES) + LW_LINE_W'(standby_line_q);
+            end else begin
+              first_line_q <= 1'b0;
+            end
           end else if (res_ready_i) begin
             walk_q     <= WK_IDLE;
             res_done_o <= 1'b1;
@@ -636,6 +632,11 @@ module tpz_list_writer
         end
         default: walk_q <= WK_IDLE;
       endcase
+
+      // A standby tile back in the tail cache is chosen with its line
+      if (tail_flush_i && first_line_i && (walk_q != WK_OLD_SHOW)) begin
+        first_at_q <= LW_LINE_W'(STORE_LINES) + LW_LINE_W'(standby_line_q);
+      end
 
       // A marker flush cut by a fence ends with no pulse, and the tail flush
       // that the fence then asks for walks every line again, so that the chosen
@@ -719,28 +720,44 @@ module tpz_list_writer
   end
 
   // Standby tile back in the tail cache
-  // The flag follows the line tags a clock late. Every valid line counts,
-  // filled or not, so a set flag means the tile may be resident and a clear
-  // flag means it is not. The sequencer reads it in the clock of the fence's
-  // tail flush, two clocks after the last allocation and eviction.
+  // The flag and the line follow the line tags a clock late. Every valid line
+  // counts, filled or not, so a set flag means the tile may be resident and a
+  // clear flag means it is not. The sequencer reads them in the clock of the
+  // fence's tail flush, two clocks after the last allocation and eviction.
+  // While a lookup is asked for or runs, or with no tile recorded, the oldest
+  // tile is compared instead, for a lookup that shows it after its line was
+  // evicted.
+  logic                      lookup_on;
+  logic                      standby_valid;
+  logic [    TILE_IDX_W-1:0] standby_tile;
   logic [LW_CACHE_LINES-1:0] evicted_match;
-  logic                      evicted_resident_q;
+  logic [    LW_CACHE_W-1:0] standby_line;
+
+  assign lookup_on     = res_req_q || (walk_q == WK_OLD_READ) || (walk_q == WK_OLD_SHOW);
+  assign standby_valid = (evicted_valid_o && !lookup_on) || (oldest_seen_q && !oldest_valid_q);
+  assign standby_tile  = (evicted_valid_o && !lookup_on) ? evicted_tile_o : oldest_tile_q;
 
   always_comb begin
+    standby_line = '0;
     for (int line = 0; line < LW_CACHE_LINES; line++) begin
-      evicted_match[line] = line_valid[line] && (line_tile[line] == evicted_tile_o);
+      evicted_match[line] = standby_valid && line_valid[line] && (line_tile[line] == standby_tile);
+      if (evicted_match[line]) begin
+        standby_line = standby_line | LW_CACHE_W'(line);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evicted_resident_q <= 1'b0;
+      standby_resident_q <= 1'b0;
+      standby_line_q     <= '0;
     end else begin
-      evicted_resident_q <= (evicted_match != '0);
+      standby_resident_q <= (evicted_match != '0);
+      standby_line_q     <= standby_line;
     end
   end
 
-  assign evicted_resident_o = evicted_resident_q;
+  assign evicted_resident_o = standby_resident_q;
 
   assign eop_pop = eop_done_o;
   assign commit_o = append_commit || eop_done_o;
@@ -763,8 +780,28 @@ module tpz_list_writer
   end
 
   `TPZ_ASSERT(a_lw_first_skip_tail, first_done_q |-> flush_tail_q)
-  `TPZ_ASSERT(a_lw_first_shown, tail_flush_i && first_line_i |-> res_valid_o)
+  `TPZ_ASSERT(a_lw_first_shown, tail_flush_i && first_line_i
+                                |-> res_valid_o || (evicted_valid_o && evicted_resident_o
+                                                    && (walk_q != WK_OLD_READ) && !res_req_q))
   `TPZ_ASSERT(a_lw_oldest_live, oldest_valid_q && (walk_q == WK_OLD_SHOW) |-> line_live)
+  // The oldest-tile register matches its line while resident
+  `TPZ_ASSERT(a_lw_oldest_exact, oldest_valid_q && (walk_q == WK_OLD_SHOW)
+                                 |-> (walk_tile == oldest_tile_q)
+                                     && (walk_data.list.first_seq == oldest_seq_q))
+  // No list of the epoch starts below the oldest tile's
+  `TPZ_ASSERT(a_lw_oldest_least, wr_en && oldest_seen_q && !wr_data.list.empty
+                                 |-> (wr_data.list.first_seq >= oldest_seq_q))
+  // One line at most holds the standby tile, and the reported line holds it
+  `TPZ_ASSERT(a_lw_standby_one, $onehot0(evicted_match))
+  `TPZ_ASSERT(a_lw_standby_line, standby_resident_q && $stable(standby_tile)
+                                 && $stable(line_valid) && $stable(line_tile)
+                                 |-> line_valid[standby_line_q]
+                                     && (line_tile[standby_line_q] == standby_tile))
+  // The chosen standby line was written back, so the tail flush writes it
+  `TPZ_ASSERT(a_lw_standby_filled, tail_flush_i && first_line_i && (walk_q != WK_OLD_SHOW)
+                                   |-> line_valid[standby_line_q] && line_filled[standby_line_q]
+                                       && (line_tile[standby_line_q] == evicted_tile_o))
+  `TPZ_ASSERT(a_lw_lookup_no_evict, (walk_q inside {WK_OLD_READ, WK_OLD_SHOW}) |-> !ev_valid)
   `TPZ_ASSERT(a_lw_first_waits, tail_flush_i && first_line_i |-> first_wait_i)
   `TPZ_ASSERT(a_lw_barrier_count, barrier_q && write_done |-> (barrier_count_q != '0))
   `TPZ_ASSERT(a_lw_barrier_once, barrier_set |-> !barrier_q)
@@ -774,11 +811,11 @@ module tpz_list_writer
   `TPZ_ASSERT(a_lw_evicted_committed, evicted_valid_o |-> committed_q)
   // The resident flag is current when the sequencer reads it
   `TPZ_ASSERT(a_lw_resident_settled,
-              res_start_i || (tail_flush_i && first_wait_i && !first_line_i)
+              res_start_i || (tail_flush_i && first_wait_i && !res_valid_o)
               |-> !ev_valid && !(q_in_valid && q_in_ready)
                   && $past(!ev_valid && !(q_in_valid && q_in_ready)))
   `TPZ_ASSERT(a_lw_resident_exact,
-              evicted_valid_o && $stable(evicted_tile_o) && $stable(line_valid)
+              $stable(standby_valid) && $stable(standby_tile) && $stable(line_valid)
               && $stable(line_tile) |-> evicted_resident_o == (evicted_match != '0))
   `TPZ_ASSERT(a_lw_epoch_change_idle, epoch_change_i |-> !q_out_valid && !append_busy)
   `TPZ_ASSERT(a_lw_ev_port, !(ev_rd_en && walk_rd_en))

@@ -474,18 +474,19 @@ module tb_list_writer #(
     end
   endtask
 
-  // Resident lookup. The first line shown is the one with the smallest first
-  // sequence number, within 5 clocks. When it is the only one, the lookup
-  // ended because no other line can be older, and otherwise the lookup walked
-  // every line, so every store tile with a list must be shown.
+  // Resident lookup. It shows one tile, whose list is the oldest of the
+  // epoch, within 5 clocks, and ends once that tile is passed. It shows
+  // nothing when no list of the epoch has an entry. The tile's table entry is
+  // checked when the lookup follows a tail flush.
   int lookup_seen[int];
 
-  task automatic lookup(int ctx, output int unsigned shown);
+  task automatic lookup(int ctx, output int unsigned shown, input bit after_flush = 1'b1);
     int          seen      [int];
     int unsigned start;
     int unsigned first_at;
     int unsigned first_seq;
     int unsigned oldest;
+    int unsigned stalls;
     bit          any;
     any    = 1'b0;
     oldest = 0;
@@ -496,6 +497,7 @@ module tb_list_writer #(
       end
     end
     shown = 0;
+    stalls = 0;
     step();
     res_start = 1'b1;
     start     = cycle;
@@ -509,29 +511,36 @@ module tb_list_writer #(
         first_at  = cycle;
         first_seq = res.first_seq;
       end
+      if (res_valid && !res_ready) stalls++;
       if (res_valid && res_ready) begin
         table_entry_t te;
-        te = table_entry_t'(read_entry(ctx, res.tile));
         check(!seen.exists(res.tile), "resident tile listed once");
         seen[res.tile] = 1;
-        check(te.epoch == epoch[ctx] && te.first_seq == res.first_seq, $sformatf(
-              "resident tile %0d first sequence %0d", res.tile, res.first_seq));
+        if (after_flush) begin
+          te = table_entry_t'(read_entry(ctx, res.tile));
+          check(te.epoch == epoch[ctx] && te.first_seq == res.first_seq, $sformatf(
+                "resident tile %0d first sequence %0d", res.tile, res.first_seq));
+        end
+        if (any) begin
+          check(lists[ctx].exists(res.tile) && lists[ctx][res.tile].size() != 0
+                && lists[ctx][res.tile][0].seq == oldest, $sformatf(
+                "lookup shows tile %0d, whose list is not the oldest", res.tile));
+        end
         shown++;
       end
       step();
+      check(cycle - start <= 6 + stalls, $sformatf("lookup still running %0d clocks after the start",
+                                                   cycle - start));
     end
     res_ready = 1'b1;
     lookup_seen = seen;
+    check(shown <= 1, $sformatf("lookup shows %0d tiles", shown));
+    check(!any || shown == 1, "lookup shows the oldest tile when a list has an entry");
     if (shown == 1) begin
-      check(first_at - start <= 5, $sformatf("oldest line shown %0d clocks after the start",
+      check(first_at - start <= 5, $sformatf("oldest tile shown %0d clocks after the start",
                                              first_at - start));
       check(!any || first_seq == oldest, $sformatf(
-            "oldest line shown with first sequence %0d, model %0d", first_seq, oldest));
-    end else begin
-      foreach (lists[ctx][tile]) begin
-        if (tile < CACHE_TILE0 && lists[ctx][tile].size() != 0)
-          check(seen.exists(tile), $sformatf("store tile %0d listed by the lookup", tile));
-      end
+            "oldest tile shown with first sequence %0d, model %0d", first_seq, oldest));
     end
   endtask
 
@@ -789,6 +798,81 @@ module tb_list_writer #(
     end_pass(0);
     compare_all(0, 1'b0, 0);
 
+    // The oldest line is evicted by its own triangle before the first commit,
+    // so no tile is recorded. The lookup then shows the evicted oldest tile,
+    // which no line holds, and taking it with first_line flushes no line
+    // first. Its list must be complete in memory at first_ready. In the
+    // second round the store lines start above it.
+    phase = "oldest tile evicted, none recorded";
+    for (int round = 0; round < 2; round++) begin
+      int          tiles     [$];
+      int unsigned start;
+      int unsigned wide_seq;
+      bit          shown;
+      int          tile_o;
+      new_epoch(0);
+      prims_sent  = 0;
+      commits     = 0;
+      commit_base = 0;
+      for (int k = 0; k < 300; k++) tiles.push_back(CACHE_TILE0 + 2000 + k);
+      send_prim(0, tiles);
+      wide_seq = seq_q;
+      if (round == 1) begin
+        tiles.delete();
+        for (int k = 0; k < 64; k++) tiles.push_back(k);
+        send_prim(0, tiles);
+      end
+      while (commits - commit_base < epoch_prims.size()) step();
+      do step(); while (!idle);
+      check(!evicted_valid, "no tile recorded when the oldest line was evicted before the commit");
+      step();
+      pipe_flush = 1'b1;
+      step();
+      pipe_flush = 1'b0;
+      step();
+      res_start = 1'b1;
+      start     = cycle;
+      step();
+      res_start = 1'b0;
+      shown     = 1'b0;
+      res_ready = 1'b0;
+      while (!shown && !res_done && cycle - start < 20) begin
+        @(negedge clk);
+        if (res_valid) begin
+          shown  = 1'b1;
+          tile_o = int'(res.tile);
+          check(cycle - start <= 5, $sformatf("evicted oldest tile shown %0d clocks after the start",
+                                              cycle - start));
+          check(res.first_seq == SEQ_W'(wide_seq) && tile_o >= CACHE_TILE0 + 2000
+                && tile_o < CACHE_TILE0 + 2300, $sformatf(
+                "lookup shows tile %0d first sequence %0d, oldest list starts at %0d", tile_o,
+                res.first_seq, wide_seq));
+          tail_flush = 1'b1;
+          first_line = 1'b1;
+          first_wait = 1'b1;
+        end
+        step();
+        tail_flush = 1'b0;
+        first_line = 1'b0;
+        first_wait = 1'b0;
+      end
+      res_ready = 1'b1;
+      check(shown, "evicted oldest tile shown by the lookup");
+      if (!shown) begin
+        tail_flush = 1'b1;
+        step();
+        tail_flush = 1'b0;
+      end else begin
+        do @(negedge clk); while (!first_ready && !tail_flush_done);
+        check(first_ready, "first_ready ahead of tail_flush_done");
+        compare_list(0, tile_o, 0, 1'b0);
+        step();
+      end
+      do @(negedge clk); while (!tail_flush_done);
+      step();
+      compare_all(0, 1'b0, 0);
+    end
+
     // Tile X is evicted, its table write held back by a slow memory, and X is
     // touched again and refilled from its victim entry. The fence then takes
     // X's line as the first tile. Its table entry must hold the whole list
@@ -1021,18 +1105,19 @@ module tb_list_writer #(
     // The last eligible evicted tile and its resident flag. A miss on the
     // recorded tile either leaves it recorded, and then it is resident, or
     // evicts another tile, which is then recorded and not resident. At a fence
-    // a recorded tile that is not resident is flushed with first_wait alone,
-    // and its list must be complete in memory at first_ready.
+    // a recorded tile is chosen with no lookup, with first_line when it is
+    // resident, and its list must be complete in memory at first_ready. A
+    // wrong line written first leaves the table entry behind the list.
     phase = "standby tile";
     begin
       int unsigned taken_back;
       int unsigned moved;
       int unsigned chosen;
-      int unsigned walked;
-      taken_back = 0;
-      moved      = 0;
-      chosen     = 0;
-      walked     = 0;
+      int unsigned chosen_line;
+      taken_back  = 0;
+      moved       = 0;
+      chosen      = 0;
+      chosen_line = 0;
       for (int round = 0; round < 8; round++) begin
         int unsigned committed;
         int unsigned cut_seq;
@@ -1087,7 +1172,7 @@ module tb_list_writer #(
 
         // Fence with entries in flight, then the flag two clocks later. In
         // odd rounds whose last miss took the recorded tile back, the fence
-        // follows at once, so the flag is still set and the lookup walks.
+        // follows at once, so the flag is still set and the line goes first.
         if (!(back_e && round % 2 == 1)) begin
           fork
             random_prims(0, 400, (round % 2 == 0) ? CACHE_TILE0 : 0, FRAME_TILES - 1, 3);
@@ -1117,18 +1202,21 @@ module tb_list_writer #(
             end
           end
         end
-        if (valid_e && !resident_e) begin
+        if (valid_e) begin
           first_wait = 1'b1;
+          first_line = resident_e;
           tail_flush = 1'b1;
           step();
           tail_flush = 1'b0;
           first_wait = 1'b0;
+          first_line = 1'b0;
           do @(negedge clk); while (!first_ready && !tail_flush_done);
           check(first_ready, "first_ready ahead of tail_flush_done");
           check(lists[0].exists(tile_e) && lists[0][tile_e].size() != 0, $sformatf(
                 "recorded tile %0d has committed entries", tile_e));
           compare_list(0, tile_e, cut_seq, 1'b1);
-          chosen++;
+          if (resident_e) chosen_line++;
+          else chosen++;
           step();
           do @(negedge clk); while (!tail_flush_done);
           step();
@@ -1141,19 +1229,14 @@ module tb_list_writer #(
           do @(negedge clk); while (!tail_flush_done);
           step();
           lookup(0, shown);
-          if (valid_e && shown > 1) begin
-            check(lookup_seen.exists(tile_e), $sformatf(
-                  "tile %0d with its resident flag set is listed by the lookup", tile_e));
-            walked++;
-          end
         end
         compare_all(0, 1'b1, cut_seq);
       end
-      $display("tb_list_writer: standby tile taken back %0d, moved %0d, chosen at the fence %0d, walked %0d",
-               taken_back, moved, chosen, walked);
+      $display("tb_list_writer: standby tile taken back %0d, moved %0d, chosen at the fence %0d, chosen with its line %0d",
+               taken_back, moved, chosen, chosen_line);
       check(taken_back > 0 && moved > 0, "the recorded tile both taken back and replaced");
       check(chosen > 0, "a recorded tile chosen at the fence");
-      check(walked > 0, "a recorded tile taken back listed by the lookup");
+      check(chosen_line > 0, "a recorded tile taken back chosen with its line");
     end
 
     // The minimum heap: one page left, and a primitive whose 64 tiles fill it
