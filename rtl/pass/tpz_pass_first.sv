@@ -62,14 +62,13 @@ module tpz_pass_first
   // ---------------------------------------------------------------------------
   // Resident lookup and standby tile
   // ---------------------------------------------------------------------------
-  // At the fence the resident lines are listed, and the first line with an
-  // entry below N is flushed first. Otherwise the standby tile, the last
-  // eligible evicted tile taken when the lookup starts, is chosen. Both
-  // candidates are split into x and y and have their stored bit read while
-  // the lookup runs, so the choice never waits for one read after another.
-  // A standby tile that is not back in the tail cache is chosen at the fence
-  // with no lookup, because its list state is all in the list writer's
-  // queued writes.
+  // A recorded standby tile is chosen at the fence with no lookup. When the
+  // list writer reports it back in the tail cache, the tail flush writes its
+  // line first, because a refill keeps its list below N. Otherwise the
+  // lookup shows the oldest tile of the epoch, which is taken when its list
+  // starts below N. Both candidates are split into x and y and have their
+  // stored bit read on their own, so the choice never waits for one read
+  // after another.
   typedef enum logic [1:0] {
     FT_IDLE,
     FT_LOOKUP,
@@ -112,13 +111,12 @@ module tpz_pass_first
   assign standby_change = (first_q == FT_LOOKUP) && evicted_valid_i
                        && (!sb_valid_q || (evicted_tile_i != sb_tile_q));
 
-  assign standby_now = (first_q == FT_IDLE) && fence_flush_i && evicted_valid_i
-                    && !evicted_resident_i;
+  assign standby_now = (first_q == FT_IDLE) && fence_flush_i && evicted_valid_i;
 
   assign res_start_o = (first_q == FT_IDLE) && fence_flush_i && !standby_now;
   assign res_ready_o = (first_q == FT_LOOKUP) && !res_take;
   assign tail_flush_o = res_take || res_none || standby_now;
-  assign first_line_o = res_take;
+  assign first_line_o = res_take || (standby_now && evicted_resident_i);
   assign first_wait_o = res_take || take_standby || standby_now;
 
   // ---------------------------------------------------------------------------
@@ -543,7 +541,7 @@ module tpz_pass_first
   // standby register in the clock the lookup ends
   `TPZ_ASSERT(a_first_standby_settled, res_none |-> !standby_change)
   // A standby tile chosen at the fence is never listed by a lookup
-  `TPZ_ASSERT(a_first_standby_alone, standby_now |-> !res_start_o && !first_line_o)
+  `TPZ_ASSERT(a_first_standby_alone, standby_now |-> !res_start_o && first_wait_o)
   `TPZ_ASSERT(a_first_standby_kept, (first_q == FT_CHOSEN) && !rs_valid_q |-> sb_valid_q)
   `TPZ_ASSERT(a_first_ready_flush, first_ready_i |-> !flush_done)
   `TPZ_ASSERT(a_first_stable, first_chosen |-> (first_q == FT_IDLE))

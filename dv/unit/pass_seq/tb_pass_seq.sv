@@ -84,6 +84,9 @@ module tb_pass_seq;
   logic                                       res_start;
   logic                                       res_ready;
   logic                                       res_empty;
+  logic                                       lk_valid;
+  resident_tile_t                             lk_res;
+  logic                                       lk_done;
   logic        [  NUM_CTX-1:0]                ctx_hold;
   logic        [  NUM_CTX-1:0]                ctx_abort;
   logic                                       low_mark_off;
@@ -178,10 +181,10 @@ module tb_pass_seq;
       .eop_done_i         (eop_done),
       .lw_idle_i          (lw_idle),
       .res_start_o        (res_start),
-      .res_valid_i        (1'b0),
+      .res_valid_i        (lk_valid),
       .res_ready_o        (res_ready),
-      .res_i              ('0),
-      .res_done_i         (res_empty),
+      .res_i              (lk_res),
+      .res_done_i         (res_empty || lk_done),
       .heap_ready_i       (heap_ready),
       .ctx_hold_o         (ctx_hold),
       .ctx_abort_o        (ctx_abort),
@@ -699,14 +702,10 @@ module tb_pass_seq;
     end
   end
 
-  // The resident lookup finds no line. With the standby tile in use it
-  // answers three clocks after the start, as the list writer does at the
-  // earliest.
-  logic [2:0] res_delay;
-
+  // Without the standby stand-in the resident lookup finds no line. With it
+  // the lookup stand-in below answers.
   always @(posedge clk) begin
-    res_delay <= {res_delay[1:0], rst_n && res_start};
-    res_empty <= rst_n && (sb_enable ? res_delay[1] : res_start);
+    res_empty <= rst_n && !sb_enable && res_start;
   end
 
   // Standby tile: with sb_enable set, the tile of the first entry of the
@@ -714,7 +713,8 @@ module tb_pass_seq;
   // of the epoch, and a resident flag drawn at each epoch change
   bit sb_enable;
   bit sb_flag;
-  int sb_lookups;
+  bit sb_record;
+  int sb_with_line;
   int sb_direct;
   int sb_first_scans;
   bit sb_res_seen[NUM_CTX];
@@ -1203,8 +1203,8 @@ module tb_pass_seq;
         check(!scan_active, "scan while a scan is active");
         check(early_open && scan.partial && int'(scan.ctx) == scan_ctx,
               "first-tile scan outside a render started ahead");
-        check(sb_valid && t == int'(sb_tile), $sformatf("first tile %0d, standby tile %0d", t,
-                                                         sb_tile));
+        check(sb_valid ? (t == int'(sb_tile)) : (t == lk_tile), $sformatf(
+              "first tile %0d, standby tile %0d, oldest tile %0d", t, sb_tile, lk_tile));
         check(int'(scan.first_x) == t % p_tiles_x[scan_pass]
               && int'(scan.first_y) == t / p_tiles_x[scan_pass], $sformatf(
               "first tile %0d at x %0d y %0d", t, scan.first_x, scan.first_y));
@@ -1929,11 +1929,18 @@ module tb_pass_seq;
     sb_enable = 1'b1;
     add_passes(40, 12, OVF_RANDOM, 3);
     run_until_done("standby tile");
+    // A fence on the first primitive has no committed entry, so the lookup
+    // shows a tile whose list starts at N, or nothing
+    add_passes(8, 12, OVF_FIRST, 1);
+    run_until_done("oldest tile at N");
     sb_enable = 1'b0;
-    $display("tb_pass_seq: standby tile taken at the fence %0d, after a lookup %0d, first-tile scans %0d",
-             sb_direct, sb_lookups, sb_first_scans);
-    check(sb_direct > 0 && sb_lookups > 0 && sb_first_scans > 0,
-          "standby tile not taken both at the fence and after a lookup");
+    $display("tb_pass_seq: standby tile taken at the fence %0d, with its line %0d, first-tile scans %0d",
+             sb_direct, sb_with_line, sb_first_scans);
+    check(sb_direct > 0 && sb_with_line > 0 && sb_first_scans > 0,
+          "standby tile not taken both with and without its line");
+    $display("tb_pass_seq: oldest tile taken from the lookup %0d, passed %0d, nothing shown %0d",
+             lk_taken, lk_passed, lk_empty);
+    check(lk_taken > 0 && lk_passed > 0, "oldest tile from the lookup not both taken and passed");
 
     // Overflow path cover points
     check(cov_fence_ctx[0] > 0 && cov_fence_ctx[1] > 0, "no fence in one of the contexts");
@@ -1988,7 +1995,8 @@ module tb_pass_seq;
       p = bound_pass[c];
       found_tile = 1'b0;
       if (epoch_change && sb_enable) begin
-        sb_flag = ($urandom_range(1) == 0);
+        sb_flag   = ($urandom_range(1) == 0);
+        sb_record = ($urandom_range(2) != 0);
       end
       // The list writer's register stops moving once the pipeline is flushed
       if (sb_enable && p >= 0 && ctx_state[c] == ST_FENCE) begin
@@ -2001,13 +2009,69 @@ module tb_pass_seq;
           end
         end
       end
-      sb_valid    <= found_tile && !epoch_change;
+      sb_valid    <= found_tile && !epoch_change && sb_record;
       sb_resident <= sb_flag;
     end
   end
 
-  // A standby tile that is not resident is taken at the fence with no lookup.
-  // Otherwise the lookup runs, finds no line, and the standby tile follows.
+  // Lookup stand-in: three clocks after the start it shows the tile of the
+  // epoch's first committed entry, whose list is the oldest, until it is
+  // taken by a tail flush or passed. With no committed entry it shows,
+  // half of the time, a tile whose list starts at N, which must be passed,
+  // and otherwise nothing.
+  logic [2:0] lk_delay;
+  bit         lk_shown;
+  bit         lk_below;
+  int         lk_tile;
+  int         lk_taken;
+  int         lk_passed;
+  int         lk_empty;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_delay <= '0;
+      lk_valid <= 1'b0;
+      lk_res   <= '0;
+      lk_done  <= 1'b0;
+    end else begin
+      int c;
+      int p;
+      bit found;
+      c        = int'(bin_ctx);
+      p        = bound_pass[c];
+      lk_delay <= {lk_delay[1:0], sb_enable && res_start};
+      lk_done  <= 1'b0;
+      if (lk_delay[1]) begin
+        found = 1'b0;
+        foreach (e_pass[j]) begin
+          if (!found && p >= 0 && e_ctx[j] == c && e_pass[j] == p && e_epoch[j] == epoch[c]) begin
+            lk_tile            = e_tile[j];
+            lk_res.tile      <= TILE_IDX_W'(e_tile[j]);
+            lk_res.first_seq <= SEQ_W'(e_seq[j]);
+            found = 1'b1;
+          end
+        end
+        lk_below = found;
+        lk_shown = found || ($urandom_range(1) == 0);
+        if (!found) begin
+          lk_tile            = 0;
+          lk_res.tile      <= '0;
+          lk_res.first_seq <= fence_seq;
+        end
+        lk_valid <= lk_shown;
+        lk_done  <= !lk_shown;
+        if (!lk_shown) lk_empty++;
+      end else if (lk_valid && tail_flush) begin
+        lk_valid <= 1'b0;
+      end else if (lk_valid && res_ready) begin
+        lk_valid <= 1'b0;
+        lk_done  <= 1'b1;
+      end
+    end
+  end
+
+  // A recorded standby tile is taken at the fence with no lookup, with
+  // first_line when it is resident again. Otherwise the lookup runs.
   bit sb_fence[NUM_CTX];
 
   always @(posedge clk) begin
@@ -2019,21 +2083,24 @@ module tb_pass_seq;
         sb_res_seen[c] = 1'b0;
       end
       if (res_start) begin
-        check(!(sb_valid && !sb_resident), "lookup started for a standby tile that is not resident");
+        check(!sb_valid, "lookup started with a standby tile recorded");
         sb_res_seen[c] = 1'b1;
       end
       if (tail_flush && sb_fence[c]) begin
         sb_fence[c] = 1'b0;
-        check(!first_line, "first line asked for with no line shown");
-        if (sb_valid && !sb_resident) begin
+        if (sb_valid) begin
           check(first_wait && fence_event && !res_start && !sb_res_seen[c],
-                "standby tile not resident: tail flush with first_wait at the fence");
-          sb_direct++;
-        end else if (sb_valid) begin
-          check(first_wait && sb_res_seen[c], "standby tile taken after the lookup");
-          sb_lookups++;
+                "standby tile: tail flush with first_wait at the fence");
+          check(first_line == sb_resident, "first_line follows the standby tile's resident flag");
+          if (sb_resident) sb_with_line++;
+          else sb_direct++;
+        end else if (sb_enable && lk_valid && lk_below) begin
+          check(first_line && first_wait, "oldest tile below N taken from the lookup");
+          lk_taken++;
         end else begin
+          check(!first_line, "first line asked for with no tile below N shown");
           check(!first_wait, "first_wait with no standby tile");
+          if (sb_enable) lk_passed++;
         end
       end
       if (ctx_abort[c]) begin
