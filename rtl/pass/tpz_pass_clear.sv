@@ -43,19 +43,22 @@ module tpz_pass_clear
   // ---------------------------------------------------------------------------
   // Entries are 32 bytes, so a range is an even number of beats. Bursts stop
   // at 256 beats and at every 4 KB boundary.
-  logic                 active_q;
-  logic   [ ADDR_W-1:0] base_q;
-  logic   [ ADDR_W-1:0] offset_q;
-  logic   [  CTX_W-1:0] ctx_q;
-  logic   [ ADDR_W-1:0] addr;
-  logic   [BEATS_W-1:0] beats_left_q;
-  logic   [        8:0] to_boundary;
-  logic   [BEATS_W-1:0] burst_beats;
-  logic                 aw_valid_q;
-  burst_t               aw_q;
-  logic                 issue;
-  logic                 track_ready;
-  logic                 wlen_ready;
+  logic                    active_q;
+  logic                    load_q;
+  logic   [TILE_CNT_W-1:0] first_q;
+  logic   [TILE_CNT_W-1:0] end_q;
+  logic   [    ADDR_W-1:0] base_q;
+  logic   [    ADDR_W-1:0] offset_q;
+  logic   [     CTX_W-1:0] ctx_q;
+  logic   [    ADDR_W-1:0] addr;
+  logic   [   BEATS_W-1:0] beats_left_q;
+  logic   [           8:0] to_boundary;
+  logic   [   BEATS_W-1:0] burst_beats;
+  logic                    aw_valid_q;
+  burst_t                  aw_q;
+  logic                    issue;
+  logic                    track_ready;
+  logic                    wlen_ready;
 
   assign to_boundary = 9'd256 - 9'(addr[11:4]);
 
@@ -66,14 +69,19 @@ module tpz_pass_clear
     end
   end
 
-  // The base is added after the offset register, which keeps the context's
-  // clean-count compare out of the adder's clock
+  // The base is added after the offset register, and the beat count is taken
+  // from the registered range in the clock after the start, which keeps the
+  // context's clean-count compare and range select out of both adders' clock
   assign addr = base_q + offset_q;
-  assign issue  = active_q && (beats_left_q != '0) && (!aw_valid_q || aw_ready_i) && track_ready;
+  assign issue  = active_q && !load_q && (beats_left_q != '0) && (!aw_valid_q || aw_ready_i)
+               && track_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
+      load_q       <= 1'b0;
+      first_q      <= '0;
+      end_q        <= '0;
       base_q       <= '0;
       offset_q     <= '0;
       ctx_q        <= '0;
@@ -82,11 +90,16 @@ module tpz_pass_clear
       aw_q         <= '0;
     end else begin
       if (start_i) begin
-        active_q     <= 1'b1;
-        ctx_q        <= ctx_i;
-        base_q       <= base_i;
-        offset_q     <= ADDR_W'({first_tile_i, 5'b0});
-        beats_left_q <= {end_tile_i - first_tile_i, 1'b0};
+        active_q <= 1'b1;
+        load_q   <= 1'b1;
+        first_q  <= first_tile_i;
+        end_q    <= end_tile_i;
+        ctx_q    <= ctx_i;
+        base_q   <= base_i;
+        offset_q <= ADDR_W'({first_tile_i, 5'b0});
+      end else if (load_q) begin
+        load_q       <= 1'b0;
+        beats_left_q <= {end_q - first_q, 1'b0};
       end else if (issue) begin
         offset_q     <= offset_q + ADDR_W'({burst_beats, 4'b0});
         beats_left_q <= beats_left_q - burst_beats;
@@ -183,7 +196,7 @@ module tpz_pass_clear
   );
 
   assign b_error = (b_i.resp == RESP_SLVERR) || (b_i.resp == RESP_DECERR);
-  assign done_o  = active_q && !start_i && (beats_left_q == '0) && !aw_valid_q
+  assign done_o  = active_q && !start_i && !load_q && (beats_left_q == '0) && !aw_valid_q
                 && (track_count == '0);
   assign busy_o = active_q;
 
@@ -207,6 +220,7 @@ module tpz_pass_clear
   `TPZ_ASSERT(a_clear_b_expected, b_valid_i |-> track_valid)
   `TPZ_ASSERT(a_clear_no_restart, start_i |-> !active_q)
   `TPZ_ASSERT(a_clear_range, start_i |-> end_tile_i >= first_tile_i)
+  `TPZ_ASSERT(a_clear_load_idle, load_q |-> (beats_left_q == '0) && !aw_valid_q)
   `TPZ_ASSERT(a_clear_in_page,
               aw_valid_o |-> (13'(aw_o.addr[11:0]) + 13'({aw_o.len, 4'b0})) < 13'd4096)
   `TPZ_ASSERT_HANDSHAKE(a_clear_aw_hs, aw_valid_o, aw_ready_i, aw_o)

@@ -113,7 +113,8 @@ module tpz_pass_ctx
   logic [NUM_CTX-1:0] early_d, early_q;
   logic [NUM_CTX-1:0] blocked_q;
   logic [NUM_CTX-1:0][SEQ_W-1:0] fence_seq_d, fence_seq_q;
-  logic [NUM_CTX-1:0][PAGE_W-1:0] keep_page_d, keep_page_q;
+  logic [NUM_CTX-1:0][ADDR_W-1:0] keep_attr_d, keep_attr_q;
+  logic [NUM_CTX-1:0][PAGE_W-1:0] keep_page_q;
   logic [NUM_CTX-1:0] keep_all_d, keep_all_q;
   logic [NUM_CTX-1:0][2:0] step_d, step_q;
   logic heap_fault_d, heap_fault_q;
@@ -268,7 +269,7 @@ module tpz_pass_ctx
     drain_lw_d       = drain_lw_q;
     early_d          = early_q;
     fence_seq_d      = fence_seq_q;
-    keep_page_d      = keep_page_q;
+    keep_attr_d      = keep_attr_q;
     keep_all_d       = keep_all_q;
     step_d           = step_q;
     heap_fault_d     = heap_fault_q || heap_event;
@@ -490,10 +491,10 @@ module tpz_pass_ctx
                   keep_all_d[c]     = 1'b0;
                   if (oldest_valid_i && !oldest_eop_i) begin
                     fence_seq_d[c] = oldest_seq_i;
-                    keep_page_d[c] = PAGE_W'((oldest_attr_i - heap_cfg_i.heap_base) >> 12);
+                    keep_attr_d[c] = oldest_attr_i;
                   end else if (last_commit_valid_i) begin
                     fence_seq_d[c] = last_commit_seq_i + 1'b1;
-                    keep_page_d[c] = PAGE_W'((last_commit_attr_i - heap_cfg_i.heap_base) >> 12);
+                    keep_attr_d[c] = last_commit_attr_i;
                   end else begin
                     fence_seq_d[c] = '0;
                     keep_all_d[c]  = 1'b1;
@@ -671,7 +672,7 @@ module tpz_pass_ctx
       early_q        <= '0;
       blocked_q      <= '0;
       fence_seq_q    <= '0;
-      keep_page_q    <= '0;
+      keep_attr_q    <= '0;
       keep_all_q     <= '0;
       step_q         <= '0;
       heap_fault_q   <= 1'b0;
@@ -688,7 +689,7 @@ module tpz_pass_ctx
       drain_lw_q     <= drain_lw_d;
       early_q        <= early_d;
       fence_seq_q    <= fence_seq_d;
-      keep_page_q    <= keep_page_d;
+      keep_attr_q    <= keep_attr_d;
       keep_all_q     <= keep_all_d;
       step_q         <= step_d;
       heap_fault_q   <= heap_fault_d;
@@ -705,6 +706,21 @@ module tpz_pass_ctx
         end else if (!ctx_bound_i[c]) begin
           blocked_q[c] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Page kept by the vertex free
+  // The page is taken from the registered record address a clock after the
+  // fence step that picks it, so the address subtract does not follow the
+  // oldest-entry select. The first free of the flush comes several clocks
+  // later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_page_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        keep_page_q[c] <= PAGE_W'((keep_attr_q[c] - heap_cfg_i.heap_base) >> 12);
       end
     end
   end
