@@ -93,8 +93,6 @@ module tpz_heap_stack
   logic              spill_issue;
   logic              init_issue;
   logic              fill_issue;
-  logic [ POS_W-1:0] touch_pos;
-  logic              touch;
   logic              cache_init;
 
   assign mem_pos    = POS_W'(mem_lines_q) << LINE_LOG;
@@ -122,9 +120,6 @@ module tpz_heap_stack
   assign free_count_o = free_count_q;
   assign init_busy_o = (state_q != ST_IDLE);
 
-  assign touch = do_pop || do_push;
-  assign touch_pos = do_pop ? free_count_q - 1'b1 : free_count_q;
-
   // ---------------------------------------------------------------------------
   // Memory transfers
   // ---------------------------------------------------------------------------
@@ -137,14 +132,28 @@ module tpz_heap_stack
                     && (mem_lines_q != '0) && (occupancy < POS_W'(FILL_BELOW));
 
   assign wr_valid_o = init_issue || spill_issue;
+  // The stack base is copied into a register, so the configuration input does
+  // not feed the line address adds in the clock it arrives. It is written by
+  // an APB transfer ahead of the one that starts the initialization, so the
+  // copy is current at the start.
+  logic [ADDR_W-1:0] stack_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stack_base_q <= '0;
+    end else begin
+      stack_base_q <= stack_base_i;
+    end
+  end
+
   assign rd_valid_o = fill_issue;
-  assign rd_addr_o = stack_base_i + (ADDR_W'(mem_lines_q - 1'b1) << (LINE_LOG + 2));
+  assign rd_addr_o  = stack_base_q + (ADDR_W'(mem_lines_q - 1'b1) << (LINE_LOG + 2));
 
   always_comb begin
-    wr_addr_o = stack_base_i + (ADDR_W'(spill_line) << (LINE_LOG + 2));
+    wr_addr_o = stack_base_q + (ADDR_W'(spill_line) << (LINE_LOG + 2));
     wr_data_o = '0;
     if (state_q == ST_INIT_LINES) begin
-      wr_addr_o = stack_base_i + (ADDR_W'(init_line_q) << (LINE_LOG + 2));
+      wr_addr_o = stack_base_q + (ADDR_W'(init_line_q) << (LINE_LOG + 2));
       for (int unsigned slot = 0; slot < LINE_PAGES; slot++) begin
         wr_data_o[slot*32+:PAGE_W] = PAGE_W'(init_top_q - POS_W'(slot));
       end
@@ -156,16 +165,47 @@ module tpz_heap_stack
   end
 
   // ---------------------------------------------------------------------------
+  // Dirty spills
+  // ---------------------------------------------------------------------------
+  // Touching a line whose spill is in flight makes that spill and every later
+  // one stale, so they are dropped when their responses return. The clean
+  // count after a pop and after a push is worked out from registers alone,
+  // and the late pop and push inputs only pick one, because they arrive at
+  // the end of the allocation logic.
+  logic [LPOS_W-1:0] pop_line;
+  logic [LPOS_W-1:0] push_line;
+  logic [SPILL_W-1:0] pop_clean;
+  logic [SPILL_W-1:0] push_clean;
+  logic pop_stale;
+  logic push_stale;
+  logic [SPILL_W-1:0] touched_clean;
+
+  assign pop_line = LPOS_W'((free_count_q - 1'b1) >> LINE_LOG);
+  assign push_line = LPOS_W'(free_count_q >> LINE_LOG);
+  assign pop_clean = SPILL_W'(pop_line - mem_lines_q);
+  assign push_clean = SPILL_W'(push_line - mem_lines_q);
+  assign pop_stale = (pop_line >= mem_lines_q) && (pop_line < spill_line) && (pop_clean < clean_q);
+  assign push_stale = (push_line >= mem_lines_q) && (push_line < spill_line)
+                   && (push_clean < clean_q);
+
+  always_comb begin
+    touched_clean = clean_q;
+    if (do_pop && pop_stale) begin
+      touched_clean = pop_clean;
+    end else if (do_push && push_stale) begin
+      touched_clean = push_clean;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------------
   always_comb begin
-    logic [LPOS_W-1:0] touched_line;
-
     state_d      = state_q;
     free_count_d = free_count_q;
     mem_lines_d  = mem_lines_q;
     spills_d     = spills_q;
-    clean_d      = clean_q;
+    clean_d      = touched_clean;
     fill_d       = fill_q;
     fill_beat_d  = fill_beat_q;
     fill_ok_d    = fill_ok_q;
@@ -173,16 +213,6 @@ module tpz_heap_stack
     init_top_d   = init_top_q;
     init_out_d   = init_out_q;
     cache_init   = 1'b0;
-
-    // Dirty spills
-    // Touching a line whose spill is in flight makes that spill and every
-    // later one stale, so they are dropped when their responses return.
-    touched_line = LPOS_W'(touch_pos >> LINE_LOG);
-    if (touch && (touched_line >= mem_lines_q) && (touched_line < spill_line)) begin
-      if (SPILL_W'(touched_line - mem_lines_q) < clean_d) begin
-        clean_d = SPILL_W'(touched_line - mem_lines_q);
-      end
-    end
 
     // Write responses
     if (wr_resp_valid_i) begin
