@@ -515,13 +515,14 @@ module tpz_list_writer
       case (walk_q)
         WK_IDLE: begin
           walk_line_q <= '0;
+          if (start_eop || start_tail) begin
+            flush_eop_q <= start_eop;
+          end
           if (start_eop) begin
-            flush_eop_q  <= 1'b1;
             first_done_q <= 1'b0;
             walk_q       <= WK_FLUSH_READ;
           end else if (start_tail) begin
             flush_req_q  <= 1'b0;
-            flush_eop_q  <= 1'b0;
             flush_tail_q <= 1'b1;
             first_done_q <= 1'b0;
             if (first_line_q) begin
@@ -634,7 +635,15 @@ module tpz_list_writer
             res_done_o <= 1'b1;
           end
         end
-        default: walk_q <= WK_IDLE;
+        // An unused code sets every register of the walk, so that the
+        // equivalence reference holds no unknown value for them
+        default: begin
+          walk_q       <= WK_IDLE;
+          walk_line_q  <= '0;
+          flush_eop_q  <= 1'b0;
+          flush_tail_q <= 1'b0;
+          first_done_q <= 1'b0;
+        end
       endcase
 
       // A marker flush cut by a fence ends with no pulse, and the tail flush

@@ -329,9 +329,11 @@ module tpz_lw_append
       end
 
       // Request handshake
-      if (req_q && (lpage_gnt_i || lpage_fail_i)) begin
-        req_q <= 1'b0;
-      end else if (!req_q && want_page) begin
+      if (req_q) begin
+        if (lpage_gnt_i || lpage_fail_i) begin
+          req_q <= 1'b0;
+        end
+      end else if (want_page) begin
         req_q     <= 1'b1;
         req_ctx_q <= want_next ? ctx : active_q;
       end

@@ -357,6 +357,8 @@ module tpz_lw_mem
           part_q       <= (ev_head.line.mask != '0);
           pick_chunk_q <= 1'b1;
         end else begin
+          // Already low here, and written so that every arm sets it
+          part_q       <= 1'b0;
           pick_chunk_q <= 1'b0;
         end
       end
