@@ -63,6 +63,21 @@ PNR_MACRO_UNITS = tpz_tile_buffer
 ifneq ($(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),)
   export CORE_UTILIZATION = 20
 endif
+
+# The build is told by its file list, because a few units differ in size
+# between the builds
+PNR_WIDE := $(filter tpz_wide.f,$(notdir $(PNR_FILELIST)))
+
+# In the Wide build the triangle setup unit left 1,396 hold fixes with no room
+# in its packed rows at 40%, and hold stayed 347 ps short after the repair at
+# global routing, so it gets the density of the render units. Its Base build
+# signed off at 40%.
+PNR_WIDE_SPARSE_UNITS = tpz_setup
+ifneq ($(PNR_WIDE),)
+  ifneq ($(filter $(PNR_UNIT),$(PNR_WIDE_SPARSE_UNITS)),)
+    export CORE_UTILIZATION = 25
+  endif
+endif
 export PLACE_DENSITY    ?= 0.60
 
 # The depth unit has some 4,200 ports. Left free, the pins of its wide beat
@@ -90,6 +105,16 @@ endif
 export IO_PLACER_H      = M4 M6
 export IO_PLACER_V      = M5 M7
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
+# In the Wide build the load/store unit ended detailed routing with one short
+# on M6 between two output pins at the die edge, where pins may take
+# neighbouring tracks, so there its pins keep one free track between them
+PNR_WIDE_PIN_SPACED_UNITS = tpz_ldst
+ifneq ($(PNR_WIDE),)
+  ifneq ($(filter $(PNR_UNIT),$(PNR_WIDE_PIN_SPACED_UNITS)),)
+    export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+  endif
+endif
 
 # -----------------------------------------------------------------------------
 # Timing hooks
