@@ -294,15 +294,19 @@ leaves zero.
 ===================
 
 The ordering buffer issues each quad to the shader cores with an 8-bit tag,
-256 tags in all, through a 3-entry issue queue. It keeps, per tag, the quad's
-position, coverage, depth plane and primitive data, and per quad position
-and slot the youngest quad in flight there. A new quad is linked behind that
-youngest quad. Every result beat is accepted on arrival into a result store
-that holds one output per tag and colour target. A quad retires under the
-rule of section 4.3, one group per clock (one quad in Base, two in Wide), and
-leaves as one beat per colour target. In the Wide build lane l holds the
-quads at positions with ``pos mod 2 = l``, and a group whose quads are all
-ready is preferred, so the two halves of a 4x2 block retire together.
+256 tags in all, through a 3-entry issue queue. An issue beat is registered
+as it arrives and takes its tag group one clock later. A beat is accepted
+only while a tag group is free for it after the beat already held, so at
+most 256 quads are accepted and not yet written back. The buffer keeps, per
+tag, the quad's position, coverage, depth plane and primitive data, and per
+quad position and slot the youngest quad in flight there. A new quad is
+linked behind that youngest quad. Every result beat is accepted on arrival
+into a result store that holds one output per tag and colour target. A quad
+retires under the rule of section 4.3, one group per clock (one quad in
+Base, two in Wide), and leaves as one beat per colour target. In the Wide
+build lane l holds the quads at positions with ``pos mod 2 = l``, and a
+group whose quads are all ready is preferred, so the two halves of a 4x2
+block retire together.
 
 6.6 Blend
 =========

@@ -514,8 +514,9 @@ assumed:
   exactly when its position holds a tag;
 - the entries of the shader queue and the retire queue, the meta RAM, the
   read stage and the tail forward carry the ticket and position of their
-  tag, and the queue pointers, head copies and pick summaries agree with
-  the state they were formed from.
+  tag, the issue register holds the quad whose ticket follows those of
+  issue stage 1, and the queue pointers, head copies, pick summaries and
+  busy group count agree with the state they were formed from.
 
 Induction passes at depth 4. The same task run against a copy of the RTL
 with the deliberate test bug of section 8.9.4 (retire ignores the head of

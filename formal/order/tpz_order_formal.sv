@@ -237,8 +237,9 @@ module tpz_order_formal
     end
 
     for (int p = 0; p < POSITIONS; p++) begin
-      linked_count[p] = issued_q[p] - ticket_t'(u_order.i1_live[0]
-                                                && u_order.i1_quad_q[0].pos[0] == p);
+      linked_count[p] = issued_q[p]
+                      - ticket_t'(u_order.i1_live[0] && u_order.i1_quad_q[0].pos[0] == p)
+                      - ticket_t'(u_order.in_valid_q && u_order.in_beat_q.quad[0].pos[0] == p);
       chain_length[p] = linked_count[p] - done_q[p];
       tags_at[p] = '0;
       youngest_at[p] = '0;
@@ -279,6 +280,12 @@ module tpz_order_formal
       assert (32'(u_order.u_retire.queue_count) + 32'(u_order.u_retire.rd_valid_q)
               <= QUEUE_DEPTH);
 
+      // The free group count lags by one clock and one allocation at most,
+      // and a held beat always has a free group
+      assert (32'($countones(u_order.group_free)) + 32'(u_order.i1_valid_q)
+              >= 32'(u_order.free_groups_q));
+      assert (32'($countones(u_order.group_free)) >= 32'(u_order.in_needs_group));
+
       // Pick summaries agree with the requests they were taken from
       if (u_order.u_alloc.any_q != '0) assert (u_order.group_free != '0);
       if (u_order.u_retire.u_pick.any_q != '0) assert (u_order.ready != '0);
@@ -287,6 +294,19 @@ module tpz_order_formal
       end
 
       if (u_order.res_valid_q[0]) assert (u_order.res_q[0].tag < TAGS);
+
+      // The issue register holds the quad numbered after stage 1's
+      if (u_order.in_valid_q) begin
+        assert (u_order.in_beat_q.valid[0]);
+        assert (!u_order.in_beat_q.quad[0].tile_end);
+        assert (u_order.in_beat_q.quad[0].slot == '0);
+        assert (u_order.in_beat_q.quad[0].pos < POSITIONS);
+        assert (u_order.in_beat_q.quad[0].attr == ADDR_W'(u_order.in_beat_q.quad[0].pos));
+        assert (ticket_t'(u_order.in_beat_q.quad[0].seq) ==
+                linked_count[u_order.in_beat_q.quad[0].pos[0]]
+                + ticket_t'(u_order.i1_live[0]
+                            && u_order.i1_quad_q[0].pos == u_order.in_beat_q.quad[0].pos));
+      end
 
       // Issue stage 1 holds the quad numbered next at its position
       if (u_order.i1_valid_q) begin

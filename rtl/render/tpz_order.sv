@@ -50,6 +50,9 @@ module tpz_order
   localparam int unsigned PENDING_W = $clog2(TAGS + 1);
   localparam int unsigned ISSUE_COUNT_W = $clog2(ORD_ISSUE_DEPTH + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(QUADS_PER_CLK + 1);
+  localparam int unsigned FREE_COUNT_MAX = 3;
+  localparam int unsigned FREE_COUNT_W = 2;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUPS + 1);
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -112,7 +115,39 @@ module tpz_order
   end
 
   // ---------------------------------------------------------------------------
-  // Issue stage 0: accept, allocate a tag group, read the tail
+  // Issue register
+  // ---------------------------------------------------------------------------
+  // The beat is registered before the lane select, because its input paths
+  // carry hold padding and in the Wide build the select behind them did not
+  // fit the clock. A held beat has no tag yet, so it is counted against the
+  // free groups, with the group taken in the last clock, before another beat
+  // is accepted.
+  logic                          in_valid_q;
+  quad_beat_t                    in_beat_q;
+  logic                          in_take;
+  logic                          in_needs_group;
+  logic                          issue_fire;
+  logic       [FREE_COUNT_W-1:0] free_groups_q;
+  logic                          group_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else if (issue_fire) begin
+      in_valid_q <= 1'b1;
+    end else if (in_take) begin
+      in_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_fire) begin
+      in_beat_q <= issue_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage 0: allocate a tag group, read the tail
   // ---------------------------------------------------------------------------
   logic                      in_tile_end;
   logic  [    ORD_LANES-1:0] in_lane_valid;
@@ -121,7 +156,6 @@ module tpz_order
   logic                      alloc_found;
   logic  [       GROUPS-1:0] alloc_grant;
   logic  [      GROUP_W-1:0] alloc_group;
-  logic                      issue_fire;
   logic                      issue_quads;
   logic  [ISSUE_COUNT_W-1:0] issue_count;
 
@@ -130,16 +164,16 @@ module tpz_order
   logic  [    ORD_LANES-1:0] i1_lane_valid_q;
   quad_t [    ORD_LANES-1:0] i1_quad_q;
 
-  assign in_tile_end = issue_i.valid[0] && issue_i.quad[0].tile_end;
+  assign in_tile_end = in_beat_q.valid[0] && in_beat_q.quad[0].tile_end;
 
   always_comb begin
     in_lane_valid = '0;
     for (int l = 0; l < ORD_LANES; l++) begin
-      in_lane_quad[l] = issue_i.quad[0];
+      in_lane_quad[l] = in_beat_q.quad[0];
       for (int q = 0; q < QUADS_PER_CLK; q++) begin
-        if (issue_i.valid[q] && !in_tile_end && lane_of(issue_i.quad[q].pos) == l) begin
+        if (in_beat_q.valid[q] && !in_tile_end && lane_of(in_beat_q.quad[q].pos) == l) begin
           in_lane_valid[l] = 1'b1;
-          in_lane_quad[l]  = issue_i.quad[q];
+          in_lane_quad[l]  = in_beat_q.quad[q];
         end
       end
     end
@@ -167,10 +201,14 @@ module tpz_order
   );
 
   // The shader queue has room for everything in flight behind it
-  assign issue_ready_o = alive_q && alloc_found &&
-                         (32'(issue_count) + 32'(i1_valid_q) < ORD_ISSUE_DEPTH);
+  assign in_take = in_valid_q && alive_q && alloc_found &&
+                   (32'(issue_count) + 32'(i1_valid_q) < ORD_ISSUE_DEPTH);
+  assign in_needs_group = in_valid_q && (in_lane_valid != '0);
+  assign issue_quads = in_take && (in_lane_valid != '0);
+
+  assign group_room = 32'(free_groups_q) > 32'(i1_valid_q) + 32'(in_needs_group);
+  assign issue_ready_o = alive_q && (!in_valid_q || in_take) && group_room;
   assign issue_fire = issue_valid_i && issue_ready_o;
-  assign issue_quads = issue_fire && (in_lane_valid != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,6 +514,27 @@ module tpz_order
   end
 
   // ---------------------------------------------------------------------------
+  // Free group count
+  // ---------------------------------------------------------------------------
+  // Free groups at the last clock, saturating at 3. It is taken from the
+  // registered busy flags alone, so no write-back input reaches it, and it
+  // lags the frees by one clock, which only delays an issue.
+  logic [GROUP_COUNT_W-1:0] free_total;
+  logic [ FREE_COUNT_W-1:0] free_groups;
+
+  assign free_total = GROUP_COUNT_W'($countones(group_free));
+  assign free_groups = (32'(free_total) > FREE_COUNT_MAX) ? FREE_COUNT_W'(FREE_COUNT_MAX)
+                                                         : FREE_COUNT_W'(free_total);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_groups_q <= '0;
+    end else begin
+      free_groups_q <= free_groups;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slot drain
   // ---------------------------------------------------------------------------
   logic [NUM_SLOTS-1:0][LANE_COUNT_W-1:0] slot_added;
@@ -533,8 +592,8 @@ module tpz_order
       if (drain_found) begin
         end_seen_q[drain_slot] <= 1'b0;
       end
-      if (issue_fire && in_tile_end) begin
-        end_seen_q[issue_i.quad[0].slot] <= 1'b1;
+      if (in_take && in_tile_end) begin
+        end_seen_q[in_beat_q.quad[0].slot] <= 1'b1;
       end
       drained_q      <= drain_found;
       drained_slot_q <= drain_slot;
@@ -544,7 +603,7 @@ module tpz_order
   assign drained_o = drained_q;
   assign drained_slot_o = drained_slot_q;
   assign result_ready_o = alive_q;
-  assign idle_o         = alive_q && (busy_q == '0) && !i1_valid_q && !quad_valid_o &&
+  assign idle_o         = alive_q && (busy_q == '0) && !in_valid_q && !i1_valid_q && !quad_valid_o &&
                           retire_empty && (end_seen_q == '0) && !drained_q;
 
   // ---------------------------------------------------------------------------
@@ -555,7 +614,10 @@ module tpz_order
   logic [QUADS_PER_CLK-1:0] wb_bad;
   logic [         TAGS-1:0] pick_bad;
   logic                     quad_after_end;
+  logic                     input_tile_end;
   logic [    NUM_SLOTS-1:0] pending_short;
+
+  assign input_tile_end = issue_i.valid[0] && issue_i.quad[0].tile_end;
 
   always_comb begin
     issue_lane_clash = '0;
@@ -585,15 +647,15 @@ module tpz_order
   end
 
   `TPZ_ASSERT(a_order_issue_lanes, issue_valid_i |-> issue_lane_clash == '0)
-  `TPZ_ASSERT(a_order_tile_end_alone, issue_valid_i && in_tile_end |-> issue_i.valid == 1)
-  `TPZ_ASSERT(a_order_tile_end_once,
-              issue_fire && in_tile_end |-> !end_seen_q[issue_i.quad[0].slot])
+  `TPZ_ASSERT(a_order_tile_end_alone, issue_valid_i && input_tile_end |-> issue_i.valid == 1)
+  `TPZ_ASSERT(a_order_tile_end_once, in_take && in_tile_end |-> !end_seen_q[in_beat_q.quad[0].slot])
   `TPZ_ASSERT(a_order_no_quad_after_end, issue_quads |-> !quad_after_end)
   `TPZ_ASSERT(a_order_result_tag, res_bad == '0)
   `TPZ_ASSERT(a_order_wb_tag, wb_bad == '0)
   `TPZ_ASSERT(a_order_pending_count, pending_short == '0)
   `TPZ_ASSERT(a_order_targets, desc_i.num_targets <= 4'(MAX_TARGETS))
   `TPZ_ASSERT(a_order_shader_room, i1_valid_q |-> shader_in_ready)
+  `TPZ_ASSERT(a_order_group_held, 32'($countones(group_free)) >= 32'(in_needs_group))
   `TPZ_ASSERT(a_order_retire_head, pick_bad == '0)
   `TPZ_ASSERT_HANDSHAKE(a_order_issue_stable, issue_valid_i, issue_ready_o, issue_i)
   `TPZ_ASSERT_HANDSHAKE(a_order_quad_stable, quad_valid_o, quad_ready_i, quad_o)
