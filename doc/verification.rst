@@ -492,7 +492,7 @@ nothing past it.
    exactly once    bounded, 31 steps     PASS    319    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
                                                         error
-   retire order    unbounded, induction  PASS    197    ordering buffer, 4 tags, 2 positions,
+   retire order    unbounded, induction  PASS    395    ordering buffer, 4 tags, 2 positions,
                    of depth 4                           one quad a clock
    no heap wait    bounded, 28 steps     PASS    361    two pass sequencers, as above
    ==============  ====================  ======  =====  =====================================
