@@ -38,7 +38,9 @@ u_mem_hp, u_mem_rt     tb_axi_mem        memories of the Wide build's 128-bit an
 =====================  ================  ==================================================
 
 The memory models of one build share a single sparse image, so both Wide
-ports see the same address space.
+ports see the same address space. A 4 KB page whose every word has been
+written with one value is held as that value, so a stored render target of
+a 16384x16384 frame fits in the simulator's memory.
 
 9.2 Scene Files
 ===============
@@ -58,7 +60,8 @@ mem_init.txt    generator   ``addr word32``, initial memory
 dump.txt        generator   ``D addr bytes``, regions read back at the end
 plusargs.txt    generator   one plusarg per line, section 9.3
 expect.txt      generator   expected bytes, read only by the checker
-mem_out.txt     testbench   ``addr word32`` for every word overlapping a region
+mem_out.txt     testbench   ``addr word32`` for every word overlapping a region,
+                            or ``addr word32 count`` for a page of equal words
 apb_log.txt     testbench   ``addr data`` for every logged read
 tb_status.txt   testbench   ``PASS`` or ``FAIL reason``, then ``cycles N``
 shade_log.txt   self-test   shader results, section 9.9

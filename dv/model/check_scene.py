@@ -9,7 +9,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from tpz_model import program, scene as scene_mod  # noqa: E402
+from tpz_model import image, program, scene as scene_mod  # noqa: E402
 from tpz_model.regs import (ERR_BUS, ERR_HEAP_TOO_SMALL, REG_DEPTH_REJECTS, REG_DONE_PASS,  # noqa: E402
                             REG_ERR_ADDR_HI, REG_ERR_ADDR_LO, REG_ERR_INFO, REG_FENCE_COUNT, REG_FENCE_LOG,
                             REG_FLUSHES, REG_HEAP_FREE, REG_RT_RD_HI, REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO,
@@ -57,12 +57,12 @@ def check_status(report, directory):
 
 
 def read_expected(directory):
-    expected = {}
-    with open(os.path.join(directory, "expect.txt")) as handle:
-        for line in handle:
-            addr, word, mask = (int(f, 16) for f in line.split())
-            expected[addr] = (word, mask)
-    return expected
+    """Expected words as runs, ``addr word mask`` with an optional count."""
+    return image.RunImage(image.read_runs(os.path.join(directory, "expect.txt"), 3))
+
+
+def word_at(runs, addr):
+    return next(values for _, _, values in runs.pieces(addr, addr + 4))
 
 
 def check_memory(report, directory, meta, expected):
@@ -71,27 +71,22 @@ def check_memory(report, directory, meta, expected):
         report.check(False, "memory image", "mem_out.txt missing")
         return
     try:
-        seen = dict(read_pairs(out_path))
+        seen = image.RunImage(image.read_runs(out_path, 2))
     except ValueError as error:
-        report.check(False, "memory image", str(error))
+        report.check(False, "memory image", "mem_out.txt: %s" % error)
         return
     for name, surface in meta["surfaces"].items():
         base, size, pitch = surface["base"], surface["size"], surface["pitch"]
-        missing = [a for a in range(base, base + size, 4) if a not in seen]
-        if missing:
-            report.check(False, "surface %s" % name, "%d dumped words missing, first %010x" % (len(missing), missing[0]))
+        missing = seen.covers(base, base + size)
+        if missing is not None:
+            report.check(False, "surface %s" % name, "dumped words missing, first %010x" % missing)
             continue
-        bad = []
-        for addr in range(base, base + size, 4):
-            if addr in expected:
-                word, mask = expected[addr]
-                if (seen[addr] ^ word) & mask:
-                    bad.append(addr)
+        bad = image.differences(expected, seen, base, base + size)
         for addr in bad[:MAX_REPORTED]:
             offset = addr - base
-            word, mask = expected[addr]
+            word, mask = word_at(expected, addr)
             print("  %s row %d byte %d: %08x expected %08x mask %08x"
-                  % (name, offset // pitch, offset % pitch, seen[addr], word, mask))
+                  % (name, offset // pitch, offset % pitch, word_at(seen, addr)[0], word, mask))
         report.check(not bad, "surface %s" % name, "%d words differ" % len(bad) if bad else "")
 
 
@@ -119,7 +114,7 @@ def parse_log(directory):
 
 def check_fence_cover(report, scene, fences):
     """The fence cases that the scene was written to reach."""
-    hits = {"any": bool(fences), "first": False, "last": False, "multi_tile": False,
+    hits = {"any": bool(fences), "first": False, "last": False, "after_last": False, "multi_tile": False,
             "both_contexts": len({p % 2 for p in fences}) == 2,
             "repeat": any(len(points) > 1 for points in fences.values())}
     for pass_id, points in fences.items():
@@ -128,6 +123,8 @@ def check_fence_cover(report, scene, fences):
         for point in points:
             hits["first"] |= bool(p.triangles) and point == p.triangles[0].seq
             hits["last"] |= bool(p.triangles) and point == p.triangles[-1].seq
+            # Every triangle committed, so only the marker can be left to replay
+            hits["after_last"] |= bool(p.triangles) and point > p.triangles[-1].seq
             tri = by_seq.get(point)
             if tri is not None and not tri.culled_by_mode(p.cull) and tri.pixel_box(p.clip) is not None:
                 hits["multi_tile"] |= len(tri.tiles(p.clip, p.tile_w, p.tile_h)[0]) > 1
@@ -234,16 +231,11 @@ def check_traffic(report, directory, scene, expected):
         for name, surface in scene.surfaces.items():
             if not surface.dump:
                 continue
-            words = memory.data[name].reshape(-1, 4).view("<u4")[:, 0].tolist()
-            masks = memory.defined[name].reshape(-1, 4)
-            for i, word in enumerate(words):
-                entry = expected.get(surface.base + 4 * i)
-                if entry is None:
-                    continue
-                mask = entry[1] & sum(0xFF << (8 * b) for b in range(4) if masks[i, b])
-                if (word ^ entry[0]) & mask:
-                    differ.append(name)
-                    break
+            fenced = ((addr, count, (word, mask)) for addr, count, word, mask in image.surface_runs(memory, surface))
+            pieces = expected.pieces(surface.base, surface.base + surface.size)
+            if any((word ^ values[0]) & mask & values[1]
+                   for _, _, (word, mask), values in image.overlaps(fenced, pieces)):
+                differ.append(name)
         report.check(not differ, "model image independent of fences", ", ".join(differ))
 
 

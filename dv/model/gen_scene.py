@@ -8,11 +8,9 @@ import os
 import shutil
 import sys
 
-import numpy as np
-
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from tpz_model import program as program_mod, render, scene as scene_mod  # noqa: E402
+from tpz_model import image, program as program_mod, render, scene as scene_mod  # noqa: E402
 from tpz_model.regs import *  # noqa: E402,F401,F403
 
 HEAP_REGION = 0x10_0000_0000
@@ -468,12 +466,7 @@ def generate(scene_path, build, out):
             words = surface_words(initial.data[name])
             init_lines += ["%010x %08x" % (surface.base + 4 * i, w) for i, w in enumerate(words.tolist())]
         dump_lines.append("D %010x %x" % (surface.base, surface.size))
-        words = surface_words(memory.data[name]).tolist()
-        masks = memory.defined[name].reshape(-1, 4).astype(np.uint32)
-        masks = (masks * np.array([0xFF, 0xFF00, 0xFF0000, 0xFF000000], dtype=np.uint32)).sum(axis=1).tolist()
-        for i, (word, mask) in enumerate(zip(words, masks)):
-            if mask:
-                expect_lines.append("%010x %08x %08x" % (surface.base + 4 * i, word & mask, mask))
+        expect_lines += [image.format_run(*run) for run in image.surface_runs(memory, surface)]
     write_lines(os.path.join(out, "mem_init.txt"), init_lines)
     write_lines(os.path.join(out, "dump.txt"), dump_lines)
     write_lines(os.path.join(out, "expect.txt"), expect_lines)

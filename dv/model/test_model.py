@@ -14,6 +14,7 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
+from tpz_model import image  # noqa: E402
 from tpz_model import formats as fm  # noqa: E402
 from tpz_model import fp, render, scene as scene_mod, shade  # noqa: E402
 from tpz_model.raster import Triangle  # noqa: E402
@@ -394,6 +395,57 @@ def test_dontcare_load():
     assert not defined[20, 20].any()
     assert defined[:, 40:].all()                                      # row padding keeps its seed
     assert counters.read_bytes == 0
+
+
+def test_plain_tiles_in_bulk():
+    """The untouched tiles of a final render, taken together, match the tile-by-tile render."""
+    def actions(load, store, depth_load, stencil_load):
+        def change(spec):
+            spec["surfaces"]["c"]["width"] = spec["surfaces"]["c"]["height"] = 100
+            spec["surfaces"]["d"] = {"format": "D24S8", "width": 100, "height": 100, "init": {"seed": 8}}
+            p = spec["passes"][0]
+            p["frame"] = [100, 70]
+            p["targets"][0].update(load=load, store=store)
+            p["depth"] = {"surface": "d", "load": depth_load, "stencil_load": stencil_load,
+                          "store": "store", "stencil_store": "dontcare"}
+        return change
+    cases = [("clear", "store", "clear", "load"), ("load", "store", "dontcare", "clear"),
+             ("dontcare", "store", "load", "dontcare"), ("clear", "dontcare", "clear", "clear")]
+    for case in cases:
+        scene = two_tile_scene(actions(*case))
+        bulk, bulk_counts = render.run_scene(scene, {0: [1]})
+        original = render.PassRenderer._plain_in_bulk
+        render.PassRenderer._plain_in_bulk = lambda self: False
+        try:
+            tiled, tiled_counts = render.run_scene(scene, {0: [1]})
+        finally:
+            render.PassRenderer._plain_in_bulk = original
+        assert (bulk_counts.read_bytes, bulk_counts.write_bytes) == (tiled_counts.read_bytes,
+                                                                     tiled_counts.write_bytes), case
+        for name in ("c", "d"):
+            assert np.array_equal(bulk.defined[name], tiled.defined[name]), (case, name)
+            both = tiled.defined[name]
+            assert np.array_equal(bulk.data[name][both], tiled.data[name][both]), (case, name)
+
+
+def test_image_runs():
+    """Runs of equal words round-trip, and a run in the dump is compared word by word."""
+    scene = two_tile_scene()
+    memory, _ = render.run_scene(scene)
+    surface = scene.surfaces["c"]
+    surface.base = 0x1000
+    runs = list(image.surface_runs(memory, surface))
+    assert any(count > 1 for _, count, _, _ in runs)
+    words = memory.data["c"].reshape(-1, 4).view("<u4")[:, 0]
+    for addr, count, word, mask in runs:
+        index = (addr - surface.base) // 4
+        assert mask == 0xFFFFFFFF and all(int(w) == word for w in words[index:index + count])
+    expected = image.RunImage([(a, n, w, m) for a, n, w, m in runs])
+    seen = image.RunImage([(0x1000, surface.size // 4, 0x11223344)])
+    bad = image.differences(expected, seen, 0x1000, 0x1000 + surface.size)
+    assert bad and all(int(words[(a - 0x1000) // 4]) != 0x11223344 for a in bad)
+    assert seen.covers(0x1000, 0x1000 + surface.size) is None
+    assert seen.covers(0x1000, 0x1004 + surface.size) == 0x1000 + surface.size
 
 
 def test_depth_bounds_by_hand():

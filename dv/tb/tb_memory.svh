@@ -3,8 +3,14 @@
 // =============================================================================
 class tb_memory;
 
-  local bit [31:0] words[bit [37:0]];
-  bit              fill_zero;
+  localparam int unsigned PAGE_WORDS = 1024;
+
+  // A 4 KB page whose every word was written with one value is held as that
+  // value alone, so a render target of a 16384x16384 frame fits in memory.
+  local bit [31:0]   words     [bit [37:0]];
+  local bit [31:0]   uniform   [bit [27:0]];
+  local int unsigned page_count[bit [27:0]];
+  bit                fill_zero;
 
   // Bursts seen per traffic class, for error injection
   int unsigned     class_bursts[8];
@@ -27,15 +33,47 @@ class tb_memory;
   function bit [31:0] read_word(bit [39:0] addr);
     bit [37:0] index = addr[39:2];
     if (words.exists(index)) return words[index];
+    if (uniform.exists(addr[39:12])) return uniform[addr[39:12]];
     return fill_word({index, 2'b00});
   endfunction
 
   function void write_word(bit [39:0] addr, bit [31:0] data, bit [3:0] strb);
     bit [31:0] word;
+    bit [27:0] page = addr[39:12];
     if (strb == 4'h0) return;
     word = read_word(addr);
     for (int b = 0; b < 4; b++) if (strb[b]) word[8*b+:8] = data[8*b+:8];
+
+    // Uniform page
+    if (uniform.exists(page)) begin
+      if (word == uniform[page]) return;
+      expand(page);
+    end
+
+    if (!words.exists(addr[39:2])) begin
+      if (!page_count.exists(page)) page_count[page] = 0;
+      page_count[page]++;
+    end
     words[addr[39:2]] = word;
+    if (page_count[page] == PAGE_WORDS) compact(page);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Uniform pages
+  // ---------------------------------------------------------------------------
+  // Checked once, when the last word of the page is first written
+  local function void compact(bit [27:0] page);
+    bit [31:0] value = words[{page, 10'd0}];
+    for (int i = 1; i < PAGE_WORDS; i++) if (words[{page, 10'(i)}] != value) return;
+    for (int i = 0; i < PAGE_WORDS; i++) words.delete({page, 10'(i)});
+    page_count.delete(page);
+    uniform[page] = value;
+  endfunction
+
+  local function void expand(bit [27:0] page);
+    for (int i = 0; i < PAGE_WORDS; i++) words[{page, 10'(i)}] = uniform[page];
+    page_count[page] = PAGE_WORDS;
+    uniform.delete(page);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -74,7 +112,8 @@ class tb_memory;
   endfunction
 
   // dump.txt: "D addr bytes" per line. mem_out.txt gets "addr word32" for
-  // every word that overlaps a region.
+  // every word that overlaps a region, or "addr word32 count" for a uniform
+  // page inside the region, count words from addr.
   function int dump(string dump_path, string out_path);
     int          in_fd;
     int          out_fd;
@@ -112,6 +151,13 @@ class tb_memory;
       first = addr & ~64'h3;
       last  = (addr + bytes - 1) & ~64'h3;
       for (logic [63:0] word_addr = first; word_addr <= last; word_addr += 4) begin
+        if (word_addr[11:0] == 12'h0 && word_addr + 4 * PAGE_WORDS - 4 <= last &&
+            uniform.exists(word_addr[39:12])) begin
+          $fdisplay(out_fd, "%010h %08h %0h", word_addr[39:0], uniform[word_addr[39:12]], PAGE_WORDS);
+          dumped += PAGE_WORDS;
+          word_addr += 4 * PAGE_WORDS - 4;
+          continue;
+        end
         $fdisplay(out_fd, "%010h %08h", word_addr[39:0], read_word(word_addr[39:0]));
         dumped++;
       end

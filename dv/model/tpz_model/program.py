@@ -12,7 +12,7 @@ def forget_pass(memory, render_pass):
     surfaces = [(att.surface, p.samples) for att in p.attachments()]
     surfaces += [(t.resolve, 1) for t in p.targets if t.store == STORE_RESOLVE]
     for surface, samples in surfaces:
-        memory.defined[surface.name][:p.height, :p.width * samples * surface.bpp] = False
+        memory.arrays(surface.name)[1][:p.height, :p.width * samples * surface.bpp] = False
 
 
 def run(scene, fences_by_pass=None, conservative=True):

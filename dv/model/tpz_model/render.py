@@ -14,13 +14,85 @@ D24_STENCIL_BYTES = np.array([False, False, False, True])
 
 
 class Memory:
-    """Bytes of every surface with a defined flag per byte."""
+    """Bytes of every surface with a defined flag per byte.
+
+    The untouched tiles of a final render are kept as tile fills, so that a
+    frame of 16384x16384 needs no surface-sized write. Reading ``data`` or
+    ``defined`` applies the fills, and ``row`` applies them to one row only.
+    """
 
     def __init__(self, scene):
-        self.data = {}
-        self.defined = {}
+        self._data = {}
+        self._defined = {}
+        self.fills = {}
         for name, surface in scene.surfaces.items():
-            self.data[name], self.defined[name] = surface.initial()
+            self._data[name], self._defined[name] = surface.initial()
+            self.fills[name] = []
+
+    @property
+    def data(self):
+        self.materialize()
+        return self._data
+
+    @property
+    def defined(self):
+        self.materialize()
+        return self._defined
+
+    def materialize(self, names=None):
+        for name in self.fills if names is None else names:
+            fills = self.fills[name]
+            if not fills:
+                continue
+            data, defined = self._data[name], self._defined[name]
+            for y in range(data.shape[0]):
+                for fill in fills:
+                    fill.apply_row(y, data[y], defined[y])
+            fills.clear()
+
+    def arrays(self, name):
+        """Bytes and defined flags of one surface, with its fills applied."""
+        self.materialize([name])
+        return self._data[name], self._defined[name]
+
+    def row(self, name, y):
+        """Copies of one row's bytes and defined flags, with the fills applied."""
+        data, defined = self._data[name][y].copy(), self._defined[name][y].copy()
+        for fill in self.fills[name]:
+            fill.apply_row(y, data, defined)
+        return data, defined
+
+
+class TileFill:
+    """The same bytes stored into every sample of a set of tiles.
+
+    ``write`` marks the bytes of a sample that take ``pattern`` and become
+    defined, ``undefine`` those that become undefined, and every other byte
+    keeps its value.
+    """
+
+    def __init__(self, render_pass, bpp, plain, pattern, write, undefine):
+        p = render_pass
+        self.width, self.height = p.width, p.height
+        self.tile_w, self.tile_h = p.tile_w, p.tile_h
+        self.pixel_bytes = p.samples * bpp
+        self.plain = plain
+        self.pattern = np.tile(pattern, self.width * p.samples)
+        self.write = np.tile(write, self.width * p.samples)
+        self.undefine = np.tile(undefine, self.width * p.samples)
+
+    def apply_row(self, y, data, defined):
+        if y >= self.height:
+            return
+        pixels = np.repeat(self.plain[y // self.tile_h], self.tile_w)[:self.width]
+        if not pixels.any():
+            return
+        chosen = np.repeat(pixels, self.pixel_bytes)
+        end = chosen.size
+        write = chosen & self.write
+        data[:end] = np.where(write, self.pattern, data[:end])
+        defined[:end] |= write
+        defined[:end] &= ~(chosen & self.undefine)
 
 
 class Counters:
@@ -170,8 +242,9 @@ class PassRenderer:
         cols = slice(x0 * samples * surface.bpp, x1 * samples * surface.bpp)
         shape = (y1 - y0, x1 - x0, samples, surface.bpp)
         # Assigning shape refuses to copy, so writes always reach memory
-        data = self.memory.data[name][y0:y1, cols].view()
-        defined = self.memory.defined[name][y0:y1, cols].view()
+        all_data, all_defined = self.memory.arrays(name)
+        data = all_data[y0:y1, cols].view()
+        defined = all_defined[y0:y1, cols].view()
         data.shape = shape
         defined.shape = shape
         return data, defined
@@ -377,12 +450,20 @@ class PassRenderer:
         chosen = [i for i, tri in enumerate(p.triangles)
                   if self.bins[i] is not None and low <= tri.seq < high]
         touched = set().union(*[self.bins[i] for i in chosen]) if chosen else set()
+        plain = None
         if not final:
             visit = sorted(touched)
         elif self._final_moves_nothing():
             # A tile without primitives or a stored bit neither reads nor
             # writes, so only the others are worked through
             visit = sorted(touched | self.stored)
+        elif self._plain_in_bulk():
+            # A tile without primitives or a stored bit stores what its load
+            # action gives, the same for every such tile
+            visit = sorted(touched | self.stored)
+            plain = np.ones((p.tiles_y, p.tiles_x), bool)
+            for tile in visit:
+                plain[tile // p.tiles_x, tile % p.tiles_x] = False
         else:
             visit = range(p.tiles_x * p.tiles_y)
         for tile in visit:
@@ -394,7 +475,43 @@ class PassRenderer:
             self.store_tile(tile, final)
             if not final:
                 self.stored.add(tile)
+        if plain is not None:
+            self._plain_tiles(plain)
         self.counters.renders += 1
+
+    def _plain_in_bulk(self):
+        """No attachment of the pass resolves, so a plain tile's store needs no arithmetic."""
+        return all(att not in self.p.targets or att.store != STORE_RESOLVE for att in self.p.attachments())
+
+    def _plain_tiles(self, plain):
+        """Load and final store of the tiles that no primitive touched and that were never stored."""
+        p = self.p
+        widths = np.minimum(p.tile_w, p.width - p.tile_w * np.arange(p.tiles_x))
+        heights = np.minimum(p.tile_h, p.height - p.tile_h * np.arange(p.tiles_y))
+        pixels = int((plain * np.outer(heights, widths)).sum())
+        for att in p.attachments():
+            read, clear, undefined, read_bytes = self._load_actions(att, False)
+            strobes = self._final_strobes(att)
+            self.counters.read_bytes += pixels * p.samples * read_bytes
+            self.counters.write_bytes += pixels * p.samples * int(strobes.sum())
+            # A loaded byte is stored back unchanged
+            write = strobes & clear
+            undefine = strobes & (undefined | ~(read | clear))
+            if write.any() or undefine.any():
+                self.memory.fills[att.surface.name].append(
+                    TileFill(p, att.bpp, plain, self._clear_bytes(att), write, undefine))
+
+    def _final_strobes(self, att):
+        """Bytes of a sample that the final store writes, for every action but resolve."""
+        p = self.p
+        if att in p.targets:
+            return np.full(att.bpp, att.store == STORE_STORE)
+        if att.fmt == fm.DS_D24S8:
+            return ((D24_DEPTH_BYTES & (att.depth_store == STORE_STORE))
+                    | (D24_STENCIL_BYTES & (att.stencil_store == STORE_STORE)))
+        if att.fmt == fm.DS_S8:
+            return np.full(att.bpp, att.stencil_store == STORE_STORE)
+        return np.full(att.bpp, att.depth_store == STORE_STORE)
 
     def _depth_bounds(self, visit, chosen):
         """Quads rejected on the per-tile depth bounds, counted from the loaded tiles.
