@@ -901,3 +901,111 @@ and is listed in the table below.
      - No test. The case is the requirement's overflow during a
        16384-pixel-wide triangle, which no flush-start measurement of
        ``make rates`` takes with the standby tile resident.
+
+9 Review of the oldest-tile lookup
+==================================
+
+The change that answers the lookup from the oldest-tile register and flushes
+a resident standby tile first (sections 3.4, 3.6, 5.5 and 5.11) was reviewed
+from the requirements and the specification text alone, without running
+anything. The cases worked were a fence racing an allocation, an eviction or
+a refill of the standby tile's line, a line taken but not filled at the
+fence, the oldest-tile register at an epoch change, after an eviction, after
+a refill and at a second flush of one pass, an oldest tile evicted and taken
+by the lookup with no chosen line, an abort in FENCE, a marker flush under
+way at the fence, passes of 4,096 and 4,097 tiles, and N at 0 and after the
+last primitive. The budget of section 5.5 was recomputed, and it gives a
+first clear write by cycle 25 and a first reload read by cycle 224 with the
+back end idle, within the 300 cycles of the target. The other cases held.
+Those that failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - G-1
+     - A pass above the tail store records tile T as the last eligible
+       evicted tile, and a miss of the triangle at N takes a line for T
+       again. The fence pulse comes in clock P with that entry still in the
+       loop, so the line is only taken and is dropped in clock P+1. Section
+       3.4 lets the sequencer read the flag in clock P+2, and by its own rule
+       the flag is current only when no event falls in the clock before the
+       read. The flag is still set, the tail flush is asked for with
+       ``first_line``, and the standby line holds no state of T. Written
+       after T's eviction, it hides T's list from the partial render, and
+       the frees then lose T's pairs below N.
+     - high
+     - The list writer takes the standby line as the chosen line only when
+       the line is valid, holds T and is filled in the request's clock, and
+       otherwise acts as ``first_wait`` alone. Section 3.4 could instead
+       require the read three clocks after the fence pulse, which the budget
+       of section 5.5 already gives with no margin.
+     - to be added
+   * - G-2
+     - A pass whose last triangle has sequence number 2^24 - 1, which gaps
+       allow. It commits, and its marker has not yet been presented, so the
+       replay buffer is empty. A vertex page granted for the next pass takes
+       the free count below the low watermark, and the context fences with
+       N equal to the last committed sequence number plus one (section 5.4).
+       In the 24 bits given for sequence numbers and for N in ``FENCE_LOG``,
+       N is 0. The lookup passes the oldest tile, a standby tile is rendered
+       with every entry filtered, the scan finds nothing, and the list pages
+       are freed. The final render then finds an empty table, and every pair
+       of the pass is lost.
+     - high
+     - Take no fence when the last committed sequence number is 2^24 - 1,
+       because only the marker can follow and it needs no page, as with the
+       marker as the oldest entry (section 5.3). Otherwise N must be carried
+       in 25 bits through the sequencer, the fence filter and ``FENCE_LOG``.
+     - to be added
+   * - G-3
+     - A miss on T issues a table read, the fence discards its entry, and
+       the line is dropped in the clock after the fence. The tail flush does
+       not wait for table reads in flight, and the read returns into the
+       refill queue about 200 cycles later. What becomes of that response is
+       not stated, and a refill queue served in order would hand it to the
+       first refill after the replay.
+     - low
+     - Section 3.4 states that the response of a read whose entry was
+       discarded is dropped, or that the frees wait until every table read
+       of the context has returned.
+     - to be added
+   * - G-4
+     - Section 5.5 states that the first tile starts by cycle 25 on a first
+       flush and by cycle 224 on a reload. Its own table of measured figures
+       gives up to 33 on first flushes (overflow_heap_half and
+       flush_first_tile), 26 for the standby tile of flush_start_evicted,
+       whose budget row ends at 25, and up to 230 on later flushes.
+     - low
+     - Give the budget and the measured range apart, and name ``make
+       rates`` for the measured figures, or find the cycles that the budget
+       leaves out.
+     - The measured figures are those of ``make rates`` in section 5.5.
+   * - G-5
+     - The change removes the walk limit from section 5.11, and section 3.7
+       says the RTL implements the chapter as written. The branch at the
+       reviewed commit changes only the specification, and the flush-start
+       figures of section 5.5 come from the RTL before it. No scene takes the
+       case of finding F-1 with the standby tile resident, or an evicted
+       oldest tile taken by the lookup with no chosen line.
+     - low
+     - Keep the limit of section 5.11 and the known-issues entry until the
+       RTL follows the change and a ``make rates`` scene of the F-1 case
+       measures the flush start.
+     - to be added
+   * - G-6
+     - The flush-start stand-in of the exactly-once proof (section 8.9.2)
+       still shows every resident tile in tile order and never chooses a
+       line for a standby tile. The proof therefore does not check the
+       oldest tile taken when not resident, or a resident standby tile
+       flushed first with ``first_line``.
+     - low
+     - The stand-in shows one tile, the oldest of the epoch, resident or
+       not, and chooses a valid standby tile at once, with a chosen line
+       exactly when the flag is set.
+     - to be added
