@@ -476,6 +476,7 @@ module tpz_list_writer
   logic                 start_res;
   logic                 standby_resident_q;
   logic [LW_CACHE_W-1:0] standby_line_q;
+  logic                 standby_ok;
 
   assign pipe_empty = !append_busy && !ev_valid;
   assign walk_rd_en = (walk_q == WK_FLUSH_READ) || (walk_q == WK_FIRST_READ)
@@ -620,7 +621,7 @@ module tpz_list_writer
             walk_q <= WK_IDLE;
             if (oldest_valid_q) begin
               first_at_q <= walk_line_q;
-            end else if (standby_resident_q) begin
+            end else if (standby_ok) begin
               first_at_q <= LW_LINE_W'(STORE_LINES) + LW_LINE_W'(standby_line_q);
             end else begin
               first_line_q <= 1'b0;
@@ -633,9 +634,14 @@ module tpz_list_writer
         default: walk_q <= WK_IDLE;
       endcase
 
-      // A standby tile back in the tail cache is chosen with its line
+      // A standby tile back in the tail cache is chosen with its line, when
+      // that line still holds the tile's state in the request clock
       if (tail_flush_i && first_line_i && (walk_q != WK_OLD_SHOW)) begin
-        first_at_q <= LW_LINE_W'(STORE_LINES) + LW_LINE_W'(standby_line_q);
+        if (standby_ok) begin
+          first_at_q <= LW_LINE_W'(STORE_LINES) + LW_LINE_W'(standby_line_q);
+        end else begin
+          first_line_q <= 1'b0;
+        end
       end
 
       // A marker flush cut by a fence ends with no pulse, and the tail flush
@@ -756,6 +762,10 @@ module tpz_list_writer
       standby_line_q     <= standby_line;
     end
   end
+
+  // The reported line is used only while it is filled and holds the tile
+  assign standby_ok = standby_resident_q && line_valid[standby_line_q]
+                   && line_filled[standby_line_q] && (line_tile[standby_line_q] == standby_tile);
 
   assign evicted_resident_o = standby_resident_q;
 
