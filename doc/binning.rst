@@ -198,7 +198,10 @@ entry of any tile, store or cache, is appended in one clock, including the
 patterns A B A B and A B C A B C. The RAM reads the old line when a read and
 a write meet on one address, and S4 covers that clock.
 
-A fence flush discards the entries in the queue and in the loop. An entry
+A fence flush discards the entries in the queue and in the loop. The table
+reads issued for discarded entries are counted at the flush, and their
+responses are dropped as they return, so no later refill takes one. The list
+writer reports ``idle`` only after the last of them has returned. An entry
 that leaves S3 in the clock of the flush is still written back and may
 commit its triangle, so its line stays valid and is written by the tail
 flush. A line whose entries were all discarded holds no state and is dropped.
@@ -334,7 +337,9 @@ Signal              Meaning
                     the other lines, and behind every eviction already made.
                     The chosen tile is the one shown by the lookup in the
                     request's clock, or, with no lookup under way, the last
-                    eligible evicted tile while ``evicted_resident`` is set
+                    eligible evicted tile while ``evicted_resident`` is set.
+                    Without such a line the request acts as ``first_wait``
+                    alone
 ``first_wait``      after that line, or at once without it, wait until every
                     queued write has been issued, then pulse ``first_ready``
                     when all of them have their responses
@@ -410,7 +415,11 @@ N, so the standby line is eligible, and the tail flush is asked for with
 ``first_line`` and writes it first. A line that was only taken at the fence,
 with its refill in flight or its entries discarded by the fence, is dropped
 in the clock after the fence, and the flag is clear when the sequencer
-reads it. The tile is then chosen without a chosen line, as above.
+reads it. The tile is then chosen without a chosen line, as above. The list
+writer also checks the standby line in the request clock, and uses it as the
+chosen line only while it is valid, holds the tile and is filled. Otherwise
+the request acts as ``first_wait`` alone, so that a flag read before it
+follows a dropped line never chooses a line without the tile's state.
 
 Passes with more tiles
 ----------------------

@@ -363,10 +363,12 @@ fabric. The later fences of this scene come soon after the frees of the
 previous flush, which now start at the list reader's last read, so the last
 stores are still in flight at the fence.
 
-No step of the table depends on the number of tiles or on which lines have
-been evicted, so the first tile starts by cycle 25 on a first flush and by
-cycle 224 on a reload, in a pass within the tail store or above it. The
-bound assumes the back end idle at the fence, as the target does.
+No step of the budget depends on the number of tiles or on which lines have
+been evicted. The budget gives the first clear write by cycle 25 on a first
+flush and the first reload read by cycle 224, in a pass within the tail
+store or above it, with the back end idle at the fence as the target
+requires. The measured figures in the table below run up to 8 cycles past
+the budget on a first flush and up to 6 on a reload.
 
 5.6 End of pass
 ===============
