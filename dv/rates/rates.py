@@ -39,7 +39,7 @@ SCENES = {
 BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (\d+) marker (-?\d+) "
                       r"idle (\d+) quarter (\d+)$")
 FLUSH_LINE = re.compile(r"^flush: (\d+) fence (\d+) tile (-?\d+) (-?\d+) job (\d+|none) start (\d+|none) kind (clear|reload|none) "
-                        r"quad (\d+|none) done (\d+|none) idle (\d+|none) path (resident|standby|none)$")
+                        r"quad (\d+|none) done (\d+|none) idle (\d+|none) path (resident|oldest|standby_line|standby|none)$")
 FLUSH_END_LINE = re.compile(r"^flush-end: (\d+) free (\d+|none) stored (\d+|none)$")
 FLUSH_TARGET = 300
 FLUSH_NOTES = {
@@ -53,11 +53,15 @@ FLUSH_NOTES = {
     "flush_start_drain":      "back end busy at the fence",
     "flush_start_evicted":    "5,120 tiles, oldest line evicted",
     "flush_start_store_at_fence": "5,120 tiles, oldest line evicted, store lines start at N",
+    "flush_start_standby_resident": "4,992 tiles, standby tile back in the tail cache",
+    "flush_start_oldest_evicted": "4,992 tiles, no standby tile, oldest line evicted",
 }
 # Scenes built so that the first flush takes its first tile by one path
 FLUSH_FIRST_PATH = {
     "flush_start_evicted": "standby",
     "flush_start_store_at_fence": "standby",
+    "flush_start_standby_resident": "standby_line",
+    "flush_start_oldest_evicted": "oldest",
 }
 RENDER_LINE = re.compile(r"^rate: render pass (\d+) pixels (\d+) quads (\d+) beats (\d+) first (\d+) last (\d+) "
                          r"write (-?\d+) response (-?\d+)$")

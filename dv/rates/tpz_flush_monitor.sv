@@ -19,6 +19,8 @@ module tpz_flush_monitor
     input logic                backend_idle_i,
     input logic                first_line_i,
     input logic                first_wait_i,
+    input logic                res_start_i,
+    input logic                oldest_resident_i,
     input logic                free_valid_i,
     input free_req_t           free_i,
     input logic                render_busy_i,
@@ -43,6 +45,7 @@ module tpz_flush_monitor
   longint            quad_cycle;
   longint            idle_cycle;
   string             path;
+  bit                looked_up;
 
   longint            done_cycle;
 
@@ -96,6 +99,7 @@ module tpz_flush_monitor
         idle_cycle  = backend_idle_i ? cycle : -1;
         done_cycle  = render_busy_i ? -1 : cycle;
         path        = "none";
+        looked_up   = 0;
         fence_at[flush_count] = cycle;
       end else if (open_flush) begin
 
@@ -108,11 +112,17 @@ module tpz_flush_monitor
           idle_cycle = cycle;
         end
 
-        // Resident line or standby tile chosen by the lookup
-        if (first_line_i) begin
-          path = "resident";
-        end else if (first_wait_i && path == "none") begin
-          path = "standby";
+        // Tile shown by the lookup, resident or evicted, or the standby
+        // tile chosen at the fence, with or without its line
+        if (res_start_i) begin
+          looked_up = 1;
+        end
+        if (path == "none" && first_wait_i) begin
+          if (looked_up) begin
+            path = oldest_resident_i ? "resident" : "oldest";
+          end else begin
+            path = first_line_i ? "standby_line" : "standby";
+          end
         end
 
         // First tile job of the partial render
@@ -183,6 +193,8 @@ bind tpz_core tpz_flush_monitor u_flush_monitor (
     .backend_idle_i(!u_pass_seq.render_busy && ldst_idle && lr_idle && order_idle),
     .first_line_i (first_line),
     .first_wait_i (first_wait),
+    .res_start_i  (res_start),
+    .oldest_resident_i(u_list_writer.oldest_valid_q),
     .free_valid_i (free_valid),
     .free_i       (free_req),
     .render_busy_i(u_pass_seq.render_busy),
