@@ -812,9 +812,9 @@ and five other cases held.
        cache line, because a flag set and cleared by events misses a tile
        that is evicted and taken again in consecutive clocks. With the tile
        recorded and the flag clear, the sequencer chooses it at the fence
-       with no lookup (section 5.5). A lookup still walks the lines when the
-       standby tile is absent or may be resident, which stays on the
-       known-issues list.
+       with no lookup (section 5.5). The walk that remained for a standby
+       tile that is absent or may be resident was removed with the fix of
+       finding F-1 (section 8).
      - flush_start_store_at_fence (``make rates``): the first tile started
        18 cycles after the fence in both builds, and 8,217 cycles after it
        on the RTL before the flag (Base). flush_start_evicted: 26 and 223
@@ -893,11 +893,19 @@ and is listed in the table below.
        so the first tile starts more than 8,192 cycles after the fence with
        the back end idle, against a target of 300.
      - medium
-     - Not fixed. A resident standby tile is itself an eligible line,
-       because its list starts at a committed triangle below N and a
-       refill keeps that list state. The list writer can report the
-       matching line with the flag, and the sequencer can then ask for the
-       tail flush with that line as the chosen line and no lookup.
-     - No test. The case is the requirement's overflow during a
-       16384-pixel-wide triangle, which no flush-start measurement of
-       ``make rates`` takes with the standby tile resident.
+     - Fixed. A recorded standby tile is chosen at the fence also when it
+       is back in the tail cache. The list writer reports the line that
+       holds it with the flag, and the tail flush is asked for with
+       ``first_line`` and no lookup, so that line is written first
+       (sections 3.4 and 5.5). The lookup that remains when no tile is
+       recorded shows the oldest tile of the epoch from a register, in at
+       most 5 clocks, and no longer walks the lines.
+     - flush_start_standby_resident (``make rates``) takes this case in a
+       2048x2496 frame of 32x32 tiles, whose rows of 64 tiles put the store
+       in rows 0 to 63. Its first tile started 18 cycles after the fence
+       (Base), against 8,213 cycles on the RTL before the fix.
+       flush_start_oldest_evicted takes a pass with no standby tile and the
+       oldest line evicted: 21 cycles (Base), against 2,106. The list-writer
+       unit test checks the list of a resident standby tile at
+       ``first_ready`` and the lookup's tile and bound, and the
+       pass-sequencer unit test checks ``first_line`` against the flag.
