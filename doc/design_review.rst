@@ -903,9 +903,10 @@ and is listed in the table below.
      - flush_start_standby_resident (``make rates``) takes this case in a
        2048x2496 frame of 32x32 tiles, whose rows of 64 tiles put the store
        in rows 0 to 63. Its first tile started 18 cycles after the fence
-       (Base), against 8,213 cycles on the RTL before the fix.
-       flush_start_oldest_evicted takes a pass with no standby tile and the
-       oldest line evicted: 21 cycles (Base), against 2,106. The list-writer
+       in both builds, against 8,213 cycles on the RTL before the fix
+       (Base). flush_start_oldest_evicted takes a pass with no standby tile
+       and the oldest line evicted: 21 cycles in both builds, against 2,106
+       (Base). The list-writer
        unit test checks the list of a resident standby tile at
        ``first_ready`` and the lookup's tile and bound, and the
        pass-sequencer unit test checks ``first_line`` against the flag.

@@ -314,21 +314,35 @@ inside one triangle over every store tile, so every filled store line starts
 at N. On the RTL before the resident flag, the same scene walked the lines
 and started its first tile 8,217 cycles after the fence.
 
-==========================  =======  ======  ============  ============
-Scene                       Flushes  Load    Base          Wide
-==========================  =======  ======  ============  ============
-flush_start                 1        clear   29            29
-overflow_heap_half          1, 2     both    33, 230       33, 230
-flush_start_bottom_row      1, 4     both    29, 222       29, 222
-overflow_wide_triangle      1, 2     clear   33, 230       33, 230
-flush_start_standby_reload  1, 3     clear   33, 223       33, 225
-flush_start_standby_reload  5        reload  222           222
-flush_start_standby_reload  4        reload  busy          223
-flush_first_tile            1        clear   33            33
-flush_start_drain           1        clear   29            29
-flush_start_evicted         1, 2     clear   26, 223       26, 223
-flush_start_store_at_fence  1        clear   18            18
-==========================  =======  ======  ============  ============
+Two scenes bin a frame of 64 by 78 tiles, whose store lines are rows 0 to 63.
+In flush_start_standby_resident one triangle over the whole frame evicts
+the older cache lines, records the last of them as the standby tile, takes
+it back into the tail cache and is fenced, so every filled store line starts
+at N. Its first tile was the standby tile, chosen at the fence and written
+first from its line. In flush_start_oldest_evicted the first triangle
+evicts its own lines before it commits, so no tile is recorded, and the
+fence falls inside a triangle over half of the store. Its first tile was the
+oldest tile of the epoch, shown by the lookup with no line holding it. On
+the RTL before the oldest-tile register, the two scenes started their first
+tile 8,213 and 2,106 cycles after the fence (Base).
+
+==============================  =======  ======  ============  ============
+Scene                           Flushes  Load    Base          Wide
+==============================  =======  ======  ============  ============
+flush_start                     1        clear   29            29
+overflow_heap_half              1, 2     both    33, 230       33, 230
+flush_start_bottom_row          1, 4     both    29, 222       29, 222
+overflow_wide_triangle          1, 2     clear   33, 230       33, 230
+flush_start_standby_reload      1, 3     clear   33, 223       33, 225
+flush_start_standby_reload      5        reload  222           222
+flush_start_standby_reload      4        reload  busy          223
+flush_first_tile                1        clear   33            33
+flush_start_drain               1        clear   29            29
+flush_start_evicted             1, 2     clear   26, 223       26, 223
+flush_start_store_at_fence      1        clear   18            18
+flush_start_standby_resident    1        clear   18            18
+flush_start_oldest_evicted      1        clear   21            21
+==============================  =======  ======  ============  ============
 
 Every flush above found the back end idle at the fence. Flush 3 of
 flush_start_bottom_row and flush 2 of flush_start_standby_reload had no tile
@@ -367,8 +381,8 @@ No step of the budget depends on the number of tiles or on which lines have
 been evicted. The budget gives the first clear write by cycle 25 on a first
 flush and the first reload read by cycle 224, in a pass within the tail
 store or above it, with the back end idle at the fence as the target
-requires. The measured figures in the table below run up to 8 cycles past
-the budget on a first flush and up to 6 on a reload.
+requires. The idle flushes measured above run up to 8 cycles past the
+budget on a first flush and up to 6 on a later flush.
 
 5.6 End of pass
 ===============
