@@ -812,9 +812,9 @@ and five other cases held.
        cache line, because a flag set and cleared by events misses a tile
        that is evicted and taken again in consecutive clocks. With the tile
        recorded and the flag clear, the sequencer chooses it at the fence
-       with no lookup (section 5.5). A lookup still walks the lines when the
-       standby tile is absent or may be resident, which stays on the
-       known-issues list.
+       with no lookup (section 5.5). The walk that remained for a standby
+       tile that is absent or may be resident was removed with the fix of
+       finding F-1 (section 8).
      - flush_start_store_at_fence (``make rates``): the first tile started
        18 cycles after the fence in both builds, and 8,217 cycles after it
        on the RTL before the flag (Base). flush_start_evicted: 26 and 223
@@ -893,14 +893,23 @@ and is listed in the table below.
        so the first tile starts more than 8,192 cycles after the fence with
        the back end idle, against a target of 300.
      - medium
-     - Not fixed. A resident standby tile is itself an eligible line,
-       because its list starts at a committed triangle below N and a
-       refill keeps that list state. The list writer can report the
-       matching line with the flag, and the sequencer can then ask for the
-       tail flush with that line as the chosen line and no lookup.
-     - No test. The case is the requirement's overflow during a
-       16384-pixel-wide triangle, which no flush-start measurement of
-       ``make rates`` takes with the standby tile resident.
+     - Fixed. A recorded standby tile is chosen at the fence also when it
+       is back in the tail cache. The list writer reports the line that
+       holds it with the flag, and the tail flush is asked for with
+       ``first_line`` and no lookup, so that line is written first
+       (sections 3.4 and 5.5). The lookup that remains when no tile is
+       recorded shows the oldest tile of the epoch from a register, in at
+       most 5 clocks, and no longer walks the lines.
+     - flush_start_standby_resident (``make rates``) takes this case in a
+       2048x2496 frame of 32x32 tiles, whose rows of 64 tiles put the store
+       in rows 0 to 63. Its first tile started 18 cycles after the fence
+       in both builds, against 8,213 cycles on the RTL before the fix
+       (Base). flush_start_oldest_evicted takes a pass with no standby tile
+       and the oldest line evicted: 21 cycles in both builds, against 2,106
+       (Base). The list-writer
+       unit test checks the list of a resident standby tile at
+       ``first_ready`` and the lookup's tile and bound, and the
+       pass-sequencer unit test checks ``first_line`` against the flag.
 
 9 Review of the oldest-tile lookup
 ==================================
@@ -940,12 +949,12 @@ Those that failed are listed in the table below.
        after T's eviction, it hides T's list from the partial render, and
        the frees then lose T's pairs below N.
      - high
-     - The list writer takes the standby line as the chosen line only when
-       the line is valid, holds T and is filled in the request's clock, and
-       otherwise acts as ``first_wait`` alone. Section 3.4 could instead
-       require the read three clocks after the fence pulse, which the budget
-       of section 5.5 already gives with no margin.
-     - to be added
+     - Fixed. The list writer takes the standby line as the chosen line
+       only when the line is valid, holds T and is filled in the request's
+       clock, and otherwise acts as ``first_wait`` alone (section 3.4).
+     - An assertion that the fallback never fires held in every run of the
+       list-writer unit test and the flush scenes. No test reaches the
+       fallback branch.
    * - G-2
      - A pass whose last triangle has sequence number 2^24 - 1, which gaps
        allow. It commits, and its marker has not yet been presented, so the
@@ -971,10 +980,10 @@ Those that failed are listed in the table below.
        not stated, and a refill queue served in order would hand it to the
        first refill after the replay.
      - low
-     - Section 3.4 states that the response of a read whose entry was
-       discarded is dropped, or that the frees wait until every table read
-       of the context has returned.
-     - to be added
+     - Fixed in the text. Section 3.4 states that the list writer counts
+       the table reads in flight at the flush, drops their responses and
+       stays busy until they have returned.
+     - No directed test of a response that returns after the flush.
    * - G-4
      - Section 5.5 states that the first tile starts by cycle 25 on a first
        flush and by cycle 224 on a reload. Its own table of measured figures
@@ -982,9 +991,8 @@ Those that failed are listed in the table below.
        flush_first_tile), 26 for the standby tile of flush_start_evicted,
        whose budget row ends at 25, and up to 230 on later flushes.
      - low
-     - Give the budget and the measured range apart, and name ``make
-       rates`` for the measured figures, or find the cycles that the budget
-       leaves out.
+     - Fixed in the text. Section 5.5 gives the budget (25 and 224 cycles)
+       and the measured maxima of ``make rates`` (33 and 230) apart.
      - The measured figures are those of ``make rates`` in section 5.5.
    * - G-5
      - The change removes the walk limit from section 5.11, and section 3.7
@@ -994,10 +1002,10 @@ Those that failed are listed in the table below.
        case of finding F-1 with the standby tile resident, or an evicted
        oldest tile taken by the lookup with no chosen line.
      - low
-     - Keep the limit of section 5.11 and the known-issues entry until the
-       RTL follows the change and a ``make rates`` scene of the F-1 case
-       measures the flush start.
-     - to be added
+     - Resolved. The RTL follows the change, and the scenes
+       flush_start_standby_resident and flush_start_oldest_evicted of
+       ``make rates`` measure both cases.
+     - 18 and 21 cycles in both builds (``make rates``).
    * - G-6
      - The flush-start stand-in of the exactly-once proof (section 8.9.2)
        still shows every resident tile in tile order and never chooses a
