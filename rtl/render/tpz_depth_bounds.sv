@@ -7,30 +7,32 @@ module tpz_depth_bounds
   import tpz_pkg::*;
   import tpz_depth_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  ds_desc_t                         ds_i,
-    input  logic                             early_i,
-    input  logic         [FRAME_W-1:0]       width_i,
-    input  logic         [FRAME_W-1:0]       height_i,
-    input  partition_t                       part_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  ds_desc_t                           ds_i,
+    input  logic                               early_i,
+    input  logic         [  FRAME_W-1:0]       width_i,
+    input  logic         [  FRAME_W-1:0]       height_i,
+    input  partition_t                         part_i,
     // Load jobs and their tile-buffer writes
-    input  logic                             job_valid_i,
-    input  tile_job_t                        job_i,
-    input  logic                             load_wr_valid_i,
-    input  tb_wr_t                           load_wr_i,
+    input  logic                               job_valid_i,
+    input  tile_job_t                          job_i,
+    input  logic                               load_wr_valid_i,
+    input  tb_wr_t                             load_wr_i,
     // Rows in test order with their new depth
-    input  logic                             row_valid_i,
-    input  ds_row_ctrl_t                     row_i,
-    input  logic         [  LANES-1:0][31:0] value_i,
-    input  logic         [  LANES-1:0][31:0] key_i,
+    input  logic                               row_valid_i,
+    input  ds_row_ctrl_t                       row_i,
+    input  logic         [    LANES-1:0][31:0] value_i,
+    input  logic         [    LANES-1:0][31:0] key_i,
+    input  ds_range_t    [DS_HALVES-1:0]       half_range_i,
+    input  logic                               row_nan_i,
     // The same rows two clocks later
-    output logic                             row_valid_o,
-    output ds_row_ctrl_t                     row_o,
-    output logic         [  LANES-1:0][31:0] value_o,
-    output logic                             row_skip_o,
-    output logic         [        1:0]       rejects_o,
-    output logic         [        1:0]       kept_o
+    output logic                               row_valid_o,
+    output ds_row_ctrl_t                       row_o,
+    output logic         [    LANES-1:0][31:0] value_o,
+    output logic                               row_skip_o,
+    output logic         [          1:0]       rejects_o,
+    output logic         [          1:0]       kept_o
 );
 
   typedef logic [LANES-1:0][31:0] row_data_t;
@@ -345,24 +347,11 @@ module tpz_depth_bounds
   ds_range_t    [DS_HALVES-1:0] half_range;
   logic                         row_nan;
 
-  // Per quad, then over the row
+  // The ranges of each quad come with the row, then over the row
+  assign half_range = half_range_i;
+  assign row_nan    = row_nan_i;
+
   always_comb begin
-    ds_range_t [LANES-1:0] leaf;
-    row_nan = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      leaf[lane].any  = row_i.active[lane] && !ds_is_nan(fmt_q, value_i[lane]);
-      leaf[lane].low  = key_i[lane];
-      leaf[lane].high = key_i[lane];
-      row_nan |= row_i.active[lane] && ds_is_nan(fmt_q, value_i[lane]);
-    end
-    for (int step = 1; step < 4; step *= 2) begin
-      for (int lane = 0; lane + step < LANES; lane += 2 * step) begin
-        leaf[lane] = ds_key_range_merge(leaf[lane], leaf[lane+step]);
-      end
-    end
-    for (int h = 0; h < DS_HALVES; h++) begin
-      half_range[h] = leaf[4*h];
-    end
     row_range = half_range[0];
     for (int h = 1; h < DS_HALVES; h++) begin
       row_range = ds_key_range_merge(row_range, half_range[h]);

@@ -207,23 +207,28 @@ module tpz_depth_test
   // ===========================================================================
   // Depth of every lane at the row's sample
   // ===========================================================================
-  logic [LANES-1:0]       value_valid;
-  logic [LANES-1:0][31:0] value;
-  logic [LANES-1:0][31:0] key;
+  logic      [DS_HALVES-1:0]       value_valid;
+  logic      [    LANES-1:0][31:0] value;
+  logic      [    LANES-1:0][31:0] key;
+  ds_range_t [DS_HALVES-1:0]       quad_range;
+  logic      [DS_HALVES-1:0]       quad_nan;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+  for (genvar h = 0; h < DS_HALVES; h++) begin : g_half
     tpz_depth_eval u_eval (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .fmt_i  (ds_i.fmt),
-        .valid_i(row_valid_q),
-        .plane_i(row_q.half[lane/4].plane),
-        .x_i    (row_q.half[lane/4].x + FRAME_W'(lane % 2)),
-        .y_i    (row_q.half[lane/4].y + FRAME_W'((lane % 4) / 2)),
-        .pos_i  (sample_pos_i[row_q.ctrl.sample]),
-        .valid_o(value_valid[lane]),
-        .value_o(value[lane]),
-        .key_o  (key[lane])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .fmt_i   (ds_i.fmt),
+        .valid_i (row_valid_q),
+        .plane_i (row_q.half[h].plane),
+        .x_i     (row_q.half[h].x),
+        .y_i     (row_q.half[h].y),
+        .pos_i   (sample_pos_i[row_q.ctrl.sample]),
+        .active_i(row_q.ctrl.active[4*h+:4]),
+        .valid_o (value_valid[h]),
+        .value_o (value[4*h+:4]),
+        .key_o   (key[4*h+:4]),
+        .range_o (quad_range[h]),
+        .nan_o   (quad_nan[h])
     );
   end
 
@@ -275,6 +280,8 @@ module tpz_depth_test
       .row_i          (ctrl),
       .value_i        (value),
       .key_i          (key),
+      .half_range_i   (quad_range),
+      .row_nan_i      (|quad_nan),
       .row_valid_o    (checked_valid),
       .row_o          (checked),
       .value_o        (checked_value),
@@ -356,7 +363,7 @@ module tpz_depth_test
   // Checks
   // ===========================================================================
   `TPZ_ASSERT(a_test_result_room, result_valid && result_last |-> result_ready)
-  `TPZ_ASSERT(a_test_eval_aligned, value_valid == {LANES{ctrl_valid}})
+  `TPZ_ASSERT(a_test_eval_aligned, value_valid == {DS_HALVES{ctrl_valid}})
   `TPZ_ASSERT(a_test_credit_range,
               RESULT_COUNT_W'(credits_q) + result_count <= RESULT_COUNT_W'(RESULT_DEPTH))
   `TPZ_ASSERT(a_test_ready_in_reset, !active_q |-> !room_o && !test_room_o)
