@@ -76,6 +76,24 @@ module tpz_heap
   } heap_state_e;
 
   // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  // The heap registers are copied into flops at the unit's input, so that no
+  // configuration port feeds the page accounting, the watermark compares or
+  // the address adds in the clock it arrives. Software writes them in APB
+  // transfers ahead of the one that starts the initialization, so the copy is
+  // current when the heap starts.
+  heap_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= heap_cfg_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   heap_state_e state_d, state_q;
@@ -290,7 +308,7 @@ module tpz_heap
       target_valid_q <= oldest_valid_i && !oldest_eop_i;
       target_ctx_q <= bin_ctx_i;
       target_page_q  <= PAGE_W'((oldest_attr_i >> PAGE_SHIFT)
-                                - (heap_cfg_i.heap_base >> PAGE_SHIFT));
+                                - (cfg_q.heap_base >> PAGE_SHIFT));
     end
   end
 
@@ -318,10 +336,10 @@ module tpz_heap
   // registers, and the binning context only selects among them.
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cap
     assign window_below_cap[ctx] = (PAGE_W + 1)'(window_ahead[ctx])
-                                 < (PAGE_W + 1)'(heap_cfg_i.vertex_cap);
+                                 < (PAGE_W + 1)'(cfg_q.vertex_cap);
     assign window_at_cap[ctx]    = (PAGE_W + 1)'(window_ahead[ctx])
-                                 <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap);
-    assign count_at_cap[ctx] = vertex_pages_o[ctx] <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap);
+                                 <= (PAGE_W + 1)'(cfg_q.vertex_cap);
+    assign count_at_cap[ctx] = vertex_pages_o[ctx] <= (PAGE_W + 1)'(cfg_q.vertex_cap);
 
     // Every vertex page of a bound context that is not binning counts as
     // ahead. With no triangle in the replay buffer the next triangle has no
@@ -433,7 +451,7 @@ module tpz_heap
   logic [PAGE_ADDR_W-1:0] push_page_addr;
   logic [PAGE_ADDR_W-1:0] top_page_addr;
 
-  assign base_page     = heap_cfg_i.heap_base[ADDR_W-1:PAGE_SHIFT];
+  assign base_page     = cfg_q.heap_base[ADDR_W-1:PAGE_SHIFT];
   assign base_top_next = base_page[PAGE_ADDR_W-1:PAGE_W] + 1'b1;
 
   function automatic logic [PAGE_ADDR_W-1:0] page_address(
@@ -558,10 +576,10 @@ module tpz_heap
   // Watermarks
   // ---------------------------------------------------------------------------
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_overflow
-    assign overflow_o[ctx] = (!low_mark_off_i && (free_count < heap_cfg_i.low_mark))
+    assign overflow_o[ctx] = (!low_mark_off_i && (free_count < cfg_q.low_mark))
                           || empty_q[ctx];
   end
-  assign resume_ok_o  = (free_count >= heap_cfg_i.resume_mark);
+  assign resume_ok_o  = (free_count >= cfg_q.resume_mark);
 
   // ---------------------------------------------------------------------------
   // Submodules
@@ -575,8 +593,8 @@ module tpz_heap
   ) u_stack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .stack_base_i   (heap_cfg_i.stack_base),
-      .heap_pages_i   (heap_cfg_i.heap_pages),
+      .stack_base_i   (cfg_q.stack_base),
+      .heap_pages_i   (cfg_q.heap_pages),
       .start_i        (stack_start),
       .halt_i         (stack_halt),
       .init_busy_o    (stack_init_busy),
@@ -609,7 +627,7 @@ module tpz_heap
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .ctx_cfg_i        (ctx_cfg_i),
-      .heap_pages_i     (heap_cfg_i.heap_pages),
+      .heap_pages_i     (cfg_q.heap_pages),
       .clear_i          (clear),
       .halt_i           (log_halt),
       .append_i         (append),
@@ -677,21 +695,21 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_one_pass_ctx, $onehot0(pass_match))
   `TPZ_ASSERT(a_heap_one_pop, !(lp_grant && pp_grant))
   `TPZ_ASSERT(a_heap_pop_avail, pop_fire |-> pop_avail)
-  `TPZ_ASSERT(a_heap_page_range, pop_fire |-> (PAGE_W + 1)'(stack_pop_page) < heap_cfg_i.heap_pages)
+  `TPZ_ASSERT(a_heap_page_range, pop_fire |-> (PAGE_W + 1)'(stack_pop_page) < cfg_q.heap_pages)
   `TPZ_ASSERT(a_heap_no_grant_held, pp_grant |-> !ctx_hold_i[req_ctx])
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cap_checks
-    `TPZ_ASSERT(a_heap_window_cap, $stable(heap_cfg_i.vertex_cap) |->
-                (WIN_W + 1)'(window_ahead[ctx]) <= (WIN_W + 1)'(heap_cfg_i.vertex_cap) + 1'b1)
+    `TPZ_ASSERT(a_heap_window_cap, $stable(cfg_q.vertex_cap) |->
+                (WIN_W + 1)'(window_ahead[ctx]) <= (WIN_W + 1)'(cfg_q.vertex_cap) + 1'b1)
   end
   `TPZ_ASSERT(a_heap_rsp_page, pp_grant |-> rsp_page == stack_pop_page)
   `TPZ_ASSERT(a_heap_lpage_answer, lpage_gnt_o |-> !lpage_fail_o)
   `TPZ_ASSERT(a_heap_no_free_done_error, (state_q inside {HS_ERROR, HS_FAULT}) |-> !free_done_o)
   `TPZ_ASSERT(
       a_heap_count_total,
-      running && axi_idle && !free_busy |-> free_count + list_pages_q[0] + list_pages_q[1] + vertex_pages_q[0] + vertex_pages_q[1] == heap_cfg_i.heap_pages)
+      running && axi_idle && !free_busy |-> free_count + list_pages_q[0] + list_pages_q[1] + vertex_pages_q[0] + vertex_pages_q[1] == cfg_q.heap_pages)
   `TPZ_ASSERT_HANDSHAKE(a_heap_rsp_hold, page_rsp_valid_o, page_rsp_ready_i, page_rsp_o)
   `TPZ_ASSERT(a_heap_rsp_addr, pp_grant |=> page_rsp_o.addr ==
-              {heap_cfg_i.heap_base[ADDR_W-1:PAGE_SHIFT] + PAGE_ADDR_W'($past(rsp_page)),
+              {cfg_q.heap_base[ADDR_W-1:PAGE_SHIFT] + PAGE_ADDR_W'($past(rsp_page)),
                PAGE_SHIFT'(0)})
 
 `ifndef SYNTHESIS
@@ -704,8 +722,8 @@ module tpz_heap
                                                 : vertex_pages_o[req_ctx];
   assign req_holds_triangle_ref = (req_ctx == bin_ctx_i) && oldest_valid_i && !oldest_eop_i;
   assign cap_ok_ref = req_holds_triangle_ref
-      ? (req_ahead_ref < (PAGE_W + 1)'(heap_cfg_i.vertex_cap))
-      : (req_ahead_ref <= (PAGE_W + 1)'(heap_cfg_i.vertex_cap));
+      ? (req_ahead_ref < (PAGE_W + 1)'(cfg_q.vertex_cap))
+      : (req_ahead_ref <= (PAGE_W + 1)'(cfg_q.vertex_cap));
 
   `TPZ_ASSERT(a_heap_cap_ref, preq_valid && req_found |-> ctx_cap_ok[req_ctx] == cap_ok_ref)
   `TPZ_ASSERT(a_heap_grant_ref, preq_valid && req_found |->

@@ -132,28 +132,14 @@ module tpz_heap_stack
                     && (mem_lines_q != '0) && (occupancy < POS_W'(FILL_BELOW));
 
   assign wr_valid_o = init_issue || spill_issue;
-  // The stack base is copied into a register, so the configuration input does
-  // not feed the line address adds in the clock it arrives. It is written by
-  // an APB transfer ahead of the one that starts the initialization, so the
-  // copy is current at the start.
-  logic [ADDR_W-1:0] stack_base_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stack_base_q <= '0;
-    end else begin
-      stack_base_q <= stack_base_i;
-    end
-  end
-
   assign rd_valid_o = fill_issue;
-  assign rd_addr_o  = stack_base_q + (ADDR_W'(mem_lines_q - 1'b1) << (LINE_LOG + 2));
+  assign rd_addr_o = stack_base_i + (ADDR_W'(mem_lines_q - 1'b1) << (LINE_LOG + 2));
 
   always_comb begin
-    wr_addr_o = stack_base_q + (ADDR_W'(spill_line) << (LINE_LOG + 2));
+    wr_addr_o = stack_base_i + (ADDR_W'(spill_line) << (LINE_LOG + 2));
     wr_data_o = '0;
     if (state_q == ST_INIT_LINES) begin
-      wr_addr_o = stack_base_q + (ADDR_W'(init_line_q) << (LINE_LOG + 2));
+      wr_addr_o = stack_base_i + (ADDR_W'(init_line_q) << (LINE_LOG + 2));
       for (int unsigned slot = 0; slot < LINE_PAGES; slot++) begin
         wr_data_o[slot*32+:PAGE_W] = PAGE_W'(init_top_q - POS_W'(slot));
       end
