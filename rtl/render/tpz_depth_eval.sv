@@ -325,6 +325,17 @@ module tpz_depth_eval
   logic      [QUAD_LANES-1:0] active;
   ds_range_t                  quad_range;
   logic                       quad_nan;
+  ds_fmt_e                    range_fmt_q;
+
+  // The format of the NaN test is taken a clock late, like the depth bounds'
+  // own copy, to keep the descriptor port off the merge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_fmt_q <= DS_NONE;
+    end else begin
+      range_fmt_q <= fmt_i;
+    end
+  end
 
   tpz_raster_delay #(
       .WIDTH (QUAD_LANES),
@@ -343,10 +354,10 @@ module tpz_depth_eval
     ds_range_t [QUAD_LANES-1:0] leaf;
     quad_nan = 1'b0;
     for (int lane = 0; lane < QUAD_LANES; lane++) begin
-      leaf[lane].any  = active[lane] && !ds_is_nan(fmt_i, rint_value[lane]);
+      leaf[lane].any  = active[lane] && !ds_is_nan(range_fmt_q, rint_value[lane]);
       leaf[lane].low  = rint_key[lane];
       leaf[lane].high = rint_key[lane];
-      quad_nan |= active[lane] && ds_is_nan(fmt_i, rint_value[lane]);
+      quad_nan |= active[lane] && ds_is_nan(range_fmt_q, rint_value[lane]);
     end
     quad_range = ds_key_range_merge(ds_key_range_merge(leaf[0], leaf[1]),
                                     ds_key_range_merge(leaf[2], leaf[3]));
