@@ -77,6 +77,15 @@ ifeq ($(PNR_UNIT),tpz_depth)
   export HOLD_SLACK_MARGIN    = 20
 endif
 
+# The Wide depth unit ended global routing 37,598 over capacity at 25%, after
+# hold repair had placed some 31,000 buffers on its input paths, so the Wide
+# build of this unit gets a larger die. The build is told by the file list.
+ifeq ($(PNR_UNIT),tpz_depth)
+  ifneq ($(findstring tpz_wide.f,$(PNR_FILELIST)),)
+    export CORE_UTILIZATION = 18
+  endif
+endif
+
 # Hold is repaired to a small margin in the rasterizer, because the Wide
 # build ended detailed routing 0.4 ps short of hold at the fast corner on a
 # data pin of a setup-queue register file after repair to zero margin
