@@ -446,7 +446,10 @@ four page counts always equals ``HEAP_PAGES`` when no free and no transfer
 is in progress. ``overflow[ctx]`` is high while the free count is below
 ``LOW_MARK`` and ``low_mark_off`` is low, or after an allocation for that
 context found the stack empty, until pages are next freed. The rules that
-use these signals are those of section 5.3.
+use these signals are those of section 5.3. The manager takes ``HEAP_BASE``,
+``HEAP_PAGES``, ``STACK_BASE``, ``LOW_MARK``, ``RESUME_MARK`` and
+``VERTEX_CAP`` through a register of its own, so a write reaches it one clock
+after the register changes.
 
 Page port
 ---------
