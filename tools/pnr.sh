@@ -40,6 +40,16 @@ for lib in "$lib_dir"/fakeregfile_*.lib "$lib_dir"/fakeram7_*.lib; do
   lib_args+=(--lib "$lib")
 done
 
+# Units synthesized without the guards that keep unknown values as the RTL
+# shows them. The list writer's guarded rewrites are ones that gatesyn's own
+# self-check could only simulate, and its routed netlist with them gave
+# eqcheck no answer within an hour. The netlist is only laid out and proved
+# in two states, never simulated from unknown values.
+unit_args=()
+case $unit in
+  tpz_list_writer) unit_args+=(--unknowns ignore) ;;
+esac
+
 mkdir -p "$out/synth"
 out=$(cd "$out" && pwd)
 rm -rf "$out/synth/stages" "$out/flow"
@@ -50,7 +60,7 @@ gatesyn --run-record "$out/synth/run.json" \
   --top "$unit" "${lib_args[@]}" --threads "$cores" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --sdc "$root/syn/constraints.sdc" --same-polarity \
-  --stages "$out/synth/stages" -D TPZ_MACROS "${param_args[@]}" \
+  --stages "$out/synth/stages" -D TPZ_MACROS "${param_args[@]}" "${unit_args[@]}" \
   -o "$out/synth/$unit.v" -f "$filelist" > "$out/synth/synth.log" 2>&1 || {
     tail -20 "$out/synth/synth.log" >&2
     echo "pnr: synthesis of $unit failed" >&2
