@@ -108,7 +108,9 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # In the Wide build the load/store unit ended detailed routing with one short
 # on M6 between two output pins at the die edge, where pins may take
-# neighbouring tracks, so there its pins keep one free track between them
+# neighbouring tracks, so there its pins keep one free track between them.
+# At that spacing its die still has 20,744 pin slots for 4,042 ports, and
+# detailed routing ended with no violation.
 PNR_WIDE_PIN_SPACED_UNITS = tpz_ldst
 ifneq ($(PNR_WIDE),)
   ifneq ($(filter $(PNR_UNIT),$(PNR_WIDE_PIN_SPACED_UNITS)),)
