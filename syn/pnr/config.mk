@@ -85,6 +85,18 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_HOLD_MARGIN_UNITS)),)
   export HOLD_SLACK_MARGIN = 5
 endif
 
+# Setup is repaired to a margin in the Wide blend unit. Its tile-buffer read
+# data crosses the destination conversion into a register and carries some
+# 1,100 ps of hold padding at the slow corner, so the path met by 16 ps after
+# global routing and missed by 13.3 ps after detailed routing. The Base build
+# met with no margin and keeps that setting. The sign-off check is unchanged.
+PNR_SETUP_MARGIN_UNITS = tpz_blend
+ifneq ($(filter $(PNR_UNIT),$(PNR_SETUP_MARGIN_UNITS)),)
+  ifneq ($(findstring tpz_wide,$(PNR_FILELIST)),)
+    export SETUP_SLACK_MARGIN = 40
+  endif
+endif
+
 # Some units have more ports than a die of their cell area has pin slots on
 # two layers, so pins take every track of four layers
 export IO_PLACER_H      = M4 M6
