@@ -13,7 +13,7 @@ limit=${LIMIT:-1800}
 
 # Proof tasks, as sby file and task name
 tasks=(
-  heap:bmc
+  heap:prove
   heap:cover
   order:prove
   order:cover

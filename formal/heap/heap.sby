@@ -4,32 +4,30 @@
 [tasks]
 bmc
 cover
-# Unbounded, by PDR. It did not converge within 40 minutes, so it is not
-# run by default.
+# Unbounded, by k-induction over the invariants of the harness
 prove
 
 [options]
 prove: mode prove
+prove: depth 2
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -I common --top tpz_heap_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_fifo.sv tpz_ram_1r1w.sv tpz_heap_stack.sv tpz_heap_log.sv tpz_heap_window.sv tpz_heap_axi.sv tpz_heap.sv tpz_heap_fprops.sv tpz_heap_formal.sv
 prep -top tpz_heap_formal
-# Bit-level cells for the PDR engine, every undefined bit left free
+# Word-level cells, every undriven bit left free
 prove: flatten
 prove: memory_map
 prove: opt -full
-prove: techmap
 prove: setundef -undriven -anyseq
-prove: setundef -anyseq
 prove: opt_clean -purge
 
 [files]

@@ -302,4 +302,482 @@ module tpz_heap_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Induction invariants
+  // ---------------------------------------------------------------------------
+  // Page ownership is inductive once every page has a place: a free page at a
+  // position of the free stack and a held page at a slot of its own log. The
+  // ghost registers below follow each page to its place, and the assertions
+  // tie the stack cache, the stack and log lines in memory, the log line
+  // buffers, the transfers in flight and the free engine to that map. Each is
+  // proved with the properties and none is assumed.
+  localparam int unsigned LOGS = 4;
+  localparam int unsigned LOG_LINES = 3;
+  localparam int unsigned LINE_SLOTS = 4;
+  localparam int unsigned LINE_POS_W = PAGE_W - 1;
+  localparam int unsigned WRITE_TRACK = 10;
+  localparam int unsigned READ_TRACK = 2;
+
+  localparam logic [2:0] HEAP_INIT = 3'd1;
+  localparam logic [2:0] HEAP_READY = 3'd2;
+  localparam logic [1:0] STACK_IDLE = 2'd0;
+  localparam logic [1:0] STACK_INIT_LINES = 2'd1;
+  localparam logic [1:0] STACK_INIT_WAIT = 2'd2;
+  localparam logic [1:0] FREE_IDLE = 2'd0;
+  localparam logic [1:0] FREE_WAIT = 2'd1;
+  localparam logic [1:0] FREE_RUN = 2'd2;
+  localparam logic [1:0] FREE_DRAIN = 2'd3;
+
+  // Entries of the bus unit's write and read trackers
+  typedef struct packed {
+    logic              src;
+    logic [1:0]        log;
+    logic              half;
+    logic [ADDR_W-1:0] addr;
+  } write_track_t;
+
+  typedef struct packed {
+    logic              src;
+    logic [ADDR_W-1:0] addr;
+  } read_track_t;
+
+  // First memory word of each log, as the configuration above places them
+  function automatic int log_word(int log);
+    case (log)
+      0:       log_word = 16;
+      1:       log_word = 28;
+      2:       log_word = 40;
+      default: log_word = 52;
+    endcase
+  endfunction
+
+  // Ghost place of every page
+  logic [PAGES-1:0][2:0] ghost_pos_q;
+  logic [PAGES-1:0][1:0] ghost_line_q;
+  logic [PAGES-1:0][1:0] ghost_slot_q;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_heap.clear) begin
+        for (int p = 0; p < PAGES; p++) ghost_pos_q[p] <= 3'(PAGES - 1 - p);
+      end else begin
+        if (u_heap.pop_fire && u_heap.stack_pop_page < PAGES) begin
+          ghost_line_q[u_heap.stack_pop_page] <= 2'(u_heap.u_log.head_line_q[u_heap.append_log]);
+          ghost_slot_q[u_heap.stack_pop_page] <= u_heap.u_log.head_off_q[u_heap.append_log];
+        end
+        if (u_heap.push_fire && !u_heap.pop_fire && u_heap.push_page < PAGES) begin
+          ghost_pos_q[u_heap.push_page] <= 3'(u_heap.u_stack.free_count_q);
+        end
+      end
+    end
+  end
+
+  // Views of the design state
+  logic                                           heap_ready;
+  logic                                           heap_init;
+  logic [           2:0]                          mem_pos;
+  logic [           7:0][      PAGE_W-1:0]        stack_entry;
+  logic [    LOGS-1:0][LOG_LINES-1:0][LINE_SLOTS-1:0][PAGE_W-1:0] log_entry;
+  logic [    LOGS-1:0][LOG_LINES-1:0][LINE_SLOTS-1:0]             log_live;
+  logic [    LOGS-1:0][           4:0]            head_index;
+  logic [    LOGS-1:0][           4:0]            low_index;
+  logic [    LOGS-1:0][           4:0]            live_count;
+  logic [           5:0]                          live_total;
+  logic [           1:0]                          free_log;
+  logic                                           consuming;
+  logic [           3:0]                          held_total;
+  write_track_t [WRITE_TRACK-1:0]                          write_entry;
+  read_track_t  [ READ_TRACK-1:0]                          read_entry;
+  logic [           3:0]                          lines_writing;
+  logic [           1:0]                          stack_reads;
+  logic [           1:0]                          log_reads;
+
+  // Write tracker slot i entries past the read pointer
+  function automatic logic [3:0] write_slot(logic [3:0] ptr, logic [3:0] i);
+    logic [4:0] sum;
+    sum = 5'(ptr) + 5'(i);
+    write_slot = (sum >= 5'(WRITE_TRACK)) ? 4'(sum - 5'(WRITE_TRACK)) : 4'(sum);
+  endfunction
+
+  function automatic logic [4:0] rel_line(logic [LINE_POS_W-1:0] line, logic [LINE_POS_W-1:0] base);
+    rel_line = (line >= base) ? 5'(line - base) : 5'(line + LOG_LINES - base);
+  endfunction
+
+  always_comb begin
+    heap_ready = (u_heap.state_q == HEAP_READY);
+    heap_init  = (u_heap.state_q == HEAP_INIT);
+    mem_pos    = 3'(u_heap.u_stack.mem_lines_q) << 2;
+
+    // Stack position q, in memory below the last spilled line
+    for (int q = 0; q < 8; q++) begin
+      stack_entry[q] = (q < int'(mem_pos)) ? PAGE_W'(mem_q[q]) : u_heap.u_stack.cache_q[q];
+    end
+
+    // Log slots, in the line buffer while the line is open or being written
+    free_log  = u_heap.u_log.flog;
+    consuming = (u_heap.u_log.fs_q == FREE_RUN) || (u_heap.u_log.fs_q == FREE_DRAIN);
+    live_total = '0;
+    for (int log = 0; log < LOGS; log++) begin
+      head_index[log] = 5'(rel_line(u_heap.u_log.head_line_q[log], u_heap.u_log.base_line_q[log])
+                         * LINE_SLOTS) + 5'(u_heap.u_log.head_off_q[log]);
+      low_index[log] = 5'(u_heap.u_log.base_off_q[log]);
+      if (consuming && free_log == 2'(log)
+          && 5'(u_heap.u_log.cons_cnt_q * LINE_SLOTS) + 5'(u_heap.u_log.cons_off_q) > low_index[log]) begin
+        low_index[log] = 5'(u_heap.u_log.cons_cnt_q * LINE_SLOTS) + 5'(u_heap.u_log.cons_off_q);
+      end
+      live_count[log] = head_index[log] - low_index[log];
+      live_total = live_total + 6'(live_count[log]);
+      for (int line = 0; line < LOG_LINES; line++) begin
+        for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+          if (LINE_POS_W'(line) == u_heap.u_log.head_line_q[log]
+              || ((u_heap.u_log.busy_q[log][line%2] || u_heap.u_log.wreq_q[log][line%2])
+                  && u_heap.u_log.wline_q[log*2+line%2] == LINE_POS_W'(line))) begin
+            log_entry[log][line][slot] = u_heap.u_log.buf_q[log*8+(line%2)*4+slot];
+          end else begin
+            log_entry[log][line][slot] = PAGE_W'(mem_q[log_word(log)+line*4+slot]);
+          end
+          log_live[log][line][slot] =
+              5'(rel_line(LINE_POS_W'(line), u_heap.u_log.base_line_q[log]) * LINE_SLOTS) + 5'(slot)
+              >= low_index[log]
+              && 5'(rel_line(LINE_POS_W'(line), u_heap.u_log.base_line_q[log]) * LINE_SLOTS) + 5'(slot)
+              < head_index[log];
+        end
+      end
+    end
+
+    held_total = '0;
+    for (int p = 0; p < PAGES; p++) held_total = held_total + 4'(u_heap.u_fprops.held_q[p]);
+
+    // Writes and reads in flight, oldest first
+    lines_writing = '0;
+    for (int log = 0; log < LOGS; log++) begin
+      for (int half = 0; half < 2; half++) begin
+        lines_writing = lines_writing + 4'(u_heap.u_log.busy_q[log][half] && !u_heap.u_log.wreq_q[log][half]);
+      end
+    end
+    for (int i = 0; i < WRITE_TRACK; i++) begin
+      write_entry[i] = u_heap.u_axi.u_wr_track.mem_q[write_slot(u_heap.u_axi.u_wr_track.rd_ptr_q, 4'(i))];
+    end
+    stack_reads = '0;
+    log_reads   = '0;
+    for (int i = 0; i < READ_TRACK; i++) begin
+      read_entry[i] = u_heap.u_axi.u_rd_track.mem_q[u_heap.u_axi.u_rd_track.rd_ptr_q ^ 1'(i)];
+      if (i < int'(u_heap.u_axi.u_rd_track.count_q)) begin
+        if (read_entry[i].src) log_reads = log_reads + 1'b1;
+        else stack_reads = stack_reads + 1'b1;
+      end
+    end
+  end
+
+  // Byte address of a log line
+  function automatic logic [ADDR_W-1:0] line_addr(int log, logic [LINE_POS_W-1:0] line);
+    line_addr = ADDR_W'(log_word(log) * 4) + ADDR_W'(line) * 16;
+  endfunction
+
+  always @(*) begin
+    if (rst_n && cycle_q > 4'd1) begin
+      // Harness memory and FIFO bookkeeping
+      assert (u_heap.state_q <= 3'd4);
+      assert (wq_count_q <= 2'd2);
+      assert (rq_count_q <= 2'd2);
+      assert (errors_q <= 2'(ERR_MAX));
+      assert (u_heap.u_axi.u_wr_track.count_q <= WRITE_TRACK);
+      assert (u_heap.u_axi.u_wr_track.rd_ptr_q < WRITE_TRACK);
+      assert (write_slot(u_heap.u_axi.u_wr_track.rd_ptr_q, u_heap.u_axi.u_wr_track.count_q)
+              == u_heap.u_axi.u_wr_track.wr_ptr_q);
+      if (u_heap.u_axi.u_wr_track.count_q != '0) begin
+        assert (u_heap.u_axi.u_wr_track.head_q == write_entry[0]);
+      end
+      assert (u_heap.u_axi.u_rd_track.count_q <= READ_TRACK);
+      assert (u_heap.u_axi.u_rd_track.rd_ptr_q < READ_TRACK);
+      assert (u_heap.u_axi.u_rd_track.wr_ptr_q
+              == u_heap.u_axi.u_rd_track.rd_ptr_q ^ u_heap.u_axi.u_rd_track.count_q[0]);
+      if (u_heap.u_axi.u_rd_track.count_q != '0) begin
+        assert (u_heap.u_axi.u_rd_track.head_q == read_entry[0]);
+      end
+
+      // Every write taken is accepted by the memory or waits whole in the
+      // write register, and every read taken is accepted or waits in the
+      // address register
+      assert (int'(u_heap.u_axi.u_wr_track.count_q) == int'(wq_count_q)
+              + int'(u_heap.u_axi.wr_busy_q));
+      if (u_heap.u_axi.wr_busy_q) begin
+        assert (!u_heap.u_axi.aw_done_q && !u_heap.u_axi.w_done_q);
+        assert (u_heap.u_axi.beat_q == '0);
+        assert (u_heap.u_axi.wr_addr_q == write_entry[int'(wq_count_q)].addr);
+      end
+      assert (int'(u_heap.u_axi.u_rd_track.count_q) == int'(rq_count_q)
+              + int'(u_heap.u_axi.ar_busy_q));
+      for (int i = 0; i < 2; i++) begin
+        if (i < int'(rq_count_q)) assert (read_entry[i].addr[7:0] == rq_addr_q[i]);
+      end
+      if (u_heap.u_axi.ar_busy_q) begin
+        assert (u_heap.u_axi.ar_addr_q == read_entry[int'(rq_count_q)].addr);
+      end
+      assert (u_heap.u_axi.r_bad_q == 1'b0);
+
+      // Log bases and the log read engine's own FIFO
+      for (int log = 0; log < LOGS; log++) begin
+        assert (u_heap.u_log.base_addr_q[log] == line_addr(log, '0));
+      end
+      assert (u_heap.u_log.u_beats.count_q <= 1);
+      assert (int'(u_heap.u_log.inflight_q) + int'(u_heap.u_log.u_beats.count_q) <= 1);
+      assert (32'(u_heap.u_log.inflight_q) == 32'(log_reads));
+    end
+
+    // -------------------------------------------------------------------------
+    // Heap being initialized
+    // -------------------------------------------------------------------------
+    if (rst_n && cycle_q > 4'd1 && heap_init) begin
+      assert (u_heap.u_fprops.held_q == '0);
+      assert (u_heap.u_fprops.held_count_q == '0);
+      assert (!u_heap.u_fprops.free_busy_q);
+      assert (u_heap.u_log.fs_q == FREE_IDLE);
+      assert (u_heap.u_log.busy_q == '0);
+      assert (u_heap.u_log.wreq_q == '0);
+      assert (u_heap.u_log.head_line_q == '0);
+      assert (u_heap.u_log.head_off_q == '0);
+      assert (u_heap.u_log.base_line_q == '0);
+      assert (u_heap.u_log.base_off_q == '0);
+      assert (u_heap.u_log.u_beats.count_q == '0);
+      assert (u_heap.u_axi.u_rd_track.count_q == '0);
+      assert (!u_heap.u_axi.ar_busy_q);
+      assert (u_heap.u_stack.spills_q == '0);
+      assert (u_heap.u_stack.clean_q == '0);
+      assert (!u_heap.u_stack.fill_q);
+      assert (u_heap.u_stack.state_q != 2'd3);
+      for (int p = 0; p < PAGES; p++) assert (ghost_pos_q[p] == 3'(PAGES - 1 - p));
+
+      // The one whole line of the stack, pages 5 to 2, and pages 1 and 0 in
+      // the cache
+      assert (u_heap.u_axi.u_wr_track.count_q <= 1);
+      if (u_heap.u_axi.u_wr_track.count_q != '0) begin
+        assert (write_entry[0].src == 1'b0);
+        assert (write_entry[0].addr == '0);
+      end
+      assert (32'(u_heap.u_stack.init_out_q) == 32'(u_heap.u_axi.u_wr_track.count_q));
+      if (u_heap.u_stack.state_q == STACK_INIT_LINES) begin
+        assert (u_heap.u_stack.free_count_q == '0);
+        assert (u_heap.u_stack.mem_lines_q == '0);
+        assert (u_heap.u_stack.init_line_q <= 1);
+        assert (u_heap.u_stack.init_top_q == (u_heap.u_stack.init_line_q == '0 ? 21'd5 : 21'd1));
+        if (u_heap.u_stack.init_line_q == '0) assert (u_heap.u_axi.u_wr_track.count_q == '0);
+      end else begin
+        assert (u_heap.u_stack.cache_q[4] == PAGE_W'(1));
+        assert (u_heap.u_stack.cache_q[5] == PAGE_W'(0));
+      end
+      if (u_heap.u_stack.state_q == STACK_INIT_WAIT) begin
+        assert (u_heap.u_stack.free_count_q == '0);
+        assert (u_heap.u_stack.mem_lines_q == '0);
+        assert (u_heap.u_stack.init_line_q == 1);
+      end
+      if (u_heap.u_stack.state_q == STACK_IDLE) begin
+        assert (u_heap.u_stack.free_count_q == 21'(PAGES));
+        assert (u_heap.u_stack.mem_lines_q == 1);
+        assert (u_heap.u_axi.u_wr_track.count_q == '0);
+      end
+      if (u_heap.u_stack.state_q != STACK_INIT_LINES || u_heap.u_stack.init_line_q == 1) begin
+        if (u_heap.u_axi.wr_busy_q) begin
+          for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+            assert (u_heap.u_axi.wr_line_q[slot*32+:4] == 4'(PAGES - 1 - slot));
+          end
+        end else if (!u_heap.init_failed_q
+                     && (u_heap.u_axi.u_wr_track.count_q == '0 || wq_resp_q[0] == RESP_OKAY)) begin
+          for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+            assert (mem_q[slot] == 4'(PAGES - 1 - slot));
+          end
+        end
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Heap running
+    // -------------------------------------------------------------------------
+    if (rst_n && cycle_q > 4'd1 && heap_ready) begin
+      // Free stack
+      assert (u_heap.u_stack.state_q == STACK_IDLE);
+      assert (u_heap.u_stack.spills_q == '0);
+      assert (u_heap.u_stack.clean_q == '0);
+      assert (u_heap.u_stack.init_out_q == '0);
+      assert (u_heap.u_stack.free_count_q <= 21'(PAGES));
+      assert (u_heap.u_stack.mem_lines_q <= 1);
+      assert (21'(mem_pos) <= u_heap.u_stack.free_count_q);
+      assert (32'(stack_reads) == 32'(u_heap.u_stack.fill_q));
+      if (u_heap.u_stack.fill_q) begin
+        assert (u_heap.u_stack.mem_lines_q == 1);
+        assert (u_heap.u_stack.fill_beat_q == '0);
+        assert (u_heap.u_stack.fill_ok_q);
+      end
+      for (int i = 0; i < READ_TRACK; i++) begin
+        if (i < int'(u_heap.u_axi.u_rd_track.count_q) && !read_entry[i].src) begin
+          assert (read_entry[i].addr == '0);
+        end
+      end
+
+      // Every free page at one stack position, and every position holding a
+      // free page
+      assert (held_total == u_heap.u_fprops.held_count_q);
+      assert (u_heap.u_stack.free_count_q + 21'(u_heap.u_fprops.held_count_q) == 21'(PAGES));
+      for (int p = 0; p < PAGES; p++) begin
+        if (!u_heap.u_fprops.held_q[p]) begin
+          assert (21'(ghost_pos_q[p]) < u_heap.u_stack.free_count_q);
+          assert (stack_entry[ghost_pos_q[p]] == PAGE_W'(p));
+        end
+      end
+      for (int q = 0; q < PAGES; q++) begin
+        if (21'(q) < u_heap.u_stack.free_count_q) begin
+          assert (stack_entry[q] < PAGE_W'(PAGES));
+          if (stack_entry[q] < PAGE_W'(PAGES)) begin
+            assert (!u_heap.u_fprops.held_q[stack_entry[q]]);
+            assert (ghost_pos_q[stack_entry[q]] == 3'(q));
+          end
+        end
+      end
+
+      // Every held page in one live slot of its own log, and every live slot
+      // holding a page of that log
+      assert (live_total == 6'(u_heap.u_fprops.held_count_q));
+      for (int p = 0; p < PAGES; p++) begin
+        if (u_heap.u_fprops.held_q[p]) begin
+          assert (ghost_line_q[p] < 2'(LOG_LINES));
+          if (ghost_line_q[p] < 2'(LOG_LINES)) begin
+          assert (log_live[u_heap.u_fprops.log_q[p]][ghost_line_q[p]][ghost_slot_q[p]]);
+          assert (log_entry[u_heap.u_fprops.log_q[p]][ghost_line_q[p]][ghost_slot_q[p]]
+                  == PAGE_W'(p));
+          end
+        end
+      end
+      for (int log = 0; log < LOGS; log++) begin
+        assert (low_index[log] <= head_index[log]);
+        for (int line = 0; line < LOG_LINES; line++) begin
+          for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+            if (log_live[log][line][slot]) begin
+              assert (log_entry[log][line][slot] < PAGE_W'(PAGES));
+              if (log_entry[log][line][slot] < PAGE_W'(PAGES)) begin
+              assert (u_heap.u_fprops.held_q[log_entry[log][line][slot]]);
+              assert (u_heap.u_fprops.log_q[log_entry[log][line][slot]] == 2'(log));
+              assert (ghost_line_q[log_entry[log][line][slot]] == 2'(line));
+              assert (ghost_slot_q[log_entry[log][line][slot]] == 2'(slot));
+              end
+            end
+          end
+        end
+      end
+
+      // Log rings and line buffers
+      for (int log = 0; log < LOGS; log++) begin
+        assert (u_heap.u_log.head_line_q[log] < LOG_LINES);
+        assert (u_heap.u_log.base_line_q[log] < LOG_LINES);
+        if (u_heap.u_log.head_off_q[log] != '0) begin
+          assert (u_heap.u_log.wline_q[log*2+int'(u_heap.u_log.head_line_q[log][0])]
+                  == u_heap.u_log.head_line_q[log]);
+        end
+        if (u_heap.u_log.busy_q[log][u_heap.u_log.head_line_q[log][0]]) begin
+          assert (u_heap.u_log.head_off_q[log] == '0);
+        end
+        for (int half = 0; half < 2; half++) begin
+          if (u_heap.u_log.wreq_q[log][half]) assert (u_heap.u_log.busy_q[log][half]);
+          if (u_heap.u_log.busy_q[log][half]) begin
+            assert (u_heap.u_log.wline_q[log*2+half] < LOG_LINES);
+            assert (u_heap.u_log.wline_q[log*2+half][0] == half[0]);
+            assert (u_heap.u_log.wline_q[log*2+half] != u_heap.u_log.head_line_q[log]);
+            assert (rel_line(u_heap.u_log.wline_q[log*2+half], u_heap.u_log.base_line_q[log])
+                    < rel_line(u_heap.u_log.head_line_q[log], u_heap.u_log.base_line_q[log]));
+          end
+        end
+      end
+
+      // Log line writes in flight, each for a line still marked busy, with
+      // the line's own pages once accepted without error
+      assert (32'(lines_writing) == 32'(u_heap.u_axi.u_wr_track.count_q));
+      for (int i = 0; i < 3; i++) begin
+        if (i < int'(u_heap.u_axi.u_wr_track.count_q)) begin
+          assert (write_entry[i].src);
+          assert (u_heap.u_log.busy_q[write_entry[i].log][write_entry[i].half]);
+          assert (!u_heap.u_log.wreq_q[write_entry[i].log][write_entry[i].half]);
+          assert (write_entry[i].addr == line_addr(int'(write_entry[i].log),
+                  u_heap.u_log.wline_q[{write_entry[i].log, write_entry[i].half}]));
+          for (int j = 0; j < i; j++) assert ({write_entry[j].log, write_entry[j].half} != {write_entry[i].log, write_entry[i].half});
+          if (i < int'(wq_count_q) && wq_resp_q[i] == RESP_OKAY) begin
+            for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+              assert (mem_q[log_word(int'(write_entry[i].log))
+                            + int'(u_heap.u_log.wline_q[{write_entry[i].log, write_entry[i].half}]) * 4 + slot]
+                      == u_heap.u_log.buf_q[{{write_entry[i].log, write_entry[i].half}, 2'(slot)}][3:0]);
+            end
+          end
+          if (i == int'(wq_count_q)) begin
+            for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+              assert (u_heap.u_axi.wr_line_q[slot*32+:4]
+                      == u_heap.u_log.buf_q[{{write_entry[i].log, write_entry[i].half}, 2'(slot)}][3:0]);
+            end
+          end
+        end
+      end
+
+      // Free engine, against the request the properties recorded
+      assert (u_heap.u_fprops.free_busy_q == (u_heap.u_log.fs_q != FREE_IDLE));
+      if (u_heap.u_log.fs_q != FREE_IDLE) begin
+        assert (u_heap.u_fprops.free_q == u_heap.u_log.req_q);
+        if (u_heap.u_log.second_q) begin
+          assert (u_heap.u_log.req_q.kind == FREE_CONTEXT);
+          assert (u_heap.u_log.head_line_q[{u_heap.u_log.req_q.ctx, 1'b0}] == '0);
+          assert (u_heap.u_log.head_off_q[{u_heap.u_log.req_q.ctx, 1'b0}] == '0);
+          assert (u_heap.u_log.base_line_q[{u_heap.u_log.req_q.ctx, 1'b0}] == '0);
+          assert (u_heap.u_log.base_off_q[{u_heap.u_log.req_q.ctx, 1'b0}] == '0);
+        end
+      end
+      if (!consuming) begin
+        assert (u_heap.u_log.inflight_q == '0);
+        assert (u_heap.u_log.u_beats.count_q == '0);
+      end
+      if (consuming) begin
+        assert (u_heap.u_log.busy_q[free_log] == '0);
+        assert (u_heap.u_log.wreq_q[free_log] == '0);
+        assert (u_heap.u_log.mem_total_q
+                == LINE_POS_W'(rel_line(u_heap.u_log.head_line_q[free_log], u_heap.u_log.base_line_q[free_log])));
+        assert (u_heap.u_log.cons_cnt_q <= u_heap.u_log.mem_total_q);
+        assert (u_heap.u_log.issued_q <= u_heap.u_log.mem_total_q);
+        assert (u_heap.u_log.cons_cnt_q <= u_heap.u_log.issued_q);
+        assert (u_heap.u_log.cons_line_q < LOG_LINES);
+        assert (u_heap.u_log.rd_line_q < LOG_LINES);
+        assert (5'(rel_line(u_heap.u_log.cons_line_q, u_heap.u_log.base_line_q[free_log]))
+                == 5'(u_heap.u_log.cons_cnt_q));
+        assert (5'(rel_line(u_heap.u_log.rd_line_q, u_heap.u_log.base_line_q[free_log]))
+                == 5'(u_heap.u_log.issued_q));
+        assert (u_heap.u_log.rd_addr_q == line_addr(int'(free_log), u_heap.u_log.rd_line_q));
+        if (u_heap.u_log.cons_cnt_q == u_heap.u_log.mem_total_q) begin
+          assert (u_heap.u_log.cons_off_q <= u_heap.u_log.head_off_q[free_log]);
+        end
+        assert (int'(u_heap.u_log.issued_q) - int'(u_heap.u_log.cons_cnt_q)
+                >= int'(u_heap.u_log.inflight_q) + int'(u_heap.u_log.u_beats.count_q));
+        assert (int'(u_heap.u_log.issued_q) - int'(u_heap.u_log.cons_cnt_q) <= 1);
+        if (u_heap.u_log.fs_q == FREE_RUN) begin
+          assert (int'(u_heap.u_log.issued_q) - int'(u_heap.u_log.cons_cnt_q)
+                  == int'(u_heap.u_log.inflight_q) + int'(u_heap.u_log.u_beats.count_q));
+        end
+        if (u_heap.u_log.fs_q == FREE_DRAIN) begin
+          assert (u_heap.u_log.req_q.kind == FREE_VERTEX_TO);
+          assert (5'(u_heap.u_log.cons_cnt_q * LINE_SLOTS) + 5'(u_heap.u_log.cons_off_q)
+                  >= 5'(u_heap.u_log.base_off_q[free_log]));
+          assert (low_index[free_log] < head_index[free_log]);
+          assert (u_heap.u_log.stop_line_q == u_heap.u_log.cons_line_q);
+          assert (u_heap.u_log.stop_off_q == u_heap.u_log.cons_off_q);
+        end
+
+        // A line read in flight or waiting is the line being consumed
+        for (int i = 0; i < READ_TRACK; i++) begin
+          if (i < int'(u_heap.u_axi.u_rd_track.count_q) && read_entry[i].src) begin
+            assert (read_entry[i].addr == line_addr(int'(free_log), u_heap.u_log.cons_line_q));
+          end
+        end
+        if (u_heap.u_log.u_beats.count_q != '0) begin
+          for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+            assert (u_heap.u_log.u_beats.head_q[slot*32+:32]
+                    == 32'(mem_q[log_word(int'(free_log)) + int'(u_heap.u_log.cons_line_q) * 4 + slot]));
+          end
+        end
+      end
+    end
+  end
+
 endmodule
