@@ -461,9 +461,11 @@ calls, on a machine shared with other jobs at a load of about 45, running
 at most three tasks at a time and with the task limit raised
 (``LIMIT=2400``). Under that load the longest task of ``make formal``
 (``pass:once_cover``) took 976 s of wall time and 367 s of processor time.
-The processor time
-is therefore given for each task. The time on 8 free cores has not been
-measured.
+The heap tasks were measured later, on the RTL of this release, at a load of 35 to 40 and at most two tasks at
+a time. The order and pass tasks of ``make formal`` were not rerun then,
+because neither their harnesses nor the RTL they read had changed. The
+processor time is therefore given for each task. The time on 8 free cores
+has not been measured.
 
 8.9.1 Properties
 ----------------
@@ -487,8 +489,8 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    Property        Kind                  Result  CPU s  Unit and size
    ==============  ====================  ======  =====  =====================================
-   page ownership  bounded, 20 steps     PASS    132    heap manager, 6 pages, two contexts,
-                                                        a 64-word memory with one bus error
+   page ownership  unbounded, induction  PASS    226    heap manager, 6 pages, two contexts,
+                   of depth 2                           a 64-word memory with one bus error
    exactly once    bounded, 31 steps     PASS    319    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
                                                         error
@@ -523,14 +525,50 @@ its position) ends with no proof, because the invariant that a picked tag
 is the head of its position fails in the induction step. The bounded task
 (20 steps) is kept in ``order.sby`` and is no longer run by ``make formal``.
 
-Page ownership stays bounded. PDR was undecided after 2400 s (the ``prove``
-task of ``formal/heap/heap.sby``, outside ``make formal``), and induction
-with no invariant added fails in its step at depth 10, because the stack's
-cache can then hold a page number outside the heap, which a grant hands
-out. An inductive proof
-needs invariants that tie the free stack in memory, its cache, the spills
-and fills in flight and the page logs in memory to the shadow owner. They
-have not been written. Exactly once and no heap wait also stay bounded.
+Page ownership is proved by k-induction (``smtbmc`` with bitwuzla) in the
+``prove`` task of ``formal/heap/heap.sby``. The harness keeps a ghost place
+for every page: its position in the free stack while it is free, and its
+line and slot in its own log while it is held. It is set at each rebuild,
+where page p lies at stack position 5 - p, and moved by every grant and
+return. The following invariants tie the design state to these places, and
+each is asserted and proved with the properties, never assumed:
+
+- while the heap runs, every free page lies at its own position below the
+  free count, and every position below the free count holds a free page
+  whose ghost position it is. A position within a stack line in memory is
+  read from the harness memory and every other one from the stack cache;
+- every held page lies in a live slot of its own log, and every live slot
+  holds a held page of that log whose ghost slot it is. A slot is live
+  between the log's base and head, and above the slot being consumed while
+  a free runs on that log. A slot of the open line, or of a line whose
+  write is not yet acknowledged, is read from the line buffer and every
+  other one from the harness memory;
+- the free count and the live slots together count every page;
+- every log line write in flight belongs to a line buffer marked busy, at
+  that line's address, carries the buffer's pages while it waits in the
+  bus unit and, once the memory has accepted it without error, has
+  written them there;
+- a stack fill in flight reads the one whole stack line, and a log read in
+  flight or waiting in the free engine's FIFO holds the line being
+  consumed, whose words match memory;
+- the free engine's counters (lines issued, consumed and in flight, the
+  read line and address, the stop slot of a drain) agree with the log
+  ring, the log being freed is neither written nor appended, a drain only
+  follows a kept page of a vertex free, and the second half of a context
+  free finds its list log empty;
+- the trackers of the bus unit and the harness memory queues agree entry
+  by entry;
+- while the heap is initialized, no page is held, the logs are empty, and
+  the stack line and the two cached pages hold pages 5 to 0 once written.
+
+Induction passes at depth 2. The same task run against a copy of the RTL
+with the deliberate test bug of section 8.9.4 (a context free ends after
+the list log) ends with no proof, because the free-complete property fails
+in the induction step, and so does a copy whose stack hands out the page
+below the top. The bounded task (20 steps) is kept in ``heap.sby`` and is
+no longer run by ``make formal``.
+
+Exactly once and no heap wait stay bounded.
 
 The exactly-once proof of ``make formal`` stops at step 31, before either
 end-of-render check can be reached (section 8.9.3). The same proof is run
@@ -666,7 +704,8 @@ heap does. A run passes when the simulator reports no error and every
 checker has seen at least one event of each kind it counts. The sequencer
 check also counts the tiles started ahead of the scan, which the unit
 testbench does not reach. The induction invariants of the retire-order
-proof are stated on the 4-tag harness and are not run in simulation.
+and page-ownership proofs are stated on the 4-tag and 6-page harnesses and
+are not run in simulation.
 
 The runs are listed in the table below, as measured by ``formal/sim.sh``.
 
@@ -702,10 +741,12 @@ bug, and failed the run. The bugs are listed in the table below.
 
 The proofs leave the following out:
 
-- Page ownership, exactly once and no heap wait are proved to a bounded
-  depth only. PDR did not converge on page ownership within 2400 s, and
-  induction on it needs invariants over the stack and logs in memory that
-  have not been written.
+- Exactly once and no heap wait are proved to a bounded depth only. No
+  invariants have been written for the sequencer harness.
+- At 6 pages the free stack never spills a line, because a spill needs
+  more than 6 pages above the last line in memory. Neither heap proof
+  reaches the spill path or the dropping of a stale spill. The fill path
+  and the line written at initialization are covered.
 - Within the depth of 31 of ``make formal`` the end-of-render checks of
   exactly-once rendering are not reached, so there they hold vacuously and
   only the per-tile check is proved. Only the 37-step task
