@@ -461,11 +461,12 @@ calls, on a machine shared with other jobs at a load of about 45, running
 at most three tasks at a time and with the task limit raised
 (``LIMIT=2400``). Under that load the longest task of ``make formal``
 (``pass:once_cover``) took 976 s of wall time and 367 s of processor time.
-The heap tasks were measured later, on the RTL of this release, at a load of 35 to 40 and at most two tasks at
-a time. The order and pass tasks of ``make formal`` were not rerun then,
-because neither their harnesses nor the RTL they read had changed. The
-processor time is therefore given for each task. The time on 8 free cores
-has not been measured.
+The heap tasks were measured later, on the RTL of this release, at a load
+of 35 to 40 and at most two tasks at a time. The order and pass tasks of
+``make formal`` were not rerun then, so their figures may predate the
+latest changes to the sequencer harness and RTL. The processor time is
+therefore given for each task. The time on 8 free cores has not been
+measured.
 
 8.9.1 Properties
 ----------------
