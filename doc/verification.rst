@@ -686,6 +686,21 @@ flush also ended at once, which always drops the choice of a tile to start
 ahead, so no tile was started there. The figures above come from the run in
 which the solver chooses when the flush ends.
 
+The ``once_prompt_reach`` task repeats the prompt search to step 37 on the
+harness of this release, which answers the resident lookup as section 8.9.2
+describes. It reached the four covers at the same steps (34, 36, 35 and
+36), and the first final-render and partial-render tiles handed over at
+steps 27 and 31, in 1525 s of wall time and 797 s of processor time. The
+final render of a pass that flushed and the second flush were not reached
+by step 37, so sby reports the task as failed.
+
+The ``once_prompt_bmc`` task runs the exactly-once proof in the prompt
+environment to step 37, which would hold the end of a final render. It was
+stopped by its limit of 3,000 s of wall time after every assertion had
+been checked to step 35, so in the prompt environment the end of a partial
+render (step 34) and a tile started ahead of the scan (step 35) are checked
+by a bounded proof of 36 steps. The end of a final render is not.
+
 8.9.4 Properties in Simulation
 ------------------------------
 
@@ -752,6 +767,9 @@ The proofs leave the following out:
   exactly-once rendering are not reached, so there they hold vacuously and
   only the per-tile check is proved. Only the 37-step task
   ``once_bmc_deep`` reaches them, and it is too long for ``make formal``.
+  In the prompt environment the end of a partial render is checked to step
+  35 (``once_prompt_bmc``, stopped by its time limit), and the end of a
+  final render is not checked by any proof of this release.
 - A final render of a pass that flushed and a second flush of one pass are
   reached by no proof, and by no cover task up to step 70. Both are
   exercised in simulation only (overflow_heap_half, flush_first_tile and

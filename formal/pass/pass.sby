@@ -12,6 +12,10 @@ once_deep  deep
 # a depth that holds the end-of-render checks, run by hand
 once_deep_prompt prompt
 once_bmc_deep once
+# The exactly-once proof in the prompt environment, to the step at which the
+# end of a final render is first reached, run by hand
+once_prompt_bmc prompt
+once_prompt_reach prompt
 # The end-of-render and second-flush covers at the depth of once_bmc, which
 # shows which checks of that proof are reached, run by hand
 once_reach deep
@@ -33,6 +37,10 @@ once_bmc_deep: mode bmc
 once_bmc_deep: depth 37
 once_reach: mode cover
 once_reach: depth 31
+once_prompt_bmc: mode bmc
+once_prompt_bmc: depth 37
+once_prompt_reach: mode cover
+once_prompt_reach: depth 37
 
 [engines]
 once_bmc: smtbmc bitwuzla
@@ -43,6 +51,8 @@ once_deep: smtbmc yices
 once_deep_prompt: smtbmc yices
 once_bmc_deep: smtbmc bitwuzla
 once_reach: smtbmc yices
+once_prompt_bmc: smtbmc bitwuzla
+once_prompt_reach: smtbmc yices
 
 [script]
 once: read_slang -DSYNTHESIS -DFORMAL -I . --top tpz_pass_formal tpz_cfg_base_pkg.sv tpz_pkg.sv tpz_pass_pkg.sv tpz_fifo.sv tpz_pass_clear.sv tpz_pass_slots.sv tpz_pass_bitmap.sv tpz_pass_render.sv tpz_pass_free.sv tpz_pass_ctx.sv tpz_pass_first.sv tpz_pass_seq.sv tpz_pass_formal.sv
