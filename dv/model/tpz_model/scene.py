@@ -472,7 +472,7 @@ class Scene:
 TRAFFIC_CLASSES = {"list_write": 0, "heap": 1, "list_read": 2, "vertex": 3,
                    "bitmap": 4, "rt_load": 5, "rt_store": 6}
 RESPONSES = {"slverr": 2, "decerr": 3}
-FENCE_COVERS = ("any", "first", "last", "multi_tile", "both_contexts", "repeat")
+FENCE_COVERS = ("any", "first", "last", "after_last", "multi_tile", "both_contexts", "repeat")
 
 
 class BusError:
