@@ -211,6 +211,28 @@ def scenes():
     big["fence_cover"] = ["any", "multi_tile"]
     big["no_error"] = True
     result.append(big)
+
+    # The same frame with its colour target cleared and stored, so every
+    # byte of it is defined and compared. The final render stores all
+    # 262,144 tiles (1 GB), which the memory model keeps as one word per
+    # uniform page. Depth is cleared and tested, and its don't-care store
+    # leaves it undefined, so only the partial renders store and reload it.
+    # D16 keeps the clear rows of a tile to 384 in the Base build, against
+    # 512 with D24S8. The heap fences inside the full-width bands.
+    stored = scene("range_frame_16384_stored", "a 16384x16384 pass whose RGBA8 target is cleared and stored "
+                   "and whose D16 depth is tested, fenced inside full-width triangles", 16384, 16384, (), None,
+                   seed=95, triangles=wide_bands(16384, 16384),
+                   plusargs={"MEM_LAT": 40, "SHADER_MAX": 60, "WATCHDOG": 250000000})
+    stored["surfaces"] = {"big_colour": {"format": "RGBA8", "width": 16384, "height": 16384},
+                          "big_depth": {"format": "D16", "width": 16384, "height": 16384, "dump": False}}
+    stored["passes"][0]["targets"] = [{"surface": "big_colour", "load": "clear", "store": "store",
+                                       "clear": CLEAR["RGBA8"]}]
+    stored["passes"][0]["depth"] = {"surface": "big_depth", "load": "clear", "store": "dontcare", "clear": 0.75,
+                                    "test": True, "func": "less", "write": True}
+    stored["heap"] = dict(big["heap"])
+    stored["fence_cover"] = ["any", "multi_tile"]
+    stored["no_error"] = True
+    result.append(stored)
     return result
 
 
