@@ -61,7 +61,8 @@ class tb_memory;
   // ---------------------------------------------------------------------------
   // Uniform pages
   // ---------------------------------------------------------------------------
-  // Checked once, when the last word of the page is first written
+  // Checked on every write to a page whose words have all been written, and
+  // the scan stops at the first word that differs
   local function void compact(bit [27:0] page);
     bit [31:0] value = words[{page, 10'd0}];
     for (int i = 1; i < PAGE_WORDS; i++) if (words[{page, 10'(i)}] != value) return;
