@@ -454,19 +454,16 @@ task in parallel, each under a wall-clock limit of 1,800 s, and then runs the
 same properties in simulation (section 8.9.4). A failed, timed-out or
 undecided task fails the target, and so does a failed simulation run.
 
-The limit is nearly twice the longest wall time seen on a loaded machine,
-so that a machine with fewer free cores still decides every task. The figures in
-this section were measured with ``formal/run.sh``, which ``make formal``
-calls, on a machine shared with other jobs at a load of about 45, running
-at most three tasks at a time and with the task limit raised
-(``LIMIT=2400``). Under that load the longest task of ``make formal``
-(``pass:once_cover``) took 976 s of wall time and 367 s of processor time.
-The heap tasks were measured later, on the RTL of this release, at a load
-of 35 to 40 and at most two tasks at a time. The order and pass tasks of
-``make formal`` were not rerun then, so their figures may predate the
-latest changes to the sequencer harness and RTL. The processor time is
-therefore given for each task. The time on 8 free cores has not been
-measured.
+The limit is more than twice the longest wall time seen on a loaded
+machine, so that a machine with fewer free cores still decides every task.
+The figures in this section were measured on the RTL of this release with
+``formal/run.sh``, which ``make formal`` calls, on a machine shared with
+other jobs at a load of 30 to 40, running at most two tasks at a time.
+Under that load the longest task of ``make formal`` (``pass:once_bmc``)
+took 725 s of wall time and 408 s of processor time, and the heap proof
+took 474 s and 226 s. The processor time is therefore given for each
+task. The time of all eight tasks started together, as ``make formal``
+starts them, and the time on 8 free cores have not been measured.
 
 8.9.1 Properties
 ----------------
@@ -492,12 +489,12 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    page ownership  unbounded, induction  PASS    226    heap manager, 6 pages, two contexts,
                    of depth 2                           a 64-word memory with one bus error
-   exactly once    bounded, 31 steps     PASS    319    pass sequencer, 2x2 tiles, up to 8
+   exactly once    bounded, 31 steps     PASS    408    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
                                                         error
-   retire order    unbounded, induction  PASS    197    ordering buffer, 4 tags, 2 positions,
+   retire order    unbounded, induction  PASS    271    ordering buffer, 4 tags, 2 positions,
                    of depth 4                           one quad a clock
-   no heap wait    bounded, 28 steps     PASS    361    two pass sequencers, as above
+   no heap wait    bounded, 28 steps     PASS    468    two pass sequencers, as above
    ==============  ====================  ======  =====  =====================================
 
 Retire order is proved by k-induction (``smtbmc`` with yices) in the
@@ -649,7 +646,7 @@ with the depth searched.
    pass   29    a partial-render tile below the fence handed over
    pass   23    a resident line shown by the lookup
    pass   24    a resident tile chosen as the first tile
-   pass   26    an evicted tile chosen as the standby tile
+   pass   24    an evicted tile chosen as the standby tile
    pass   26    a partial render issues its scan after the heap inputs of
                 the two copies have differed
    =====  ====  ==========================================================
@@ -678,8 +675,9 @@ hand. Their results are listed in the table below.
    none      36      that tile found with entries below the fence
    ========  ======  ============================================================
 
-The ``once_reach`` task searched every step to 31 in 1278 s of wall time
-and 482 s of processor time. The prompt task searched every step to 70 in
+The two columns come from runs on an earlier harness, which were not
+repeated on this release. The ``once_reach`` task searched every step to 31
+in 1278 s of wall time and 482 s of processor time. The prompt task searched every step to 70 in
 1893 s of wall time and 1769 s of processor time, so "none" in its column
 means not reached by step 70. In an earlier run of the prompt task the tail
 flush also ended at once, which always drops the choice of a tile to start
@@ -719,7 +717,7 @@ start and end within five clocks once the back end is idle, whatever the
 heap does. A run passes when the simulator reports no error and every
 checker has seen at least one event of each kind it counts. The sequencer
 check also counts the tiles started ahead of the scan, which the unit
-testbench does not reach. The induction invariants of the retire-order
+testbench reaches 10 times in each build. The induction invariants of the retire-order
 and page-ownership proofs are stated on the 4-tag and 6-page harnesses and
 are not run in simulation.
 
@@ -734,8 +732,8 @@ The runs are listed in the table below, as measured by ``formal/sim.sh``.
    tb_heap      wide   6653 grants, 6446 returns, 86 free requests                          PASS
    tb_order     base   16225 retire beats                                                   PASS
    tb_order     wide   22626 retire beats                                                   PASS
-   tb_pass_seq  base   33 fences, 33 partial scans, 33 partial ends, no tile started ahead  PASS
-   tb_pass_seq  wide   33 fences, 33 partial scans, 33 partial ends, no tile started ahead  PASS
+   tb_pass_seq  base   44 fences, 54 partial scans, 44 partial ends, 10 started ahead       PASS
+   tb_pass_seq  wide   44 fences, 54 partial scans, 44 partial ends, 10 started ahead       PASS
    ===========  =====  ===================================================================  ======
 
 Each checker was run once against a copy of the RTL with a deliberate test
@@ -789,8 +787,6 @@ The proofs leave the following out:
   Base build's one quad a clock, at 4 tags and 2 positions.
 - The heap testbench never frees an aborted context that holds pages, so the
   abort case of page ownership is proved but not exercised in simulation.
-- The pass-sequencer unit testbench starts no tile ahead of the scan, so
-  that path is exercised only by the top-level flush scenes.
 
 8.10 Coverage
 =============
