@@ -183,11 +183,18 @@ the replay buffer, so the context does not fence. It queues the pass for its
 final render as at ``eop_done`` in ENDING, and a replay pulse clears the fence
 in setup when the fence pulse was already sent.
 
+When the last committed sequence number is 2^24 - 1 and no triangle waits in
+the replay buffer, an overflow takes no fence, because only the marker can
+follow and N would wrap to 0 in the 24-bit width. A fence raised before that
+triangle committed is dropped in the clock N would be taken, and a replay pulse
+clears it in setup and sends the marker again if its flush was cut. The
+context returns to BIN, or to ENDING when the marker is in.
+
 A fence is entered in the fence log (``FENCE_LOG``) in the clock N is taken,
 after that window has passed, and ``FLUSHES`` counts a partial render when
-its first tile starts. A fence cancelled by the marker's flush therefore
-makes no log entry and no count. A fence that an error aborts after N is
-taken keeps its log entry.
+its first tile starts. A fence cancelled by the marker's flush or dropped at
+the last sequence number therefore makes no log entry and no count. A fence
+that an error aborts after N is taken keeps its log entry.
 
 The partial render needs no page, so it never waits on the heap. Entries of a
 triangle that were partly written at the fence are dropped by the filter and

@@ -223,6 +223,12 @@ module tpz_pass_ctx
   logic [   NUM_CTX-1:0] marker_in;
   logic                  any_rebuild;
   logic                  partial_start;
+  logic                  seq_top_done;
+
+  // The last sequence number has committed and no triangle waits, so only
+  // the marker can follow. N would wrap to 0 and filter out the whole pass.
+  assign seq_top_done = !(oldest_valid_i && !oldest_eop_i) && last_commit_valid_i
+                     && (last_commit_seq_i == '1);
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -237,7 +243,7 @@ module tpz_pass_ctx
       first_committed[c] = last_commit_valid_i && (last_commit_seq_i >= fence_seq_q[c]);
       // No fence while the marker is the oldest entry, because it needs no
       // page and its final render frees the whole pass
-      overflow_fence[c] = overflow_i[c] && !(oldest_valid_i && oldest_eop_i);
+      overflow_fence[c] = overflow_i[c] && !(oldest_valid_i && oldest_eop_i) && !seq_top_done;
       // Setup reports the marker a clock after taking it. A wait that ends in
       // that clock must still count it, or the context returns to BIN after
       // its last beat and never sees eop_done.
@@ -482,7 +488,14 @@ module tpz_pass_ctx
                 step_d[c] = 3'd2;
               end
               3'd2: begin
-                if (setup_drained_i) begin
+                if (setup_drained_i && seq_top_done) begin
+                  // The last triangle committed before N was taken. The fence
+                  // is dropped as at eop_done, and the replay clears it in
+                  // setup and sends the marker again if it was cut.
+                  replay_now[c] = 1'b1;
+                  state_d[c]    = marker_in[c] ? CS_ENDING : CS_BIN;
+                  step_d[c]     = '0;
+                end else if (setup_drained_i) begin
                   // With no triangle in the replay buffer, N follows the last
                   // committed triangle, whose page is kept because the next
                   // record may be written there
