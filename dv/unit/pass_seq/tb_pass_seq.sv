@@ -30,8 +30,13 @@ module tb_pass_seq;
     OVF_FIRST,
     OVF_LAST,
     OVF_EMPTY,
-    OVF_TOO_SMALL
+    OVF_TOO_SMALL,
+    OVF_TOP_EMPTY,
+    OVF_TOP_RACE
   } ovf_mode_e;
+
+  // Last sequence number, held by the last triangle of the OVF_TOP passes
+  localparam int SEQ_TOP = (1 << SEQ_W) - 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -506,6 +511,7 @@ module tb_pass_seq;
   bit              fenced;
   int              in_next;
   bit              eop_wait_low;
+  bit              top_hold;
   int              commit_wait;
   int              eop_wait;
   int              drained_wait;
@@ -542,6 +548,7 @@ module tb_pass_seq;
       fenced       = 1'b0;
       in_next      = 0;
       eop_wait_low = 1'b0;
+      top_hold     = 1'b0;
       commit_wait  = 0;
       eop_wait     = -1;
       drained_wait = 0;
@@ -598,7 +605,11 @@ module tb_pass_seq;
         // watermark counts again once the marker leaves BIN
         if ((bin_drop || rq.size() < REPLAY_MAX) && $urandom_range(2) != 0
             && !(in_next == p_beats[p] && p_ovf_mode[p] == OVF_TOO_SMALL && !bin_drop
-                 && (overflow[p_ctx[p]] || replay))) begin
+                 && (overflow[p_ctx[p]] || replay))
+            && !(in_next == p_beats[p] && !bin_drop && p_ovf_left[p] > 0
+                 && p_ovf_mode[p] == OVF_TOP_EMPTY)
+            && !(in_next == p_beats[p] && !bin_drop && p_ovf_mode[p] == OVF_TOP_RACE && p % 2 == 1
+                 && (p_ovf_left[p] > 0 || top_hold))) begin
           if (in_next == p_beats[p]) begin
             eop_accepted <= 1'b1;
             eop_wait_low = 1'b1;
@@ -776,6 +787,8 @@ module tb_pass_seq;
   bit prev_eop_done;
   int waits_resumed;
   int waits_fenced;
+  int fence_drops;
+  int fence_drops_marker;
   int overflows_raised;
 
   // A render is complete when every tile it visited is stored
@@ -812,6 +825,12 @@ module tb_pass_seq;
       OVF_FIRST: return rq.size() > 0 && rq[0] == 0 && rq_sent > 0 && !p_lc_valid[p];
       OVF_LAST: return ctx_state[c] == ST_ENDING && rq.size() > 1 && rq[0] >= 0 && rq_sent > 0;
       OVF_EMPTY: return ctx_state[c] == ST_BIN && rq.size() == 0 && p_lc_valid[p];
+      OVF_TOP_EMPTY:
+      return ctx_state[c] == ST_BIN && rq.size() == 0 && p_lc_valid[p] && p_lc_seq[p] == SEQ_TOP;
+      // With no older pass the context fences at once instead of waiting
+      OVF_TOP_RACE:
+      return rq.size() > 0 && rq[0] == p_beats[p] - 1 && rq_sent > 0
+          && ctx_state[NUM_CTX-1-c] inside {0, 1, 2};
       default: return 1'b0;
     endcase
   endfunction
@@ -931,13 +950,30 @@ module tb_pass_seq;
           if (p_ovf_mode[p] == OVF_FIRST) begin
             commit_wait = 12;
           end
+          // The last triangle commits after the overflow is seen and before
+          // the fence pulse reaches the list writer
+          if (p_ovf_mode[p] == OVF_TOP_RACE) begin
+            commit_wait = 2;
+            top_hold    = (p % 2 == 1);
+          end
           p_ovf_left[p]--;
           overflows_raised++;
         end
       end
 
-      // Replay ends the flush; a too-small pass overflows again at once
+      // Replay ends the flush; a too-small pass overflows again at once. A
+      // replay before N is taken drops a fence that would wrap N to 0.
       if (replay) begin
+        top_hold = 1'b0;
+      end
+      if (replay && fl_phase[bin_ctx] == 0) begin
+        int p;
+        p = bound_pass[bin_ctx];
+        check(p >= 0 && p_lc_valid[p] && p_lc_seq[p] == SEQ_TOP && !(rq.size() > 0 && rq[0] >= 0),
+              "fence dropped before the last sequence number committed");
+        fence_drops++;
+        fence_drops_marker += (rq.size() > 0);
+      end else if (replay) begin
         int c;
         int p;
         c = int'(bin_ctx);
@@ -1009,6 +1045,7 @@ module tb_pass_seq;
             n               = 0;
             exp_keep_all[c] = 1'b1;
           end
+          check(n <= SEQ_TOP, $sformatf("pass %0d fenced past the last sequence number", p));
           check(int'(fence_seq) == n, $sformatf(
                 "pass %0d fenced at %0d, expected %0d", p, fence_seq, n));
           check(int'(fence_pass) == p, "fence log pass");
@@ -1766,6 +1803,9 @@ module tb_pass_seq;
     p_lc_seq.push_back(0);
     p_lc_attr.push_back(0);
     num_passes = p_tiles_x.size();
+    if (mode inside {OVF_TOP_EMPTY, OVF_TOP_RACE}) begin
+      p_seq0[num_passes-1] = SEQ_TOP - 3 * (beats - 1) - (((beats - 1) * 7 + num_passes - 1) % 3);
+    end
   endtask
 
   task automatic add_passes(int count, int max_tiles, ovf_mode_e mode = OVF_NONE,
@@ -1941,6 +1981,27 @@ module tb_pass_seq;
     $display("tb_pass_seq: oldest tile taken from the lookup %0d, passed %0d, nothing shown %0d",
              lk_taken, lk_passed, lk_empty);
     check(lk_taken > 0 && lk_passed > 0, "oldest tile from the lookup not both taken and passed");
+
+    // Overflow once the last sequence number has committed, and as it
+    // commits inside the fence
+    add_passes(6, 6, OVF_TOP_EMPTY, 1);
+    run_until_done("overflow after the last sequence number");
+    for (int p = 0; p < num_passes; p++) begin
+      if (p_ovf_mode[p] == OVF_TOP_EMPTY) begin
+        check(p_ovf_left[p] == 0 && p_fences[p] == 0, $sformatf(
+              "pass %0d: %0d overflows left, %0d fences after the last sequence number", p,
+              p_ovf_left[p], p_fences[p]));
+      end
+    end
+    // One pass at a time, so the context is the oldest and fences at once
+    for (int k = 0; k < 16; k++) begin
+      add_passes(1, 6, OVF_TOP_RACE, 1);
+      run_until_done("overflow as the last sequence number commits");
+    end
+    $display("tb_pass_seq: fences dropped at the last sequence number %0d, %0d with the marker in",
+             fence_drops, fence_drops_marker);
+    check(fence_drops_marker > 0 && fence_drops > fence_drops_marker,
+          "fence not dropped both with and without the marker in");
 
     // Overflow path cover points
     check(cov_fence_ctx[0] > 0 && cov_fence_ctx[1] > 0, "no fence in one of the contexts");
