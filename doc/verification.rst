@@ -411,6 +411,21 @@ D24S8 depth (512 clear rows a tile) ran the same 2,112,381 clocks in both
 simulators, in 97 s of wall time in the event simulator and in 523 s (253 s
 of processor time) in Verilator, each with the generator and the checker,
 on the shared machine. The scene therefore runs in the event simulator.
+The scene passed in both builds, as ``make test-range`` runs it, with the
+generator and the checker. The results are listed in the table below.
+
+.. table:: range_frame_16384_stored
+
+   =====  ===========  =========  ===========  ==============  ===========
+   Build  Clocks       Wall time  Fences at    Bytes written   Bytes read
+   =====  ===========  =========  ===========  ==============  ===========
+   Base   136,407,223  2,677 s    8, 9         1,080,082,432   6,340,608
+   Wide   69,024,842   3,272 s    8, 9         1,080,082,432   6,340,608
+   =====  ===========  =========  ===========  ==============  ===========
+
+The fences fall inside the bands at rows 9000 and 16000, and both byte
+counts equal the model's. The wall times were taken on a shared machine
+while other jobs ran.
 The Base build has no 8x8 tile, because its most demanding legal pass (4x,
 four RGBA16F targets and depth) still fits 16x8. The overflow, fence, error, ordering and reset scenes
 are described in the passes and render chapters next to the rules that they
