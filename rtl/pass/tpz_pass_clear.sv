@@ -51,6 +51,7 @@ module tpz_pass_clear
   logic   [    ADDR_W-1:0] offset_q;
   logic   [     CTX_W-1:0] ctx_q;
   logic   [    ADDR_W-1:0] addr;
+  logic   [   BEATS_W-1:0] beats_left_d;
   logic   [   BEATS_W-1:0] beats_left_q;
   logic   [           8:0] to_boundary;
   logic   [   BEATS_W-1:0] burst_beats;
@@ -76,6 +77,18 @@ module tpz_pass_clear
   assign issue  = active_q && !load_q && (beats_left_q != '0) && (!aw_valid_q || aw_ready_i)
                && track_ready;
 
+  // Beats left, with every arm written so the hold is explicit
+  always_comb begin
+    beats_left_d = beats_left_q;
+    if (start_i) begin
+      beats_left_d = '0;
+    end else if (load_q) begin
+      beats_left_d = {end_q - first_q, 1'b0};
+    end else if (issue) begin
+      beats_left_d = beats_left_q - burst_beats;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
@@ -98,14 +111,13 @@ module tpz_pass_clear
         base_q   <= base_i;
         offset_q <= ADDR_W'({first_tile_i, 5'b0});
       end else if (load_q) begin
-        load_q       <= 1'b0;
-        beats_left_q <= {end_q - first_q, 1'b0};
+        load_q <= 1'b0;
       end else if (issue) begin
-        offset_q     <= offset_q + ADDR_W'({burst_beats, 4'b0});
-        beats_left_q <= beats_left_q - burst_beats;
+        offset_q <= offset_q + ADDR_W'({burst_beats, 4'b0});
       end else if (done_o) begin
         active_q <= 1'b0;
       end
+      beats_left_q <= beats_left_d;
 
       if (issue) begin
         aw_valid_q <= 1'b1;
