@@ -93,12 +93,12 @@ ifeq ($(PNR_UNIT),tpz_depth)
 endif
 
 # The Wide depth unit ended global routing 37,598 over capacity at 25%, after
-# hold repair had placed some 31,000 buffers on its input paths, so the Wide
-# build of this unit gets a larger die. The build is told by the file list.
+# hold repair had placed some 31,000 buffers on its input paths, and the Base
+# unit with the quad evaluator ended 227 ps short of hold at 25% when the
+# repair reached its buffer limit, so both builds of this unit get a larger
+# die
 ifeq ($(PNR_UNIT),tpz_depth)
-  ifneq ($(findstring tpz_wide.f,$(PNR_FILELIST)),)
-    export CORE_UTILIZATION = 18
-  endif
+  export CORE_UTILIZATION = 18
 endif
 
 # Hold is repaired to a small margin in the rasterizer, because the Wide
