@@ -139,6 +139,13 @@ ifneq ($(PNR_WIDE),)
   endif
 endif
 
+# The depth unit at 18% left two shorts between neighbouring pins of its left
+# edge (issue_o and quad_i) after detailed routing, so its pins are spaced the
+# same way in both builds
+ifeq ($(PNR_UNIT),tpz_depth)
+  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
 # -----------------------------------------------------------------------------
 # Timing hooks
 # -----------------------------------------------------------------------------
