@@ -114,7 +114,9 @@ endif
 # 1,100 ps of hold padding at the slow corner, so the path met by 16 ps after
 # global routing and missed by 13.3 ps after detailed routing. The Base build
 # met with no margin and keeps that setting. The sign-off check is unchanged.
-PNR_SETUP_MARGIN_UNITS = tpz_blend
+# The Wide list writer missed by 22.6 ps after detailed routing at the write
+# queue's head register, and gets the same margin.
+PNR_SETUP_MARGIN_UNITS = tpz_blend tpz_list_writer
 ifneq ($(filter $(PNR_UNIT),$(PNR_SETUP_MARGIN_UNITS)),)
   ifneq ($(findstring tpz_wide,$(PNR_FILELIST)),)
     export SETUP_SLACK_MARGIN = 40
