@@ -196,6 +196,12 @@ row has been read out of the tile buffer, so the slot may be reloaded.
 ``idle`` is high when no job is active and no write response is
 outstanding. Only pixels inside the frame are read or written.
 
+The pass descriptor and partition must be stable from the clock before a job
+is accepted until the job is done, because the tile shape and frame clip are
+taken from a copy registered one clock ahead. The sequencer meets this
+because ``render_ctx`` changes only when a render starts, and the first job
+of a render waits for a found tile from the list reader.
+
 4.4 Memory clients
 ==================
 

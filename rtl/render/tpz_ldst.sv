@@ -48,6 +48,14 @@ module tpz_ldst
     end
   end
 
+  // Frame clip, a clock ahead of the jobs. The tile adds then start from
+  // registers, because an input that fed them used most of the clock.
+  tile_clip_t clip_q;
+
+  always_ff @(posedge clk_i) begin
+    clip_q <= tile_clip(desc_i, part_i);
+  end
+
   // ---------------------------------------------------------------------------
   // Load and clear
   // ---------------------------------------------------------------------------
@@ -76,6 +84,7 @@ module tpz_ldst
       .rst_ni       (rst_ni),
       .desc_i       (desc_i),
       .part_i       (part_i),
+      .clip_i       (clip_q),
       .job_valid_i  (ld_valid_i && active_q),
       .job_ready_o  (ld_job_ready),
       .job_i        (ld_job_i),
@@ -167,6 +176,7 @@ module tpz_ldst
       .rst_ni          (rst_ni),
       .desc_i          (desc_i),
       .part_i          (part_i),
+      .clip_i          (clip_q),
       .job_valid_i     (st_valid_i && active_q),
       .job_ready_o     (st_job_ready),
       .job_i           (st_job_i),

@@ -12,6 +12,7 @@ module tpz_ldst_load
     input  logic                              rst_ni,
     input  pass_desc_t                        desc_i,
     input  partition_t                        part_i,
+    input  tile_clip_t                        clip_i,
     // Jobs
     input  logic                              job_valid_i,
     output logic                              job_ready_o,
@@ -371,7 +372,7 @@ module tpz_ldst_load
       job_slot_q <= job_i.slot;
       ctx_q    <= job_i.ctx;
       reload_q <= job_i.reload;
-      geom_q   <= tile_geom(desc_i, part_i, job_i);
+      geom_q   <= tile_place(clip_i, job_i);
     end
     if (state_q == F_DECODE) begin
       is_ds_q       <= fmt_now.is_ds;
@@ -721,6 +722,8 @@ module tpz_ldst_load
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  `TPZ_ASSERT(a_ld_clip_settled, accept |-> clip_i == tile_clip(desc_i, part_i))
+  `TPZ_ASSERT(a_ld_place, accept |-> tile_place(clip_i, job_i) == tile_geom(desc_i, part_i, job_i))
   `TPZ_ASSERT_HANDSHAKE(a_ld_ar_stable, ar_valid_o, ar_ready_i, ar_o)
   `TPZ_ASSERT(a_ld_ar1_decode, in_ar1_q == (state_q == F_AR1))
   `TPZ_ASSERT(a_ld_seg_settled, ar_load |-> seg_bytes_q == seg_bytes)

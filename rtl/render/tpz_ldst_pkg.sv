@@ -25,6 +25,7 @@ package tpz_ldst_pkg;
   localparam int unsigned SEG_W = 12;  // bytes of one row segment, up to 2048
   localparam int unsigned XBYTES_W = 21;
   localparam int unsigned PX_W = 6;  // pixels of a tile row, up to 32
+  localparam int unsigned EDGE_W = FRAME_W - 3;  // tile columns of an 8-pixel tile
 
   localparam int unsigned WR_OUT_MAX = RT_READS_MAX;
   localparam int unsigned TGT_IDX_W = $clog2(MAX_TARGETS);
@@ -115,6 +116,17 @@ package tpz_ldst_pkg;
     logic [PX_W-1:0]    h_px;    // in-frame rows
   } tile_geom_t;
 
+  // Frame clip of the pass for its tile shape. The edge column and row are
+  // the tiles cut by the right and bottom edges of the frame.
+  typedef struct packed {
+    logic [2:0]        w_log2;
+    logic [2:0]        h_log2;
+    logic [EDGE_W-1:0] edge_x;
+    logic [EDGE_W-1:0] edge_y;
+    logic [PX_W-1:0]   edge_w;  // in-frame pixels per row of the edge column
+    logic [PX_W-1:0]   edge_h;  // in-frame rows of the edge row
+  } tile_clip_t;
+
   // The decode functions take the whole descriptor and partition and read
   // the fields of one attachment, so most of their bits are unused here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,6 +169,32 @@ package tpz_ldst_pkg;
     geom.h_px = (bottom >= ((FRAME_W + 1)'(1) << geom.h_log2)) ? (PX_W'(1) << geom.h_log2)
                                                                 : PX_W'(bottom);
     tile_geom = geom;
+  endfunction
+
+  function automatic tile_clip_t tile_clip(pass_desc_t desc, partition_t part);
+    tile_clip_t clip;
+    tile_geom_t shape;
+    shape       = tile_geom(desc, part, '0);
+    clip.w_log2 = shape.w_log2;
+    clip.h_log2 = shape.h_log2;
+    clip.edge_x = EDGE_W'(desc.width >> shape.w_log2);
+    clip.edge_y = EDGE_W'(desc.height >> shape.h_log2);
+    clip.edge_w = PX_W'(desc.width & ((FRAME_W'(1) << shape.w_log2) - FRAME_W'(1)));
+    clip.edge_h = PX_W'(desc.height & ((FRAME_W'(1) << shape.h_log2) - FRAME_W'(1)));
+    tile_clip   = clip;
+  endfunction
+
+  // Same placement as tile_geom for every tile that starts inside the frame,
+  // from a registered clip, so the job is the only input read in its clock
+  function automatic tile_geom_t tile_place(tile_clip_t clip, tile_job_t job);
+    tile_geom_t geom;
+    geom.w_log2 = clip.w_log2;
+    geom.h_log2 = clip.h_log2;
+    geom.x0     = FRAME_W'(job.tile_x) << clip.w_log2;
+    geom.y0     = FRAME_W'(job.tile_y) << clip.h_log2;
+    geom.w_px   = (EDGE_W'(job.tile_x) == clip.edge_x) ? clip.edge_w : (PX_W'(1) << clip.w_log2);
+    geom.h_px   = (EDGE_W'(job.tile_y) == clip.edge_y) ? clip.edge_h : (PX_W'(1) << clip.h_log2);
+    tile_place  = geom;
   endfunction
 
   // ---------------------------------------------------------------------------

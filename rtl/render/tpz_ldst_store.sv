@@ -11,6 +11,7 @@ module tpz_ldst_store
     input  logic                       rst_ni,
     input  pass_desc_t                 desc_i,
     input  partition_t                 part_i,
+    input  tile_clip_t                 clip_i,
     // Jobs
     input  logic                       job_valid_i,
     output logic                       job_ready_o,
@@ -340,7 +341,7 @@ module tpz_ldst_store
       slot_q    <= job_i.slot;
       ctx_q     <= job_i.ctx;
       partial_q <= job_i.partial;
-      geom_q    <= tile_geom(desc_i, part_i, job_i);
+      geom_q    <= tile_place(clip_i, job_i);
     end
     if (state_q == S_DECODE) begin
       s_log2_q      <= fmt_now.s_log2;
@@ -679,6 +680,8 @@ module tpz_ldst_store
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  `TPZ_ASSERT(a_st_clip_settled, accept |-> clip_i == tile_clip(desc_i, part_i))
+  `TPZ_ASSERT(a_st_place, accept |-> tile_place(clip_i, job_i) == tile_geom(desc_i, part_i, job_i))
   `TPZ_ASSERT(a_st_ds_no_resolve, state_q == S_DECODE && fmt_now.is_ds |-> !plan_now[4])
   `TPZ_ASSERT(a_st_read_decode, in_read_q == (state_q == S_READ))
   `TPZ_ASSERT(a_st_seg_settled, strip_push |-> seg_bytes_q == seg_bytes)
