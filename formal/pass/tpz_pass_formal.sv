@@ -24,6 +24,7 @@ module tpz_pass_formal
     input logic                                 any_drained,
     input logic                                 any_lw_idle,
     input logic                                 any_first_ready,
+    input logic        [           1:0]         any_look_wait,
     // Heap
     input logic        [   NUM_CTX-1:0]         any_overflow,
     input logic                                 any_resume_ok,
@@ -418,7 +419,7 @@ module tpz_pass_formal
               && (remaining == '0) && any_commit;
     eop_done   = live_q[bc] && !fence && !bin_drop && oldest_eop && marker_told_q[bc]
               && any_commit && !flush_pend_q;
-    tail_flush_done = flush_pend_q && any_flush_done && !first_pend_q;
+    tail_flush_done = flush_pend_q && any_flush_done && (!first_pend_q || first_ready);
   end
 
   assign eop_accepted = eop_pulse_q;
@@ -512,11 +513,12 @@ module tpz_pass_formal
   // Resident lookup, standby tile and first-tile barrier
   // ---------------------------------------------------------------------------
   // A tile is resident while the tail cache holds entries of its list in the
-  // current epoch, and the lookup shows every resident tile in tile order.
-  // The standby tile is the last tile evicted while binning whose list
-  // starts at a committed triangle. After a fence with the first-tile wait,
-  // the barrier pulse writes the chosen line back, and the tail flush ends
-  // only after it, as in the list writer.
+  // current epoch. The lookup shows one tile, the oldest of the epoch,
+  // resident or not. The standby tile is the last tile evicted while binning
+  // whose list starts at a committed triangle. After a tail flush with the
+  // first-tile wait, the barrier pulse writes the chosen line back, if a line
+  // holds the chosen tile, and the tail flush ends in the same clock or
+  // later, as in the list writer.
 `ifdef TPZ_TWIN
   // The twin proof keeps the lookup answered with no line, so no tile is
   // started ahead in either copy
@@ -539,17 +541,27 @@ module tpz_pass_formal
   assign first_line_tile_q = '0;
 `else
   logic                       look_q;
-  logic      [           2:0] look_next_q;
+  logic      [           1:0] look_wait_q;
+  logic                       look_passed_q;
   logic                       ev_valid_q;
   logic      [     CTX_W-1:0] ev_ctx_q;
   logic      [           1:0] ev_tile_q;
+  logic                       first_standby_q;
   tile_set_t                  resident;
   prim_set_t [     TILES-1:0] list_now;
   logic      [TILES-1:0][2:0] list_first;
-  tile_set_t                  shown;
-  logic      [           1:0] show_tile;
+  logic                       oldest_any;
+  logic      [           1:0] oldest_tile;
+  logic                       look_answer;
+  logic                       chosen_is_shown;
+  logic      [           1:0] chosen_tile;
 
+  // Oldest tile of the epoch: the smallest first sequence number, and the
+  // lowest tile among equals, because the walker writes a triangle's tiles
+  // lowest first, so this is the first line written in the epoch
   always_comb begin
+    oldest_any  = 1'b0;
+    oldest_tile = '0;
     for (int t = 0; t < TILES; t++) begin
       list_now[t] = (tepoch_q[bc][t] == epoch[bc][EPOCH_TAG-1:0]) ? (mem_q[bc][t] | tail_q[bc][t])
                                                                   : '0;
@@ -558,42 +570,63 @@ module tpz_pass_formal
         if (list_now[t][p]) list_first[t] = 3'(p);
       end
       resident[t] = (tepoch_q[bc][t] == epoch[bc][EPOCH_TAG-1:0]) && (tail_q[bc][t] != '0);
-      shown[t]    = resident[t] && (3'(t) >= look_next_q);
     end
-    show_tile = shown[0] ? 2'd0 : shown[1] ? 2'd1 : shown[2] ? 2'd2 : 2'd3;
+    for (int t = TILES - 1; t >= 0; t--) begin
+      if (list_now[t] != '0 && (!oldest_any || list_first[t] <= list_first[oldest_tile])) begin
+        oldest_any  = 1'b1;
+        oldest_tile = 2'(t);
+      end
+    end
 
-    res_valid          = look_q && (shown != '0);
+    // Lookup answer one to three clocks after res_start
+    look_answer        = look_q && (look_wait_q == '0);
+    res_valid          = look_answer && !look_passed_q && oldest_any;
     res_show           = '0;
-    res_show.tile      = TILE_IDX_W'(show_tile);
-    res_show.first_seq = SEQ_W'(list_first[show_tile]);
-    res_done           = look_q && (shown == '0);
-    first_ready        = first_pend_q && any_first_ready;
-    evicted_valid      = ev_valid_q && (ev_ctx_q == bc);
-    evicted_tile       = TILE_IDX_W'(ev_tile_q);
-    evicted_resident   = resident[ev_tile_q];
+    res_show.tile      = TILE_IDX_W'(oldest_tile);
+    res_show.first_seq = SEQ_W'(list_first[oldest_tile]);
+    res_done           = look_answer && (look_passed_q || !oldest_any);
+
+    first_ready      = first_pend_q && any_first_ready;
+    evicted_valid    = ev_valid_q && (ev_ctx_q == bc);
+    evicted_tile     = TILE_IDX_W'(ev_tile_q);
+    evicted_resident = resident[ev_tile_q];
+
+    // Chosen tile of a tail flush: the tile shown in the request's clock,
+    // otherwise the standby tile
+    chosen_is_shown = res_valid;
+    chosen_tile     = chosen_is_shown ? oldest_tile : ev_tile_q;
     for (int t = 0; t < TILES; t++) begin
       first_move[t] = first_ready && first_has_line_q && (first_line_tile_q == 2'(t));
     end
   end
 
+  always @(*) begin
+    if (rst_n) assume (any_look_wait <= 2'd2);
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       look_q           <= 1'b0;
-      look_next_q      <= '0;
+      look_wait_q      <= '0;
+      look_passed_q    <= 1'b0;
       ev_valid_q       <= 1'b0;
       ev_ctx_q         <= '0;
       ev_tile_q        <= '0;
       first_pend_q     <= 1'b0;
       first_has_line_q <= 1'b0;
+      first_standby_q  <= 1'b0;
     end else begin
       // Lookup
       if (res_start) begin
-        look_q      <= 1'b1;
-        look_next_q <= '0;
+        look_q        <= 1'b1;
+        look_wait_q   <= any_look_wait;
+        look_passed_q <= 1'b0;
       end else if (tail_flush || res_done) begin
         look_q <= 1'b0;
+      end else if (look_q && look_wait_q != '0) begin
+        look_wait_q <= look_wait_q - 1'b1;
       end else if (res_valid && res_ready) begin
-        look_next_q <= 3'(show_tile) + 1'b1;
+        look_passed_q <= 1'b1;
       end
 
       // Last eligible evicted tile of the binning context
@@ -610,11 +643,14 @@ module tpz_pass_formal
         end
       end
 
-      // First-tile barrier
+      // First-tile barrier. A chosen tile that no line holds has no line to
+      // write, and the request then acts as first_wait alone.
       if (tail_flush && first_wait) begin
         first_pend_q      <= 1'b1;
-        first_has_line_q  <= first_line;
-        first_line_tile_q <= show_tile;
+        first_has_line_q  <= first_line && resident[chosen_tile]
+                          && (chosen_is_shown || evicted_valid);
+        first_line_tile_q <= chosen_tile;
+        first_standby_q   <= !chosen_is_shown;
       end else if (first_ready) begin
         first_pend_q <= 1'b0;
       end
@@ -623,6 +659,22 @@ module tpz_pass_formal
 
   always @(*) begin
     if (rst_n && first_pend_q) assume (!(tail_flush && first_wait));
+  end
+
+  // A chosen tile whose committed entries are still in the tail cache is
+  // asked for with first_line. The scoreboard alone sees the miss only when
+  // the tile is started ahead, which lies beyond the proof depth.
+  prim_set_t committed;
+
+  always_comb begin
+    for (int p = 0; p < PRIMS; p++) committed[p] = 4'(p) < commit_q[bc];
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tail_flush && first_wait && (chosen_is_shown || evicted_valid)
+        && resident[chosen_tile] && (tail_q[bc][chosen_tile] & committed) != '0) begin
+      assert (first_line);
+    end
   end
 `endif
 
@@ -988,18 +1040,21 @@ module tpz_pass_formal
   end
 
 `ifndef TPZ_TWIN
-  // A tile of a partial render and of a final render handed over, within
-  // the bounded depth
+  // A tile of a final render handed over, within the bounded depth
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (go_take && scan_partial_q && listed[go_tile] != '0);
       cover (go_take && !scan_partial_q && listed[go_tile] != '0);
 
-      // A resident line shown by the lookup, and a resident tile and a
-      // standby tile chosen
+      // The oldest tile shown by the lookup, a tile chosen with its line,
+      // and a standby tile chosen with no line
       cover (res_valid);
       cover (tail_flush && first_line);
       cover (tail_flush && first_wait && !first_line && evicted_valid);
+
+      // An evicted oldest tile taken by the lookup with no chosen line, and a
+      // resident standby tile whose line is written first
+      cover (res_valid && tail_flush && first_line && !resident[oldest_tile]);
+      cover (first_ready && first_has_line_q && first_standby_q);
     end
   end
 `endif
@@ -1043,6 +1098,11 @@ module tpz_pass_formal
              && mask_q[0][0] != '0);
       cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && flushed_q[0]);
       cover (second_fence_q[0] && partial_q[0] && ctx_state[0] == 4'(CS_FREEING));
+
+      // A partial-render tile handed over. Every partial render with a pair
+      // below N now chooses a first tile, and the hand-over then lies beyond
+      // the cover depth of make formal.
+      cover (go_take && scan_partial_q && listed[go_tile] != '0);
 
       // A tile started ahead of the scan: its own scan command, and the tile
       // found with entries below the fence
