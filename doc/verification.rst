@@ -496,11 +496,11 @@ machine, so that a machine with fewer free cores still decides every task.
 The figures in this section were measured on the RTL of this release with
 ``formal/run.sh``, which ``make formal`` calls, on a machine shared with
 other jobs at a load of 30 to 40, running at most two tasks at a time.
-Under that load the longest task of ``make formal`` (``pass:once_bmc``)
-took 725 s of wall time and 408 s of processor time, and the heap proof
-took 474 s and 226 s. The processor time is therefore given for each
-task. The time of all eight tasks started together, as ``make formal``
-starts them, and the time on 8 free cores have not been measured.
+Under that load the exactly-once proof (``pass:once_bmc``) took 377 s of
+wall time and 385 s of processor time, the no-heap-wait proof
+(``pass:wait_bmc``) 603 s and 440 s, and the heap proof 474 s and 226 s.
+The processor time is therefore given for each task. The time of all eight
+tasks started together, as ``make formal`` starts them, and the time on 8 free cores have not been measured.
 
 8.9.1 Properties
 ----------------
@@ -526,12 +526,12 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    page ownership  unbounded, induction  PASS    226    heap manager, 6 pages, two contexts,
                    of depth 2                           a 64-word memory with one bus error
-   exactly once    bounded, 31 steps     PASS    408    pass sequencer, 2x2 tiles, up to 8
+   exactly once    bounded, 31 steps     PASS    385    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
                                                         error
    retire order    unbounded, induction  PASS    395    ordering buffer, 4 tags, 2 positions,
                    of depth 4                           one quad a clock
-   no heap wait    bounded, 28 steps     PASS    468    two pass sequencers, as above
+   no heap wait    bounded, 28 steps     PASS    440    two pass sequencers, as above
    ==============  ====================  ======  =====  =====================================
 
 Retire order is proved by k-induction (``smtbmc`` with yices) in the
@@ -647,18 +647,43 @@ because they abort the pass.
 --------------------------
 
 The list-writer stand-in of the exactly-once harness answers the flush
-start's lookup as section 5.5 describes. A tile is resident while the tail
-cache holds entries of its list in the current epoch, and the lookup shows
-every resident tile in tile order with the first sequence number of its
-list, then pulses ``res_done``. The stand-in keeps the last tile evicted
-while binning whose list starts at a committed triangle as the standby
-tile, clears it at an epoch change or a new pass, and reports it only for
-its own context. After a tail flush with ``first_wait`` it pulses
-``first_ready`` at a time of the solver's choice, writes the chosen line
-back at that pulse, and holds ``tail_flush_done`` until after it. The list
-reader visits only the named tile on a first command and passes over the
-named tile on a skip command. The twin proof keeps a lookup that answers
-with no line, so in it no tile is started ahead.
+start as sections 3.4 and 5.5 describe. A tile is resident while the tail
+cache holds entries of its list in the current epoch. The lookup shows one
+tile, the oldest of the epoch, with the first sequence number of its list,
+whether the tile is resident or not. The oldest tile is the one with the
+smallest first sequence number and, among equal ones, the lowest index,
+which is the first tile the stand-in writes in the epoch. It is shown one
+to three clocks after ``res_start``, at a time of the solver's choice, and
+``res_done`` follows in the next clock when the sequencer passes it. With
+no list in the epoch, ``res_done`` is pulsed in its place. The list writer
+always takes three clocks, so the earlier answers only add traces.
+
+The stand-in keeps the last tile evicted while binning whose list starts at
+a committed triangle as the standby tile, clears it at an epoch change or a
+new pass, and reports it only for its own context. It sets
+``evicted_resident`` exactly when its tail cache holds that tile again,
+which a later entry of the tile brings about at a time of the solver's
+choice. The chosen tile of a tail flush is the tile shown by the lookup in
+the request's clock, and the standby tile when none is shown. The chosen
+line is the one that holds the chosen tile, and a request with
+``first_line`` when no line holds it acts as ``first_wait`` alone. After a
+tail flush with ``first_wait`` the stand-in pulses ``first_ready`` at a time
+of the solver's choice, writes the chosen line back at that pulse if there
+is one, and ends the tail flush in the clock of that pulse or later. The
+list reader visits only the named tile on a first command and passes
+over the named tile on a skip command. The twin proof keeps a lookup that
+answers with no line one clock after ``res_start``, so in it no tile is
+started ahead.
+
+A resident standby tile chosen without ``first_line`` reaches the list
+reader without its newest entries, but the scoreboard sees this only when
+the tile is started ahead of the scan, beyond the depth of the proof. A
+copy of the sequencer that never asks for ``first_line`` with a standby
+tile (a deliberate test bug) passed the 31-step proof with the scoreboard
+alone. The harness therefore also asserts that a tail flush whose chosen
+tile still has committed entries in the tail cache is asked for with
+``first_line``. With it the same copy fails the proof at step 27, on that
+assertion, and the RTL passes (section 8.9.1).
 
 8.9.3 Reachability
 ------------------
@@ -680,14 +705,30 @@ with the depth searched.
    heap   18    heap ready again after a bookkeeping error
    order  18    a quad retires whose result returned before the older quad
                 at its position wrote back (out-of-order return)
-   pass   25    a final-render tile handed over
-   pass   29    a partial-render tile below the fence handed over
-   pass   23    a resident line shown by the lookup
-   pass   24    a resident tile chosen as the first tile
-   pass   24    an evicted tile chosen as the standby tile
-   pass   26    a partial render issues its scan after the heap inputs of
+   pass   26    a final-render tile handed over
+   pass   24    the oldest tile shown by the lookup
+   pass   25    a tail flush asked for with ``first_line``
+   pass   25    a standby tile chosen with no line
+   pass   25    an evicted oldest tile taken by the lookup with no chosen
+                line
+   pass   27    a resident standby tile whose line is written first at
+                ``first_ready``
+   pass   27    a partial render issues its scan after the heap inputs of
                 the two copies have differed
    =====  ====  ==========================================================
+
+The pass rows were measured by ``formal/run.sh`` on the harness of this
+release, with 534 s and 383 s of wall and processor time for the cover
+task of the exactly-once proof and 333 s and 201 s for that of the twin
+proof. Both twin tasks were run on the harness before the stand-in of
+section 8.9.2, which in the twin build differs from it only by an unused
+input.
+
+On the previous harness a partial-render tile below the fence was handed
+over at step 29. With the stand-in of section 8.9.2 every partial render
+with a pair below N chooses a first tile, and the cover task found no such
+hand-over up to step 29, its last. The cover was therefore moved to the
+tasks run by hand, where it has not been run yet.
 
 The end-of-render checks of exactly-once rendering, a tile started ahead of
 the scan and a second flush of one pass lie deeper. Their covers are in the
@@ -722,17 +763,18 @@ flush also ended at once, which always drops the choice of a tile to start
 ahead, so no tile was started there. The figures above come from the run in
 which the solver chooses when the flush ends.
 
-The ``once_prompt_reach`` task repeats the prompt search to step 37 on the
-harness of this release, which answers the resident lookup as section 8.9.2
-describes. It reached the four covers at the same steps (34, 36, 35 and
+The ``once_prompt_reach`` task repeats the prompt search to step 37. It was
+run on the previous harness, whose lookup showed every resident tile in
+tile order, and has not been rerun since the stand-in of section 8.9.2. It
+reached the four covers at the same steps (34, 36, 35 and
 36), and the first final-render and partial-render tiles handed over at
 steps 27 and 31, in 1525 s of wall time and 797 s of processor time. The
 final render of a pass that flushed and the second flush were not reached
 by step 37, so sby reports the task as failed.
 
 The ``once_prompt_bmc`` task runs the exactly-once proof in the prompt
-environment to step 37, which would hold the end of a final render. It was
-stopped by its limit of 3,000 s of wall time after every assertion had
+environment to step 37, which would hold the end of a final render. On the
+previous harness it was stopped by its limit of 3,000 s of wall time after every assertion had
 been checked to step 35, so in the prompt environment the end of a partial
 render (step 34) and a tile started ahead of the scan (step 35) are checked
 by a bounded proof of 36 steps. The end of a final render is not.
@@ -803,13 +845,18 @@ The proofs leave the following out:
   exactly-once rendering are not reached, so there they hold vacuously and
   only the per-tile check is proved. Only the 37-step task
   ``once_bmc_deep`` reaches them, and it is too long for ``make formal``.
-  In the prompt environment the end of a partial render is checked to step
-  35 (``once_prompt_bmc``, stopped by its time limit), and the end of a
-  final render is not checked by any proof of this release.
+  In the prompt environment the end of a partial render was checked to
+  step 35 on the previous harness (``once_prompt_bmc``, stopped by its time
+  limit), and the end of a final render is not checked by any proof of this
+  release.
 - A final render of a pass that flushed and a second flush of one pass are
   reached by no proof, and by no cover task up to step 70. Both are
   exercised in simulation only (overflow_heap_half, flush_first_tile and
   cover_flush_heap_empty).
+- No partial-render tile is handed over by step 29 in the cover task of
+  this harness, so the per-tile check of exactly-once rendering is made in
+  ``make formal`` for final-render tiles, and for a partial-render tile at
+  most at step 30.
 - A tile started ahead of the scan takes its scan command at step 35 at
   the earliest found, beyond the depth of the exactly-once proof, so the
   proof checks that path only up to the choice of the tile.
