@@ -93,12 +93,13 @@ ifeq ($(PNR_UNIT),tpz_depth)
 endif
 
 # The Wide depth unit ended global routing 37,598 over capacity at 25%, after
-# hold repair had placed some 31,000 buffers on its input paths, and the Base
-# unit with the quad evaluator ended 227 ps short of hold at 25% when the
-# repair reached its buffer limit, so both builds of this unit get a larger
-# die
+# hold repair had placed some 31,000 buffers on its input paths, so the Wide
+# build of this unit gets a larger die. The Base unit stays at 25%, where it
+# ended closer to sign-off than at 18%.
 ifeq ($(PNR_UNIT),tpz_depth)
-  export CORE_UTILIZATION = 18
+  ifneq ($(PNR_WIDE),)
+    export CORE_UTILIZATION = 18
+  endif
 endif
 
 # Hold is repaired to a small margin in the rasterizer, because the Wide
@@ -142,10 +143,12 @@ ifneq ($(PNR_WIDE),)
 endif
 
 # The depth unit at 18% left two shorts between neighbouring pins of its left
-# edge (issue_o and quad_i) after detailed routing, so its pins are spaced the
-# same way in both builds
+# edge (issue_o and quad_i) after detailed routing, so its pins are spaced
+# the same way in the build laid out at 18%
 ifeq ($(PNR_UNIT),tpz_depth)
-  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+  ifneq ($(PNR_WIDE),)
+    export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+  endif
 endif
 
 # -----------------------------------------------------------------------------
