@@ -967,11 +967,16 @@ Those that failed are listed in the table below.
        are freed. The final render then finds an empty table, and every pair
        of the pass is lost.
      - high
-     - Take no fence when the last committed sequence number is 2^24 - 1,
-       because only the marker can follow and it needs no page, as with the
-       marker as the oldest entry (section 5.3). Otherwise N must be carried
-       in 25 bits through the sequencer, the fence filter and ``FENCE_LOG``.
-     - to be added
+     - Fixed. No fence is taken when the last committed sequence number is
+       2^24 - 1 and no triangle waits in the replay buffer. A fence raised
+       before that triangle committed is dropped in the clock in which N
+       would be taken, with a replay and a return to BIN, or to ENDING when
+       the marker is in (section 5.4).
+     - fence_last_sequence passes in both builds (``make test``), and on
+       the RTL before the fix it fences at 0 and loses the pass's pairs.
+       The pass-sequencer unit test overflows after the last triangle
+       commits and as it commits, with the marker in and not, in both
+       builds.
    * - G-3
      - A miss on T issues a table read, the fence discards its entry, and
        the line is dropped in the clock after the fence. The tail flush does
@@ -1013,7 +1018,14 @@ Those that failed are listed in the table below.
        oldest tile taken when not resident, or a resident standby tile
        flushed first with ``first_line``.
      - low
-     - The stand-in shows one tile, the oldest of the epoch, resident or
-       not, and chooses a valid standby tile at once, with a chosen line
-       exactly when the flag is set.
-     - to be added
+     - Fixed. The stand-in shows only the oldest tile of the epoch,
+       resident or not, chooses a valid standby tile at once with a chosen
+       line exactly when its tail cache holds the tile, and treats a
+       ``first_line`` request with no line as ``first_wait`` alone. An
+       assertion requires ``first_line`` when the chosen tile still has
+       committed entries in the tail cache.
+     - ``make formal``: the exactly-once proof passes to 31 steps. Its
+       covers reach an evicted oldest tile taken with no chosen line at
+       step 25 and a resident standby line written first at step 27. A
+       copy of the sequencer that omits ``first_line`` for a standby tile
+       fails at step 27.
