@@ -1106,7 +1106,11 @@ checked against the model like every other scene.
                                    submission is set in each build so that the
                                    wait ends in a fence in the clock its last
                                    triangle commits. The fence log must hold a fence
-                                   above that triangle (``after_last``)
+                                   above that triangle (``after_last``). The
+                                   submission was set on the RTL before the last
+                                   timing changes, and on this release's RTL the
+                                   scene fences below the triangle, so it is in
+                                   ``dv/tests/known.list``
    =======================  =====  ==============================================
 
 The list-write bus error is reached by error_list_write, which now passes
@@ -1126,9 +1130,10 @@ table below, each with the reason.
                                in ENDING (section 5.7). The runs above had no
                                scene aborted in ENDING. abort_marker_flush_next_bound
                                and cover_frame_16384 are, and they hit it (below).
-                               fence_marker_after_wait reaches the clock after a
-                               wait in both builds, as a bound probe of the fence
-                               showed, and has not been run by ``make coverage``.
+                               fence_marker_after_wait reached the clock after a
+                               wait in both builds on the RTL before the last
+                               timing changes, as a bound probe of the fence
+                               showed, and fails on this release's RTL.
    ``cp_heap_too_small``       cover_heap_too_small failed in the runs above,
                                because the pass never finished, and a failing
                                test adds no data. It passes now, and coverage
