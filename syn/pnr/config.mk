@@ -110,14 +110,6 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_HOLD_MARGIN_UNITS)),)
   export HOLD_SLACK_MARGIN = 5
 endif
 
-# The Base list writer ended detailed routing 0.2 ps short of hold at the slow
-# corner after repair to zero margin, so its repair aims 10 ps above zero
-ifeq ($(PNR_UNIT),tpz_list_writer)
-  ifeq ($(PNR_WIDE),)
-    export HOLD_SLACK_MARGIN = 10
-  endif
-endif
-
 # Setup is repaired to a margin in the Wide blend unit. Its tile-buffer read
 # data crosses the destination conversion into a register and carries some
 # 1,100 ps of hold padding at the slow corner, so the path met by 16 ps after
