@@ -49,7 +49,8 @@ each step of the flow are listed in `tools/README.rst`.
 - List writer with a tail store that keeps the list state of the first 4,096
   tiles of a pass on chip, a 128-line tail cache with a victim buffer for the
   tiles above it, a look-ahead queue, delta-coded entries in linked 64-byte
-  chunks, and an oldest-line register that answers the flush start's lookup.
+  chunks, an oldest-tile register that answers the flush start's lookup in at
+  most 5 clocks, and the cache line of the standby tile reported at the fence.
 - Heap manager with 4 KB pages, a free-page stack in memory behind an on-chip
   cache, per-context page logs, low and resume watermarks, a vertex cap and the
   page port with pass identity.
@@ -98,53 +99,64 @@ Outside CI:
 
 Every figure below names the make target that measured it. Rates are in the
 event simulator with the memory model at a 200-cycle latency unless stated.
-The rates, flush starts and the Base synthesis figures were measured on the
-RTL of this release.
+Figures were measured on the RTL of this release, except where the notes
+below the tables say otherwise.
 
 | Measure | Target | Base | Wide | Make target |
 |---|---|---|---|---|
 | Back end, full-screen opaque pass, 32x32 tiles, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 92.0% | `make rates` |
-| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.8% | `make rates` |
-| Back end, short full-screen pass of 512x256 | 90% of peak | 95.2% | 90.3% | `make test` |
+| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.6% | `make rates` |
+| Back end, short full-screen pass of 512x256 | 90% of peak | 95.2% | 90.2% | `make test` |
 | Back end in tiles below 32x32, share of the blend bound (recorded only) | none | 32x16 29.6%, 16x16 49.0%, 16x8 56.1% | 32x16 49.1%, 16x16 68.4%, 16x8 85.9%, 8x8 92.5% | `make rates` |
 | Back end, 4,096 one-quad triangles (recorded only) | none | 0.125 tri/clk | 0.126 tri/clk | `make rates` |
 | Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` |
 | Binning, scattered single-tile triangles over 256, 2,040 and 4,080 tiles | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` |
 | Binning, scattered single-tile triangles over 5,120 tiles, above the tail store | 0.9 tri/clk | 0.714 (last quarter), 0.758 (pass) | 0.714, 0.758 | `make rates` |
 | Binning, eight short passes back to back (recorded only) | none | 0.014 tri/clk | 0.026 tri/clk | `make rates` |
-| Flush start with the back end idle, cycles from the fence to the first clear write or reload read (resident tiles, bottom row, a standby tile above the tail store, first and later flushes) | 300 | 18 to 230 | 18 to 230 | `make rates` |
-| Flush start with the back end idle, short scenes, first and later flushes | 300 | 28 to 230 | 29 to 230 | `make test` |
+| Flush start with the back end idle, cycles from the fence to the first clear write or reload read (resident tiles, bottom row, a standby tile above the tail store with and without its line in the tail cache, an evicted oldest tile, first and later flushes) | 300 | 18 to 230 | 18 to 230 | `make rates` |
+| Flush start with the back end idle, short scenes, first and later flushes | 300 | 29 to 230 | 29 to 230 | `make test` |
 | Flush start with the back end busy at the fence (recorded only) | none | 226 to 1,413 | 226 to 741 | `make rates` |
 | List pages freed before the last store of every partial render | every flush | every flush | every flush | `make rates` |
 | Render-target bytes across flushes equal to the model | exact | every scene of `make test` and `make test-long` | every Wide scene of those lists | `make test`, `make test-long` |
 | Rejected quads on the per-tile depth bounds equal to the model | exact | 8 scenes | 8 scenes | `make test`, `make test-long` |
-| Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | 0 ps or more | +7 ps | not rerun | `make synth` |
-| Synthesis, netlist worst slack without layout buffering | 0 ps or more | -313 ps | not rerun | `make synth` |
-| Cells, registers and SRAM macros | none | 982,213, 228,140, 723 | not rerun | `make synth` |
-| Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC) slack | every unit | 14 of 14 units, the list writer at a 512-line tail store (worst setup +9.5 ps, worst hold +8.3 ps) | on the merged branches: regs, pass_seq, raster and tile_buffer pass, list_reader passed before its last change; order, depth and ldst fail; 6 units not run | `make pnr` |
-| Routed netlists proved equal to their RTL | every unit laid out | 13 of 14, with unknown values free; list_writer no answer | regs, pass_seq, raster, list_reader; tile_buffer when rerun by hand | `make pnr` |
+| 16384x16384 frame, RGBA8 cleared and stored (1 GB compared), D16 cleared and tested, fenced inside full-width triangles: image and bytes equal to the model | exact | pass, 136,407,223 clocks | pass, 69,024,842 clocks | `make test-range` |
+| Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | 0 ps or more | +15 ps | 0 ps | `make synth` |
+| Synthesis, netlist worst slack without layout buffering | 0 ps or more | -93 ps | -1,283 ps | `make synth` |
+| Cells, registers and SRAM macros | none | 975,316, 225,828, 723 | 1,377,493, 317,972, 1,022 | `make synth` |
+| Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC) slack | every unit | 12 of 14 units; the list writer (512-line tail store) misses hold at WC by 0.2 ps and the depth unit hold at BC by 227.2 ps | 12 of 14 units; the depth unit misses hold at BC by 27.8 ps and the blend unit setup at WC by 13.3 ps | `make pnr` |
+| Routed netlists proved equal to their RTL | every unit laid out | 14 of 14, with unknown values free (the list writer on its second run) | 13 of 14, with unknown values free; blend no answer (disk full) | `make pnr` |
 | Synthesized netlist from unknown state, 13 control outputs known through reset | all known | pass | not run | `make gatesim` |
 | Synthesized netlist, scene frame_1x1 against the model | pass | pass | not run | `make gatesim` |
 
-The Base layout figures were measured on the RTL of this release, each unit
-from a clean checkout; the Wide figures were measured on the branches that
-were merged into it, and the tools README gives each unit's slack and run
-time. The Base synthesis run of `make gatesim` is the run of `make synth`,
-so the netlist simulation was run on that netlist (`tools/gatesim.sh`).
+The back-end rows at 32x32 tiles, the 4,080 and 5,120-tile binning rows and
+every `make test` row were measured on this release's RTL. The other rate
+rows (smaller tiles, one-quad triangles, the binning of meshes and of 256
+and 2,040 tiles, the short passes, the busy flush start and the list-page
+frees) were measured on the previous release's RTL, and the flush-start row
+of `make rates` on the flush-start change before the final merge. The layout
+rows count the units of each build laid out on this release's RTL, or on the
+previous release's where the unit's RTL has not changed since; the tools
+README gives each unit's slack and run time. The Base netlist of
+`make synth` was simulated with `tools/gatesim.sh`, the simulation step of
+`make gatesim`.
 
 Coverage, proofs and mutants:
 
 | Measure | Target | Figure | Make target |
 |---|---|---|---|
-| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 98.1% (7,233 of 7,374), Wide 98.4% (7,260 of 7,375) | `make coverage` |
-| RTL branches, after the exclusions | 90% | Base 96.6% (2,708 of 2,802), Wide 97.1% (2,721 of 2,803) | `make coverage` |
-| Test-plan cover points | every one | 71 of 71 | `make coverage` |
-| No page held twice or lost, including after an abort (heap, 6 pages) | proof | bounded, 20 steps, pass; induction without invariants fails its step | `make formal` |
-| Each primitive-tile pair rasterized exactly once (2x2 tiles, 8 primitives, 6 pages) | proof | bounded, 31 steps, pass; end-of-render checks first reached at steps 34 and 36 in a cover task run outside CI | `make formal` |
+| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 98.1%, Wide 98.4% on the previous release's RTL; not yet measured on this one | `make coverage` |
+| RTL branches, after the exclusions | 90% | Base 96.6%, Wide 97.1% on the previous release's RTL; not yet measured on this one | `make coverage` |
+| Test-plan cover points | every one | 71 of 71 on the previous release's RTL; not yet measured on this one | `make coverage` |
+| No page held twice or lost, including after an abort (heap, 6 pages) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
+| Each primitive-tile pair rasterized exactly once (2x2 tiles, 8 primitives, 6 pages) | proof | bounded, 31 steps, pass; an evicted oldest tile and a resident standby line are reached by steps 25 and 27; end-of-render checks are reached only in the deep cover tasks run by hand (section 8.9) | `make formal` |
 | Retire order follows sequence at each sample (ordering buffer, 4 tags, 2 positions) | proof | unbounded (k-induction, depth 4), pass | `make formal` |
 | A partial render never waits on the heap | proof | bounded, 28 steps, pass | `make formal` |
 | The same properties as assertions in the unit testbenches | pass | pass | `make formal` |
 | Mutants (deliberate test bugs on copies), 30 rows | 30, at most 2 waived | 29 killed, M12 waived | `make mutants` |
+
+The coverage rows are of the previous release; this release's coverage run
+was still under way when these tables were written. The proof rows come from
+`formal/run.sh` on the branches before the final merge.
 
 The Murphi protocol models (`make model`) are described with their results
 in section 5 of the specification.
@@ -153,24 +165,23 @@ in section 5 of the specification.
 
 Failing tests, missed targets and features not built, one line each:
 
-- Binning misses 0.9 triangles per clock for scattered single-tile triangles in a pass of more than 4,096 tiles: 0.714 over 5,120 tiles (`make rates`), because tiles above the tail store share the 128-line tail cache (sections 3.4 and 3.6).
-- Flush start in a pass of more than 4,096 tiles whose oldest line was evicted, when the standby tile is absent or may be resident again (review findings S-1 and F-1, section 8 of the design review): the lookup walk runs before the first tile starts, over 8,192 cycles in a 16384x2048 frame of 32x32 tiles by the review's count. No scene measures it. A standby tile that is certainly not resident starts at once (18 to 26 cycles, `make rates`).
+- Binning misses 0.9 triangles per clock for scattered single-tile triangles in a pass of more than 4,096 tiles: 0.714 over 5,120 tiles (`make rates`), because tiles above the tail store share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
 - A reloaded first tile waits for every render-target write response of the previous partial render, because the load and store unit gives no per-tile acknowledgement, so a flush with the back end busy starts its first tile 226 to 1,413 cycles after the fence (`make rates`, outside the target's condition).
 - Review finding L-5 (medium, not fixed): a fence in a pass of T tiles in the tail store writes 3T beats (up to 12,288) before the scan of the partial render starts.
 - Back-to-back short passes bin at 0.014 (Base) and 0.026 (Wide) triangles per clock over eight passes (`make rates`), because each pass waits for the render of the pass two ahead; the wait for the previous pass's tail-flush acknowledgement is kept (section 3.6).
-- Timing: the synthesis estimate meets 3.0 ns by only 7 ps (Base), and the netlist worst slack before layout buffering is -313 ps (`make synth`), in the depth unit's plane evaluation (82 endpoints), the sequencer's table clear (-141 ps) and the heap's stack cache (-139 ps). Every Base unit meets timing in its own layout (`make pnr`). The Wide build was not synthesized on this release's RTL, because the run was stopped to free memory for the layout runs; its last run, before this release's timing changes, gave 0 ps by the estimate and -559 ps in the netlist.
-- `make pnr` fails on the list writer, whose routed netlist is not proved equal to its RTL: the equivalence tool gave no answer within its 3,600 s budget (482 registers found no partner and 40,070 compare points were left undecided; 20,477 at best in two earlier runs), although the layout meets every other check.
+- Timing: the synthesized netlist before layout buffering fails 3.0 ns by 93 ps in Base (heap stack cache, rasterizer walk, 64-bit byte counter, table clear) and by 1,283 ps in Wide (an unbuffered read address of the load side's register files, the registers' bind copy, the table clear), and the Wide estimate meets it with 0 ps to spare (`make synth`). The tools README lists the paths.
+- `make pnr` fails on three units: the Base list writer misses hold at WC by 0.2 ps (a second run with a hold margin missed setup by 57.1 ps); the depth unit misses hold in both builds (Base -227.2 ps at BC, Wide -27.8 ps at BC) because hold repair of its input paths reaches its buffer limit; the Wide blend misses setup by 13.3 ps and its proof gave no answer when the disk filled. Every other unit of both builds signs off (`make pnr`, `make pnr PNR_BUILD=wide`).
 - The list writer is laid out with a 512-line tail store (`STORE_LINES=512`), because its full line RAM alone is 330 register files; the full store is synthesized and timed by `make synth` only.
-- Layout pads every input of a unit against its own clock tree, because the port budgets give inputs a minimum delay of 0: the depth unit needs some 31,600 hold buffers and the list writer some 36,500 (`make pnr`). A budget that counts the clock latency of the driving unit is not written.
-- The Wide build is laid out for part of its units only (regs, pass_seq, raster and tile_buffer signed off, list_reader signed off on the RTL before its last two timing changes; order misses setup by 44.9 ps, depth fails global routing after hold repair reached its buffer limit, ldst leaves one router short at its output pins, and blend, heap, setup, walker, list_writer and axi_fabric were not run), from layout runs on the engineers' branches before the final merge (`make pnr PNR_BUILD=wide`); its synthesized netlist is not simulated at gate level.
+- Layout pads every input of a unit against its own clock tree, because the port budgets give inputs a minimum delay of 0, which is what runs the depth unit's hold repair into its buffer limit (`make pnr`). A budget that counts the clock latency of the driving unit is not written.
+- The Wide synthesized netlist is not simulated at gate level.
+- `fence_marker_after_wait` fails in both builds (`make test-known`): its submission delay was set on the RTL before the last timing changes, and on this RTL the fence falls below the last triangle instead of in the clock in which it commits. `cp_fence_marker_oldest` is reached in CI only by the fence of a context aborted while its marker flushes.
 - The `low_mark_off` clear at the exit from BIN is tested by the pass-sequencer unit test only; no top-level scene fails without it.
-- The pass-sequencer unit testbench starts no tile ahead of the scan, so that path is simulated by the top-level flush scenes only.
 - The specification does not state in which clock a bind frees a queue entry for a submission; `queue_full_at_bind` and `queue_room_at_bind` are set on the boundary seen in the RTL (Base).
-- The clock-timed scenes (`queue_full_at_bind`, `bounds_counter_clear`, `abort_fence_heap_grant`) would pass without meeting their clock if the RTL's timing moved; `abort_fence_heap_grant` has no twin scene that would show it.
-- The Wide back-end rate on the short scene of `make test` is 90.3%, so a small loss fails the test.
-- The 16384x16384 range scene uses don't-care loads and stores, so its images are not compared; its byte count across two fences, completion and page return are (`make test-range`). The cover scene `cover_frame_16384` aborts its pass after the table clear.
-- `cp_fence_marker_oldest` is reached only by the fence of a context aborted while its marker flushes (`abort_marker_flush_next_bound`); no scene reaches it after a wait for the older pass.
-- Page ownership, exactly once and no heap wait are proved to 20, 31 and 28 steps only, because an inductive page-ownership proof needs invariants over the free stack and page logs in memory, which are not written. Within 31 steps the exactly-once proof reaches no end-of-render check; a cover task run by hand reaches the end of a partial and of a final render by step 36 and a tile started ahead of the scan, but no final render after a flush or second flush by step 70.
+- `abort_fence_heap_grant` cannot show a move of its clock, because section 5.7 gives its error one outcome before the scan command, after it and in PARTIAL, so it checks only that such an abort completes. The other clock-timed scenes have twins one clock apart.
+- The Wide back-end rate on the short scene of `make test` is 90.2%, so a small loss fails the test.
+- Exactly once and no heap wait are proved to 31 and 28 steps only, because no invariants are written for the sequencer harness. Within 31 steps the exactly-once proof reaches no end-of-render check and, since the oldest-tile lookup, no partial-render tile hand-over by the cover depth of 30; the deep cover tasks run by hand reached the end of a partial and of a final render by step 36 on the previous harness, and no final render after a flush or second flush by step 70 (section 8.9).
+- The page-ownership proof runs at 6 pages, where the free stack never spills a line, so the spill path and the dropping of a stale spill are not proved (section 8.9).
+- No test reaches the list writer's fallback that ignores a standby line which is not filled in the request's clock (review finding G-1), and no directed test returns a table read after the flush that dropped its entry (G-3).
 - Mutant M12 is waived as equivalent (`dv/mutants/accepted.tsv`).
 - The pipeline model of the passes chapter holds a quad behind an older one at its position, while the RTL forwards the newest row (passes chapter, pipeline model); the model was not rerun with the forward.
-- Release 1.0 is not stated, because the list writer's routed netlist is not proved equal to its RTL and the Wide build is not laid out in full.
+- Release 1.0 is not stated, because `make pnr` fails on the list writer (Base), the depth unit (both builds) and the blend unit (Wide), the synthesized netlists have negative slack, and the Wide netlist is not simulated at gate level.
