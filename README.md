@@ -155,8 +155,10 @@ Coverage, proofs and mutants:
 | Mutants (deliberate test bugs on copies), 30 rows | 30, at most 2 waived | 29 killed, M12 waived | `make mutants` |
 
 The coverage rows are of the previous release; this release's coverage run
-was still under way when these tables were written. The proof rows come from
-`formal/run.sh` on the branches before the final merge.
+was still under way when these tables were written. The page-ownership and
+exactly-once proofs were run with `formal/run.sh` on this release's RTL
+(152 s and 351 s of wall time); the other proof rows come from the same
+script on the branches before the final merge.
 
 The Murphi protocol models (`make model`) are described with their results
 in section 5 of the specification.
