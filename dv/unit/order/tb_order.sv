@@ -10,7 +10,9 @@ module tb_order;
   localparam int unsigned L = QUADS_PER_CLK;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned POSITIONS = 1 << QUAD_POS_W;
-  localparam int unsigned DRAIN_LAT = 3;
+  // One clock more than before the issue register, which holds the tile end
+  // for a clock when it arrives with the last write-back
+  localparam int unsigned DRAIN_LAT = 4;
 
   typedef enum int {
     RET_RANDOM,
