@@ -933,8 +933,8 @@ Figures
 
 The figures are listed in the table below. They come from ``make
 coverage`` on a clean clone of this release (97 test runs, every one
-passed), which took 2,252 s of wall time with 8 jobs on a machine of 8 cores
-shared with layout runs. Every test-plan cover point was hit in both builds
+passed), which took 1,665 s of wall time with 8 jobs on a machine of 8 cores
+shared with layout and synthesis runs. Every test-plan cover point was hit in both builds
 (71 of 71).
 
 .. table:: Line and branch coverage
@@ -945,20 +945,20 @@ shared with layout runs. Every test-plan cover point was hit in both builds
    registers         396 / 397        99.7    178 / 179        99.4    397 / 397        100.0   179 / 179        100.0
    setup             319 / 319        100.0   132 / 132        100.0   319 / 319        100.0   132 / 132        100.0
    walker            271 / 271        100.0   79 / 80          98.8    271 / 271        100.0   80 / 80          100.0
-   list writer       746 / 759        98.3    281 / 293        95.9    746 / 759        98.3    281 / 293        95.9
-   heap manager      576 / 581        99.1    220 / 225        97.8    576 / 581        99.1    220 / 225        97.8
-   pass sequencer    1017 / 1082      94.0    408 / 444        91.9    1012 / 1082      93.5    405 / 444        91.2
+   list writer       747 / 762        98.0    286 / 298        96.0    747 / 762        98.0    286 / 298        96.0
+   heap manager      580 / 587        98.8    218 / 224        97.3    580 / 587        98.8    218 / 224        97.3
+   pass sequencer    1052 / 1107      95.0    423 / 454        93.2    1047 / 1107      94.6    420 / 454        92.5
    list reader       375 / 375        100.0   134 / 136        98.5    375 / 375        100.0   134 / 136        98.5
    rasterizer        608 / 608        100.0   277 / 278        99.6    608 / 608        100.0   277 / 278        99.6
-   depth             723 / 747        96.8    213 / 222        95.9    740 / 747        99.1    218 / 222        98.2
-   ordering buffer   328 / 330        99.4    91 / 94          96.8    330 / 330        100.0   94 / 94          100.0
+   depth             741 / 765        96.9    217 / 226        96.0    758 / 765        99.1    222 / 226        98.2
+   ordering buffer   343 / 345        99.4    101 / 104        97.1    345 / 345        100.0   104 / 104        100.0
    blend             427 / 441        96.8    145 / 152        95.4    437 / 441        99.1    148 / 152        97.4
    tile buffer       34 / 36          94.4    7 / 8            87.5    34 / 36          94.4    7 / 8            87.5
-   load and store    937 / 952        98.4    415 / 430        96.5    945 / 953        99.2    422 / 431        97.9
+   load and store    939 / 954        98.4    415 / 430        96.5    947 / 955        99.2    422 / 431        97.9
    memory fabric     57 / 57          100.0   21 / 22          95.5    51 / 57          89.5    17 / 22          77.3
    common            394 / 394        100.0   105 / 105        100.0   394 / 394        100.0   105 / 105        100.0
    top               25 / 25          100.0   2 / 2            100.0   25 / 25          100.0   2 / 2            100.0
-   total             7233 / 7374      98.1    2708 / 2802      96.6    7260 / 7375      98.4    2721 / 2803      97.1
+   total             7308 / 7443      98.2    2740 / 2830      96.8    7335 / 7444      98.5    2753 / 2831      97.2
    ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
 
 Both builds meet the 90% target in total and in the lines of every unit
