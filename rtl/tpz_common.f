@@ -18,6 +18,7 @@ ${TPZ_ROOT}/rtl/bin/tpz_heap_stack.sv
 ${TPZ_ROOT}/rtl/bin/tpz_heap_window.sv
 ${TPZ_ROOT}/rtl/bin/tpz_list_writer.sv
 ${TPZ_ROOT}/rtl/bin/tpz_lw_alloc.sv
+${TPZ_ROOT}/rtl/bin/tpz_lw_store.sv
 ${TPZ_ROOT}/rtl/bin/tpz_lw_append.sv
 ${TPZ_ROOT}/rtl/bin/tpz_lw_mem.sv
 ${TPZ_ROOT}/rtl/bin/tpz_lw_ram_fifo.sv
@@ -34,6 +35,7 @@ ${TPZ_ROOT}/rtl/common/tpz_fp_add.sv
 ${TPZ_ROOT}/rtl/common/tpz_fp_from_int.sv
 ${TPZ_ROOT}/rtl/common/tpz_fp_mul.sv
 ${TPZ_ROOT}/rtl/common/tpz_ram_1r1w.sv
+${TPZ_ROOT}/rtl/common/tpz_ram_1rw.sv
 ${TPZ_ROOT}/rtl/common/tpz_reset_sync.sv
 ${TPZ_ROOT}/rtl/common/tpz_skid.sv
 ${TPZ_ROOT}/rtl/mem/tpz_axi_arb.sv
