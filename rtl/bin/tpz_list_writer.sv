@@ -6,6 +6,12 @@
 module tpz_list_writer
   import tpz_pkg::*;
   import tpz_lw_pkg::*;
+  import tpz_bin_pkg::FLUSH_GROUP_LINES;
+  import tpz_bin_pkg::FLUSH_GROUP_W;
+  import tpz_bin_pkg::FLUSH_LINE_W;
+  import tpz_bin_pkg::FLUSH_STORE_MAX;
+  import tpz_bin_pkg::lw_flush_group_t;
+  import tpz_bin_pkg::lw_flush_prog_t;
 #(
     parameter int unsigned STORE_LINES = LW_STORE_LINES,
     localparam int unsigned STORE_W = $clog2(STORE_LINES),
@@ -35,6 +41,9 @@ module tpz_list_writer
     output logic           [TILE_IDX_W-1:0]           evicted_tile_o,
     output logic                                      evicted_resident_o,
     output logic                                      idle_o,
+    // Fence flush progress
+    output lw_flush_group_t                           flush_group_o,
+    output lw_flush_prog_t                            flush_progress_o,
     // Resident-tile lookup
     input  logic                                      res_start_i,
     output logic                                      res_valid_o,
@@ -216,6 +225,7 @@ module tpz_list_writer
   lw_beat_t                   beat;
   logic                       spare_ok_q;
   logic                       append_busy;
+  logic                       append_buffered;
   logic                       append_ready;
   logic                       eop_at_head;
   logic                       eop_pop;
@@ -260,7 +270,8 @@ module tpz_list_writer
       .lpage_i      (lpage_i),
       .spare_ok_i   (spare_ok_q),
       .pages_freed_i(pages_freed_i),
-      .busy_o       (append_busy)
+      .busy_o       (append_busy),
+      .buffered_o   (append_buffered)
   );
 
   assign done_valid = wr_en;
@@ -320,6 +331,11 @@ module tpz_list_writer
   logic      writes_issued;
   logic [8:0] writes_out;
   logic      write_done;
+  logic      chunks_issued;
+  logic      line_done;
+  logic      line_advance;
+  logic      [TILE_IDX_W-1:0] line_done_tile;
+  logic      walk_tracked;
   logic      mem_idle;
 
   always_comb begin
@@ -332,9 +348,11 @@ module tpz_list_writer
       mem_ev.tile     = ev_tile;
       mem_ev.line     = copy_data;
     end else begin
-      mem_ev.ctx  = walk_ctx;
-      mem_ev.tile = walk_tile;
-      mem_ev.line = walk_data;
+      mem_ev.tracked = walk_tracked;
+      mem_ev.advance = (walk_q == WK_FLUSH_PUSH);
+      mem_ev.ctx     = walk_ctx;
+      mem_ev.tile    = walk_tile;
+      mem_ev.line    = walk_data;
     end
   end
 
@@ -363,6 +381,10 @@ module tpz_list_writer
       .writes_issued_o(writes_issued),
       .writes_out_o   (writes_out),
       .write_done_o   (write_done),
+      .chunks_issued_o(chunks_issued),
+      .line_done_o    (line_done),
+      .line_advance_o (line_advance),
+      .line_tile_o    (line_done_tile),
       .idle_o         (mem_idle),
       .axi_req_o      (axi_req_o),
       .axi_rsp_i      (axi_rsp_i),
@@ -485,7 +507,8 @@ module tpz_list_writer
   // A fence keeps the marker in the replay buffer, so its flush never starts
   // in the clock of a fence
   assign start_eop  = eop_at_head && pipe_empty && !eop_done_o && !flush_i;
-  assign start_tail = flush_req_q && pipe_empty && !q_out_valid;
+  // Every chunk beat made before the request is ahead of the walk's writes
+  assign start_tail = flush_req_q && pipe_empty && !q_out_valid && !beat_valid && chunks_issued;
   assign start_res  = res_req_q && pipe_empty;
   assign walk_go    = (walk_q == WK_IDLE) && (start_eop || start_tail || start_res);
 
@@ -734,6 +757,125 @@ module tpz_list_writer
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Fence flush progress
+  // ---------------------------------------------------------------------------
+  // A store line is fresh while its first entry belongs to a primitive that
+  // has not committed. Entries arrive in sequence order, so a commit ends
+  // every fresh line, and the entry written in the commit's clock is the
+  // committing primitive's own.
+  localparam int unsigned TRACKED_W = 10;
+  localparam int unsigned STORE_GROUP_W = (STORE_W > GROUP_SHIFT) ? STORE_W - GROUP_SHIFT : 1;
+
+  logic [STORE_LINES-1:0]                          fresh_q;
+  logic                                            fresh_set;
+  logic [2**STORE_GROUP_W-1:0][FLUSH_GROUP_LINES-1:0] store_groups;
+  logic [2**STORE_GROUP_W-1:0][FLUSH_GROUP_LINES-1:0] fresh_groups;
+  logic [    STORE_GROUP_W-1:0]                       store_group;
+  logic                                            group_enter;
+  logic                                            store_passed;
+  logic                                            store_passed_q;
+  logic [   TRACKED_W-1:0]                         tracked_out_q;
+  logic                                            progress_stop_q;
+  logic                                            walk_wrote_q;
+  lw_flush_group_t                                 group_q;
+  lw_flush_prog_t                                  progress_q;
+
+  assign fresh_set = wr_en && (wr_line < LW_LINE_W'(STORE_LINES))
+                  && !(committed_q && (wr_data.list.first_seq <= committed_seq_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (epoch_change_i || append_commit) begin
+      fresh_q <= '0;
+    end else if (fresh_set) begin
+      fresh_q[wr_line[STORE_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Store lines of a fence flush, and the chosen line when it is one of them
+  assign walk_tracked = flush_tail_q && walk_store
+                     && ((walk_q == WK_FLUSH_PUSH) || (walk_q == WK_FIRST_PUSH));
+
+  // The walk lands on the first line of every store group
+  for (genvar group = 0; group < 2 ** STORE_GROUP_W; group++) begin : g_groups
+    if (group < STORE_GROUPS) begin : g_store
+      assign store_groups[group] = store_live[group*FLUSH_GROUP_LINES+:FLUSH_GROUP_LINES];
+      assign fresh_groups[group] = fresh_q[group*FLUSH_GROUP_LINES+:FLUSH_GROUP_LINES];
+    end else begin : g_none
+      assign store_groups[group] = '0;
+      assign fresh_groups[group] = '0;
+    end
+  end
+
+  assign store_group  = walk_line_q[GROUP_SHIFT+:STORE_GROUP_W];
+  assign group_enter  = flush_tail_q && (walk_q == WK_FLUSH_READ) && walk_store
+                     && (walk_line_q[GROUP_SHIFT-1:0] == '0);
+  assign store_passed = flush_tail_q && (walk_q == WK_FLUSH_READ) && !walk_store;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q <= '0;
+    end else begin
+      group_q.valid <= group_enter;
+      if (group_enter) begin
+        group_q.ctx    <= store_ctx;
+        group_q.group  <= FLUSH_GROUP_W'(walk_group);
+        group_q.filled <= store_groups[store_group] & ~fresh_groups[store_group];
+      end
+    end
+  end
+
+  // Responses return in issue order on the one write ID, so the response to
+  // a tracked line's last write covers every earlier write. The lines after
+  // the last tracked one are empty, and are passed once every tracked write
+  // has its response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_out_q   <= '0;
+      store_passed_q  <= 1'b0;
+      progress_stop_q <= 1'b0;
+      walk_wrote_q    <= 1'b0;
+      progress_q      <= '0;
+    end else begin
+      tracked_out_q <= tracked_out_q + TRACKED_W'(walk_push && walk_tracked)
+                     - TRACKED_W'(line_done);
+
+      if (tail_flush_i) begin
+        store_passed_q   <= 1'b0;
+        progress_stop_q  <= 1'b0;
+        progress_q.lines <= '0;
+      end else begin
+        if (store_passed) begin
+          store_passed_q <= 1'b1;
+        end
+        if (err_o.valid) begin
+          progress_stop_q <= 1'b1;
+        end
+        if (!progress_stop_q && !err_o.valid) begin
+          if (store_passed_q && (tracked_out_q == '0)) begin
+            progress_q.lines <= FLUSH_LINE_W'(STORE_LINES);
+          end else if (line_done && line_advance) begin
+            progress_q.lines <= FLUSH_LINE_W'(line_done_tile[STORE_W-1:0]) + 1'b1;
+          end
+        end
+      end
+      if (walk_go && start_tail && !start_eop) begin
+        progress_q.ctx <= store_ctx;
+      end
+
+      if (walk_q == WK_IDLE) begin
+        walk_wrote_q <= 1'b0;
+      end else if (walk_push && flush_tail_q) begin
+        walk_wrote_q <= 1'b1;
+      end
+    end
+  end
+
+  assign flush_group_o    = group_q;
+  assign flush_progress_o = progress_q;
+
   // Standby tile back in the tail cache
   // The flag and the line follow the line tags a clock late. Every valid line
   // counts, filled or not, so a set flag means the tile may be resident and a
@@ -781,12 +923,17 @@ module tpz_list_writer
   assign eop_pop = eop_done_o;
   assign commit_o = append_commit || eop_done_o;
   assign idle_o   = alive_q && !skid_valid && !q_out_valid && (q_count == '0) && !append_busy
+                 && !append_buffered
                  && mem_idle && (walk_q == WK_IDLE) && !ev_valid && victims_idle;
 
   // The tile shape does not matter here, only the tile index
   logic unused_inputs;
   assign unused_inputs = ^{skid_count, ctx_part_i, heap_cfg_i.heap_pages, heap_cfg_i.stack_base,
                            heap_cfg_i.low_mark, heap_cfg_i.resume_mark, heap_cfg_i.vertex_cap};
+
+  // A tracked line is a store line, so its tile index is the line number
+  logic unused_tile;
+  assign unused_tile = ^line_done_tile[TILE_IDX_W-1:STORE_W];
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -796,6 +943,9 @@ module tpz_list_writer
   if (STORE_LINES != 2 ** STORE_W || STORE_LINES < LW_GROUP || STORE_LINES > LW_STORE_LINES)
   begin : g_store_check
     $error("tpz_list_writer: STORE_LINES must be a power of two from 64 to LW_STORE_LINES");
+  end
+  if (LW_GROUP != FLUSH_GROUP_LINES || STORE_LINES > FLUSH_STORE_MAX) begin : g_flush_check
+    $error("tpz_list_writer: the flush progress covers the store in groups of FLUSH_GROUP_LINES");
   end
 
   `TPZ_ASSERT(a_lw_first_skip_tail, first_done_q |-> flush_tail_q)
@@ -816,10 +966,9 @@ module tpz_list_writer
                                  && $stable(line_valid) && $stable(line_tile)
                                  |-> line_valid[standby_line_q]
                                      && (line_tile[standby_line_q] == standby_tile))
-  // The chosen standby line was written back, so the tail flush writes it
-  `TPZ_ASSERT(a_lw_standby_filled, tail_flush_i && first_line_i && (walk_q != WK_OLD_SHOW)
-                                   |-> line_valid[standby_line_q] && line_filled[standby_line_q]
-                                       && (line_tile[standby_line_q] == evicted_tile_o))
+  // A flag read before it follows a dropped line chooses no line
+  `TPZ_COVER(c_lw_standby_fallback, tail_flush_i && first_line_i && (walk_q != WK_OLD_SHOW)
+                                    && !standby_ok)
   `TPZ_ASSERT(a_lw_lookup_no_evict, (walk_q inside {WK_OLD_READ, WK_OLD_SHOW}) |-> !ev_valid)
   `TPZ_ASSERT(a_lw_first_waits, tail_flush_i && first_line_i |-> first_wait_i)
   `TPZ_ASSERT(a_lw_barrier_count, barrier_q && write_done |-> (barrier_count_q != '0))
@@ -846,8 +995,18 @@ module tpz_list_writer
   // A tail flush may end the lookup with a line shown and not taken
   `TPZ_ASSERT(a_lw_res_hold, res_valid_o && !res_ready_i && !tail_flush_i
                              |=> res_valid_o && $stable(res_o))
+  // Every chunk beat made before a fence flush is issued ahead of its walk
+  `TPZ_ASSERT(a_lw_walk_after_chunks, walk_wrote_q && (walk_q != WK_IDLE)
+                                      |-> !beat_valid && chunks_issued)
+  `TPZ_ASSERT(a_lw_group_after_request, flush_group_o.valid |-> !tail_flush_i)
+  `TPZ_ASSERT(a_lw_group_fence_only, group_enter |-> !flush_eop_q)
+  `TPZ_ASSERT(a_lw_tracked_count, line_done |-> (tracked_out_q != '0))
+  `TPZ_ASSERT(a_lw_progress_rises, !$past(tail_flush_i)
+                                   |-> (flush_progress_o.lines >= $past(flush_progress_o.lines)))
+  `TPZ_ASSERT(a_lw_progress_store, flush_progress_o.lines <= FLUSH_LINE_W'(STORE_LINES))
   `TPZ_ASSERT_KNOWN(a_lw_ctrl_known, {entry_ready_o, commit_o, eop_done_o, tail_flush_done_o,
                                       idle_o, res_valid_o, res_done_o, lpage_req_o, first_ready_o,
-                                      evicted_valid_o, evicted_resident_o})
+                                      evicted_valid_o, evicted_resident_o, flush_group_o.valid,
+                                      flush_progress_o})
 
 endmodule

@@ -8,8 +8,7 @@ module tpz_lw_append
   import tpz_lw_pkg::*;
 #(
     parameter int unsigned STORE_LINES = LW_STORE_LINES,
-    localparam int unsigned LINES = STORE_LINES + LW_CACHE_LINES,
-    localparam int unsigned LINE_ADDR_W = $clog2(LINES)
+    localparam int unsigned STORE_W = $clog2(STORE_LINES)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -51,7 +50,8 @@ module tpz_lw_append
     input  logic                                    lpage_fail_i,
     input  logic                                    pages_freed_i,
     input  logic     [     PAGE_W-1:0]              lpage_i,
-    output logic                                    busy_o
+    output logic                                    busy_o,
+    output logic                                    buffered_o
 );
 
   localparam int unsigned CHUNK_IDX_W = CHUNK_W - PAGE_W;
@@ -92,25 +92,72 @@ module tpz_lw_append
   // ---------------------------------------------------------------------------
   // S0: state read
   // ---------------------------------------------------------------------------
+  logic [LW_LINE_W-1:0] rd_line;
+  logic                 rd_store;
+  logic                 rd_cache_q;
+  logic                 s3_store;
+  logic                 s3_first_q;
+  logic                 store_room;
+  logic                 store_stall;
+  logic                 store_empty;
+  lw_line_t             store_data;
+  lw_line_t             cache_data;
+
   assign issue     = advance && q_valid_i && !hold_i;
   assign q_ready_o = issue;
   assign vr_en_o   = issue && (q_item_i.fill == FILL_VICTIM);
   assign vr_addr_o = q_item_i.victim;
+  assign rd_line   = walk_rd_en_i ? walk_rd_line_i : q_item_i.line;
+  assign rd_store  = (rd_line < LW_LINE_W'(STORE_LINES));
+  assign s3_store  = (s3_item_q.line < LW_LINE_W'(STORE_LINES));
+
+  // A first entry of a store line needs no read, which leaves its bank free
+  // for a buffered write
+  tpz_lw_store #(
+      .STORE_LINES(STORE_LINES)
+  ) u_store (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_en_i   (rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE))),
+      .rd_head_i (walk_rd_en_i),
+      .rd_line_i (STORE_W'(rd_line)),
+      .rd_data_o (store_data),
+      .wr_line_i (STORE_W'(s3_item_q.line)),
+      .wr_room_o (store_room),
+      .wr_en_i   (wr_en_o && s3_store),
+      .wr_first_i(s3_first_q),
+      .wr_data_i (wr_data_o),
+      .empty_o   (store_empty)
+  );
 
   tpz_ram_1r1w #(
       .WIDTH($bits(lw_line_t)),
-      .DEPTH(LINES)
-  ) u_lines (
+      .DEPTH(LW_CACHE_LINES)
+  ) u_cache (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (issue || walk_rd_en_i),
-      .rd_addr_i(LINE_ADDR_W'(walk_rd_en_i ? walk_rd_line_i : q_item_i.line)),
-      .rd_data_o(ram_data),
-      .wr_en_i  (wr_en_o),
-      .wr_addr_i(LINE_ADDR_W'(wr_line_o)),
+      .rd_en_i  (!rd_store && (issue || walk_rd_en_i)),
+      .rd_addr_i(LW_CACHE_W'(rd_line - LW_LINE_W'(STORE_LINES))),
+      .rd_data_o(cache_data),
+      .wr_en_i  (wr_en_o && !s3_store),
+      .wr_addr_i(LW_CACHE_W'(s3_item_q.line - LW_LINE_W'(STORE_LINES))),
       .wr_data_i(wr_data_o),
       .wr_mask_i({$bits(lw_line_t) {1'b1}})
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_cache_q <= 1'b0;
+    end else if (issue || walk_rd_en_i) begin
+      rd_cache_q <= !rd_store;
+    end
+  end
+
+  assign ram_data = rd_cache_q ? cache_data : store_data;
+
+  // A write-back that finds the buffer full of other lines holds the loop
+  // for a clock, in which no read is made and a buffered line drains
+  assign store_stall = s3_valid_q && !s3_item_q.no_tile && s3_store && !store_room;
 
   // ---------------------------------------------------------------------------
   // S1: deltas and entry bytes
@@ -398,7 +445,7 @@ module tpz_lw_append
   // ---------------------------------------------------------------------------
   // Pipeline control
   // ---------------------------------------------------------------------------
-  assign advance = !(s3_valid_q && s3_beat_valid_q && !beat_ready_i)
+  assign advance = !(s3_valid_q && s3_beat_valid_q && !beat_ready_i) && !store_stall
                 && !(need_chunk && !chunk_ok)
                 && !(s1_valid_q && s1_item_q.fill == FILL_MEM && !rf_valid_i);
 
@@ -416,6 +463,7 @@ module tpz_lw_append
       s3_state_q      <= '0;
       s3_beat_valid_q <= 1'b0;
       s3_beat_q       <= '0;
+      s3_first_q      <= 1'b0;
       s4_valid_q      <= 1'b0;
       s4_line_q       <= '0;
       s4_state_q      <= '0;
@@ -442,6 +490,7 @@ module tpz_lw_append
       s3_state_q      <= s2_next;
       s3_beat_valid_q <= s2_valid_q && !s2_item_q.no_tile && s2_emit;
       s3_beat_q       <= s2_beat;
+      s3_first_q      <= st.list.empty;
       s4_valid_q      <= s3_valid_q && !s3_item_q.no_tile;
       s4_line_q       <= s3_item_q.line;
       s4_state_q      <= s3_state_q;
@@ -467,6 +516,7 @@ module tpz_lw_append
   assign beat_valid_o = s3_valid_q && s3_beat_valid_q;
   assign beat_o       = s3_beat_q;
   assign busy_o       = s1_valid_q || s2_valid_q || s3_valid_q;
+  assign buffered_o   = !store_empty;
   assign line_data_o  = ram_data;
 
   // Item fields that only the allocation and the queue use
@@ -483,6 +533,15 @@ module tpz_lw_append
   `TPZ_ASSERT(a_append_eq_s4, s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
   `TPZ_ASSERT(a_append_eq_s23, s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
   `TPZ_ASSERT(a_append_walk_port, walk_rd_en_i |-> hold_i && !busy_o)
+  // S4 changes only when the loop advances, so an entry held in S1 keeps the
+  // write-back made in the clock of its read
+  `TPZ_ASSERT(a_append_s4_held, !advance && !flush_i
+                                |=> $stable(s4_valid_q) && $stable(s4_line_q)
+                                    && $stable(s4_state_q))
+  // The head is written with a list's first entry
+  `TPZ_ASSERT(a_append_first_head, wr_en_o && s3_first_q
+                                   |-> (s3_state_q.list.first_seq == s3_item_q.seq)
+                                       && (s3_state_q.list.head == s3_state_q.list.tail))
   `TPZ_ASSERT(
       a_append_offset,
       s3_valid_q && !s3_item_q.no_tile |-> s3_state_q.list.offset <= LW_OFFSET_W'(LW_PAYLOAD))

@@ -33,6 +33,10 @@ module tpz_lw_mem
     output logic                                       writes_issued_o,
     output logic        [                    8:0]      writes_out_o,
     output logic                                       write_done_o,
+    output logic                                       chunks_issued_o,
+    output logic                                       line_done_o,
+    output logic                                       line_advance_o,
+    output logic        [ TILE_IDX_W-1:0]              line_tile_o,
     output logic                                       idle_o,
     // Memory
     output axi_hp_req_t                                axi_req_o,
@@ -47,6 +51,9 @@ module tpz_lw_mem
   localparam logic [AXI_SUB_W-1:0] SUB_LIST = 3'd0;
 
   typedef struct packed {
+    logic                   tracked;
+    logic                   advance;
+    logic [TILE_IDX_W-1:0]  tile;
     logic                   has_slot;
     logic [LW_VICTIM_W-1:0] slot;
     logic [CTX_W-1:0]       ctx;
@@ -418,6 +425,9 @@ module tpz_lw_mem
   // A write error is reported with the context that owns the write
   always_comb begin
     load_track          = '0;
+    load_track.tracked  = ev_pop && ev_head.tracked;
+    load_track.advance  = ev_head.advance;
+    load_track.tile     = ev_head.tile;
     load_track.has_slot = load_table && ev_head.has_slot;
     load_track.slot     = ev_head.slot;
     load_track.ctx      = (load_table || load_part) ? ev_head.ctx : bt_head.ctx;
@@ -470,6 +480,12 @@ module tpz_lw_mem
   assign writes_issued_o = !part_q && !ev_out_valid && !bt_out_valid;
   assign writes_out_o    = 9'(wt_count);
   assign write_done_o    = b_fire;
+  assign chunks_issued_o = !bt_out_valid;
+
+  // Response to the last write of a tracked line
+  assign line_done_o    = b_fire && wt_head.tracked;
+  assign line_advance_o = wt_head.advance;
+  assign line_tile_o    = wt_head.tile;
   assign idle_o = writes_idle_o && !rq_valid && !ar_hold_q && (rt_count == '0) && (drop_q == '0);
 
   // ---------------------------------------------------------------------------

@@ -8,7 +8,10 @@ package tpz_lw_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned LW_STORE_LINES = 4096;
+  localparam int unsigned LW_STORE_LINES = 8192;
+  localparam int unsigned LW_BANKS = 32;
+  localparam int unsigned LW_BANK_W = $clog2(LW_BANKS);
+  localparam int unsigned LW_WB_DEPTH = 4;
   localparam int unsigned LW_CACHE_LINES = 128;
   localparam int unsigned LW_CACHE_W = $clog2(LW_CACHE_LINES);
   localparam int unsigned LW_LINES = LW_STORE_LINES + LW_CACHE_LINES;
@@ -46,6 +49,23 @@ package tpz_lw_pkg;
     logic [LW_BEAT_BYTES-1:0]   mask;
   } lw_line_t;
 
+  // Store line as kept in its bank. The head is kept in the head array, and
+  // the mask follows from the offset.
+  typedef struct packed {
+    logic                       empty;
+    logic [CHUNK_W-1:0]         tail;
+    logic [LW_OFFSET_W-1:0]     offset;
+    logic [SEQ_W-1:0]           first_seq;
+    logic [SEQ_W-1:0]           last_seq;
+    logic [REC_W-1:0]           last_rec;
+    logic [LW_BEAT_BYTES*8-1:0] beat;
+  } lw_store_word_t;
+
+  // Unwritten bytes of a store line's tail beat, all below the offset
+  function automatic logic [LW_BEAT_BYTES-1:0] store_mask(logic [3:0] beat_offset);
+    store_mask = LW_BEAT_BYTES'((32'd1 << beat_offset) - 32'd1);
+  endfunction
+
   typedef enum logic [1:0] {
     FILL_NONE   = 2'd0,
     FILL_EMPTY  = 2'd1,
@@ -66,8 +86,12 @@ package tpz_lw_pkg;
     logic [LW_VICTIM_W-1:0] victim;
   } lw_item_t;
 
-  // State leaving the cache, written back to the tile table
+  // State leaving the cache, written back to the tile table. A store line of
+  // a fence flush is tracked for the flush progress, and every line of the walk
+  // after the chosen one moves it.
   typedef struct packed {
+    logic                   tracked;
+    logic                   advance;
     logic                   has_slot;
     logic [LW_VICTIM_W-1:0] slot;
     logic [CTX_W-1:0]       ctx;

@@ -63,4 +63,27 @@ package tpz_bin_pkg;
     logic [TILE_COORD_W-1:0] tile_y1;
   } setup_prim_t;
 
+  // ---------------------------------------------------------------------------
+  // Fence flush progress, list writer to list reader
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FLUSH_GROUP_LINES = 64;
+  localparam int unsigned FLUSH_STORE_MAX = 8192;
+  localparam int unsigned FLUSH_GROUPS = FLUSH_STORE_MAX / FLUSH_GROUP_LINES;
+  localparam int unsigned FLUSH_GROUP_W = $clog2(FLUSH_GROUPS);
+  localparam int unsigned FLUSH_LINE_W = $clog2(FLUSH_STORE_MAX) + 1;
+
+  // One group of store lines passed by the walk, with its filled lines
+  typedef struct packed {
+    logic                         valid;
+    logic [CTX_W-1:0]             ctx;
+    logic [FLUSH_GROUP_W-1:0]     group;
+    logic [FLUSH_GROUP_LINES-1:0] filled;
+  } lw_flush_group_t;
+
+  // Every store line below lines is written and acknowledged
+  typedef struct packed {
+    logic [CTX_W-1:0]        ctx;
+    logic [FLUSH_LINE_W-1:0] lines;
+  } lw_flush_prog_t;
+
 endpackage
