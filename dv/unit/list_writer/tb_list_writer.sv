@@ -13,7 +13,8 @@ module tb_list_writer #(
   localparam logic [ADDR_W-1:0] HEAP_BASE = 40'h01_0000_0000;
   localparam logic [ADDR_W-1:0] TABLE0 = 40'h00_2000_0000;
   localparam logic [ADDR_W-1:0] TABLE1 = 40'h00_3000_0000;
-  localparam int unsigned FRAME_TILES = 8160;
+  // Random tiles cover the store and 4,064 cache tiles
+  localparam int unsigned FRAME_TILES = STORE_LINES + 4064;
   localparam int unsigned MARKER_SEQ = 32'hffff_ffff;
   // Tiles from here on are kept in the tail cache, the others in the store
   localparam int unsigned CACHE_TILE0 = STORE_LINES;
@@ -58,6 +59,8 @@ module tb_list_writer #(
   axi_hp_req_t                               axi_req;
   axi_hp_rsp_t                               axi_rsp;
   err_report_t                               err;
+  tpz_bin_pkg::lw_flush_group_t              flush_group;
+  tpz_bin_pkg::lw_flush_prog_t               flush_progress;
 
   tpz_list_writer #(
       .STORE_LINES(STORE_LINES)
@@ -84,6 +87,8 @@ module tb_list_writer #(
       .evicted_resident_o(evicted_resident),
       .tail_flush_done_o(tail_flush_done),
       .idle_o           (idle),
+      .flush_group_o    (flush_group),
+      .flush_progress_o (flush_progress),
       .res_start_i      (res_start),
       .res_valid_o      (res_valid),
       .res_ready_i      (res_ready),
@@ -210,9 +215,62 @@ module tb_list_writer #(
       watch_issued++;
   end
 
+  // A table read of one tile that is still in flight at a tail flush.
+  // Its response must be dropped, and idle stays low until it returns.
+  int          late_tile;
+  int unsigned late_ar_cycle;
+  int unsigned late_r_cycle;
+  int unsigned late_flush_cycle;
+  int unsigned late_other_ar;
+  bit          late_watch;
   int unsigned entries_sent, entries_taken;
   always @(posedge clk) begin
     if (rst_n && entry_valid && entry_ready) entries_taken++;
+  end
+
+  // Store bank of a line: the low five bits exclusive-ORed with the five-bit
+  // fold of the row, rotated left by one bit
+  function automatic int unsigned bank_of(int unsigned line);
+    int unsigned row = line >> 5;
+    int unsigned fold = 0;
+    while (row != 0) begin
+      fold ^= row & 31;
+      row >>= 5;
+    end
+    return (line & 31) ^ (((fold << 1) | (fold >> 4)) & 31);
+  endfunction
+
+  // Store tiles of one bank, in tile order
+  function automatic void bank_tiles(int unsigned bank, ref int tiles[$]);
+    tiles.delete();
+    for (int unsigned line = 0; line < STORE_LINES; line++) begin
+      if (bank_of(line) == bank) tiles.push_back(line);
+    end
+  endfunction
+
+  // Store traffic seen inside the list writer: clocks with a bank read and a
+  // write-back to the same bank, clocks stalled on a full write buffer, and
+  // the buffered lines at the last fence, marker walk and epoch change
+  int unsigned same_bank_clocks;
+  int unsigned same_line_clocks;
+  int unsigned buffer_stalls;
+  int unsigned buffered_at_fence;
+  int unsigned buffered_at_walk;
+  int unsigned buffered_at_epoch;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_append.u_store.rd_en_i && u_dut.u_append.u_store.wr_en_i) begin
+        if (bank_of(u_dut.u_append.u_store.rd_line_i)
+            == bank_of(u_dut.u_append.u_store.wr_line_i)) same_bank_clocks++;
+        if (u_dut.u_append.u_store.rd_line_i == u_dut.u_append.u_store.wr_line_i)
+          same_line_clocks++;
+      end
+      if (u_dut.u_append.store_stall) buffer_stalls++;
+      if (pipe_flush) buffered_at_fence = $countones(u_dut.u_append.u_store.wb_valid_q);
+      if (u_dut.start_eop && u_dut.walk_q == 0)
+        buffered_at_walk = $countones(u_dut.u_append.u_store.wb_valid_q);
+      if (epoch_change) buffered_at_epoch = $countones(u_dut.u_append.u_store.wb_valid_q);
+    end
   end
 
   // List pages, distinct and in order, after a short random delay. With a
@@ -578,6 +636,30 @@ module tb_list_writer #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Flush progress monitor
+  // ---------------------------------------------------------------------------
+  // Every write address in issue order, the clock of every write response,
+  // the first clock at which the progress passes each line, and the group
+  // reports with the count of writes issued up to and in their clock
+  typedef struct {
+    int unsigned group;
+    int unsigned ctx;
+    bit [63:0]   filled;
+    int unsigned issued;
+  } group_seen_t;
+
+  longint        progress_aw     [$];
+  int unsigned   progress_b      [$];
+  int unsigned   progress_pass   [int];
+  group_seen_t   progress_groups [$];
+  int unsigned   progress_clock;
+  int unsigned   progress_req;
+  int unsigned   progress_last;
+  bit            progress_armed;
+  bit            progress_beat_held;
+  bit            progress_beat_seen;
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -643,9 +725,10 @@ module tb_list_writer #(
       int tiles[$];
       tiles = '{CACHE_TILE0 + 7};
       send_prim(0, tiles);
-      random_prims(0, 140, 5000 + round * 140, 5000 + round * 140 + 139, 1);
+      random_prims(0, 140, CACHE_TILE0 + 904 + round * 140, CACHE_TILE0 + 1043 + round * 140, 1);
       send_prim(0, tiles);
-      random_prims(0, 140, 6500 + round * 140, 6500 + round * 140 + 139, 1);
+      random_prims(0, 140, CACHE_TILE0 + 2404 + round * 140, CACHE_TILE0 + 2543 + round * 140,
+                   1);
     end
     end_pass(0);
     compare_all(0, 1'b0, 0);
@@ -671,8 +754,9 @@ module tb_list_writer #(
     measure("mesh, 60 tiles", 0, pattern, 3000, rate);
     check(rate >= 0.9, "mesh at 0.9 entries per clock or more");
     pattern.delete();
-    for (int k = 0; k < 4000; k++) pattern.push_back($urandom % FRAME_TILES);
+    for (int k = 0; k < 4000; k++) pattern.push_back($urandom % 8160);
     measure("scattered, 8160 tiles", 0, pattern, 4000, rate);
+    if (STORE_LINES >= 8160) check(rate >= 0.9, "scattered over 8160 tiles at 0.9 per clock or more");
     end_pass(0);
     compare_all(0, 1'b0, 0);
 
@@ -692,6 +776,219 @@ module tb_list_writer #(
                                  NEAR_STORE));
     end_pass(0);
     compare_all(0, 1'b0, 0);
+    u_mem.ready_pct = 80;
+    u_mem.resp_pct = 85;
+    u_mem.reorder = 1'b1;
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 300;
+
+    // Store banks. Entries on one line and on a few lines of one bank in
+    // consecutive clocks keep the full rate through the buffer and the loop
+    // forwards. Distinct tiles of one bank fill the write buffer and stall
+    // the loop, at one entry in two clocks or better.
+    phase = "store banks";
+    u_mem.lat_min = 200;
+    u_mem.lat_max = 200;
+    u_mem.ready_pct = 100;
+    u_mem.resp_pct = 100;
+    u_mem.reorder = 1'b0;
+    begin
+      int one_bank[$];
+      int unsigned stalls_before;
+      bank_tiles(5, one_bank);
+      check(one_bank.size() >= 8, "eight tiles in one bank");
+      new_epoch(0);
+      pattern = '{one_bank[0]};
+      measure("one line", 0, pattern, 500, rate);
+      check(rate >= 0.9, "one line at 0.9 entries per clock or more");
+      pattern = '{one_bank[1], one_bank[2]};
+      measure("A B A B, one bank", 0, pattern, 1000, rate);
+      check(rate >= 0.9, "A B A B in one bank at 0.9 entries per clock or more");
+      pattern = '{one_bank[3], one_bank[4], one_bank[5]};
+      measure("A B C A B C, one bank", 0, pattern, 1500, rate);
+      check(rate >= 0.9, "A B C A B C in one bank at 0.9 entries per clock or more");
+      end_pass(0);
+      compare_all(0, 1'b0, 0);
+
+      // Diagonal and anti-diagonal of a frame 32 tiles wide, in rounds
+      pattern.delete();
+      for (int k = 0; k < 32; k++) pattern.push_back(33 * k % STORE_LINES);
+      measure("diagonal, 32 tiles wide", 0, pattern, 1600, rate);
+      check(rate >= 0.9, "diagonal at 0.9 entries per clock or more");
+      pattern.delete();
+      for (int k = 0; k < 32; k++) pattern.push_back((32 * k + 31 - k) % STORE_LINES);
+      measure("anti-diagonal, 32 tiles wide", 0, pattern, 1600, rate);
+      check(rate >= 0.9, "anti-diagonal at 0.9 entries per clock or more");
+      end_pass(0);
+      compare_all(0, 1'b0, 0);
+
+      // A read and a write-back of one bank, and of one line, in one clock:
+      // the tile three entries back is in the same bank, or is the same tile
+      new_epoch(0);
+      same_bank_clocks = 0;
+      same_line_clocks = 0;
+      pattern.delete();
+      for (int k = 0; k < 200; k++) begin
+        int other_bank[$];
+        bank_tiles(6 + k % 8, other_bank);
+        pattern.push_back(one_bank[k%8]);
+        pattern.push_back(other_bank[k%other_bank.size()]);
+        pattern.push_back(other_bank[(k+3)%other_bank.size()] ^ 1);
+        pattern.push_back((k % 2 == 0) ? one_bank[(k+1)%8] : one_bank[k%8]);
+      end
+      measure("bank three back", 0, pattern, pattern.size(), rate);
+      check(rate >= 0.9, "a read and a write of one bank in one clock keep 0.9 per clock");
+      $display("tb_list_writer: %0d clocks with a read and a write-back in one bank, %0d on one line",
+               same_bank_clocks, same_line_clocks);
+      check(same_bank_clocks > 0 && same_line_clocks > 0,
+            "reads and write-backs met on one bank and on one line");
+      end_pass(0);
+      compare_all(0, 1'b0, 0);
+
+      // Write buffer full: rounds over every tile of one bank, and the
+      // marker's walk starts with writes still buffered
+      new_epoch(0);
+      stalls_before = buffer_stalls;
+      pattern = one_bank;
+      measure("distinct tiles, one bank", 0, pattern, 4 * one_bank.size(), rate);
+      check(rate >= 0.5, "distinct tiles of one bank at 0.5 entries per clock or more");
+      check(buffer_stalls > stalls_before, "the full write buffer stalls the loop");
+      $display("tb_list_writer: %0d clocks stalled on the write buffer",
+               buffer_stalls - stalls_before);
+      buffered_at_walk = 0;
+      random_valid = 1'b0;
+      for (int k = 0; k < 12; k++) begin
+        int tiles[$];
+        tiles = '{one_bank[k]};
+        send_prim(0, tiles);
+      end
+      end_pass(0);
+      random_valid = 1'b1;
+      $display("tb_list_writer: %0d lines buffered when the marker's walk started",
+               buffered_at_walk);
+      check(buffered_at_walk > 0, "the marker's walk starts with lines buffered");
+      compare_all(0, 1'b0, 0);
+
+      // One bank with the buffer full, and tiles repeated one to four
+      // entries later (A A, A B A, A B C A, A B C D A), so that entries wait
+      // in S1 through stall clocks and must still take the write-back made
+      // in the clock of their read
+      new_epoch(0);
+      stalls_before = buffer_stalls;
+      random_valid = 1'b0;
+      pattern.delete();
+      for (int k = 0; k < 600; k++) begin
+        int tiles[$];
+        int distance = 1 + (k / 4) % 4;
+        if (k % 4 == 3 && k >= 4) tiles = '{pattern[pattern.size() - distance]};
+        else tiles = '{one_bank[8 + ($urandom % (one_bank.size() - 8))]};
+        pattern.push_back(tiles[0]);
+        send_prim(0, tiles);
+      end
+      random_valid = 1'b1;
+      end_pass(0);
+      check(buffer_stalls > stalls_before, "repeated tiles met a full write buffer");
+      compare_all(0, 1'b0, 0);
+
+      // A fence meets buffered writes, then the tail flush and the lookup
+      for (int round = 0; round < 3; round++) begin
+        int unsigned committed;
+        int unsigned cut_seq;
+        int unsigned shown;
+        new_epoch(0);
+        prims_sent  = 0;
+        commits     = 0;
+        commit_base = 0;
+        random_prims(0, 200, 0, STORE_LINES - 1, 2);
+        random_valid = 1'b0;
+        fork
+          begin
+            for (int k = 0; k < 400 && !stop_sending; k++) begin
+              int tiles[$];
+              tiles = '{one_bank[k%one_bank.size()]};
+              send_prim(0, tiles);
+            end
+          end
+          begin
+            wait_cycles(100 + round * 37);
+            stop_sending = 1'b1;
+          end
+        join
+        stop_sending = 1'b0;
+        random_valid = 1'b1;
+        entry_valid  = 1'b0;
+        pipe_flush   = 1'b1;
+        step();
+        pipe_flush = 1'b0;
+        committed  = commits;
+        step();
+        tail_flush = 1'b1;
+        step();
+        tail_flush = 1'b0;
+        do @(negedge clk); while (!tail_flush_done);
+        step();
+        $display("tb_list_writer: fence with %0d lines buffered", buffered_at_fence);
+        check(buffered_at_fence > 0, "the fence meets buffered writes");
+        cut_seq = 0;
+        for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+          if (cut_seq == 0) cut_seq = epoch_prims[j];
+          foreach (lists[0][tile]) begin
+            for (int k = lists[0][tile].size() - 1; k >= 0; k--) begin
+              if (lists[0][tile][k].seq == epoch_prims[j]) lists[0][tile].delete(k);
+            end
+          end
+        end
+        compare_all(0, 1'b1, cut_seq);
+        lookup(0, shown);
+      end
+
+      // An epoch change meets buffered writes of the old epoch, and the new
+      // epoch starts on the same tiles
+      for (int round = 0; round < 3; round++) begin
+        int tiles[$];
+        new_epoch(0);
+        prims_sent  = 0;
+        commits     = 0;
+        commit_base = 0;
+        random_valid = 1'b0;
+        for (int k = 0; k < 40; k++) begin
+          tiles = '{one_bank[k%16]};
+          send_prim(0, tiles);
+        end
+        do @(negedge clk); while (u_dut.append_busy || u_dut.q_out_valid || u_dut.skid_valid);
+        epoch[0] = epoch[0] + 1;
+        epoch_change = 1'b1;
+        step();
+        epoch_change = 1'b0;
+        lists[0].delete();
+        epoch_prims.delete();
+        commit_base = commits;
+        $display("tb_list_writer: epoch change with %0d lines buffered", buffered_at_epoch);
+        check(buffered_at_epoch > 0, "the epoch change meets buffered writes");
+        for (int k = 0; k < 40; k++) begin
+          tiles = '{one_bank[(k+round)%8]};
+          send_prim(0, tiles);
+        end
+        random_valid = 1'b1;
+        end_pass(0);
+        compare_all(0, 1'b0, 0);
+      end
+
+      // A pass above the capacity, two rounds over 10,240 tiles at the full
+      // store. Its cache tiles miss the binning target, so the rate is
+      // reported and the lists are checked.
+      new_epoch(0);
+      prims_sent  = 0;
+      commits     = 0;
+      commit_base = 0;
+      shuffled(0, STORE_LINES + STORE_LINES / 4, 2, pattern);
+      measure($sformatf("scattered, %0d tiles", STORE_LINES + STORE_LINES / 4), 0, pattern,
+              pattern.size(), rate);
+      end_pass(0);
+      check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits,
+                                             prims_sent));
+      compare_all(0, 1'b0, 0);
+    end
     u_mem.ready_pct = 80;
     u_mem.resp_pct = 85;
     u_mem.reorder = 1'b1;
@@ -907,7 +1204,7 @@ module tb_list_writer #(
         // Near a full tail cache the primitives are spaced out, so the
         // eviction queue is empty when X is evicted
         while (watch_evicts == 0 && sent < 600) begin
-          tiles = '{6000 + round * 600 + sent};
+          tiles = '{CACHE_TILE0 + 1904 + round * 600 + sent};
           send_prim(0, tiles);
           sent++;
           if (sent > 100) wait_cycles(30);
@@ -1132,7 +1429,8 @@ module tb_list_writer #(
         commits     = 0;
         commit_base = 0;
         random_prims(0, 500, CACHE_TILE0, FRAME_TILES - 1, 2);
-        for (int take = 0; take < 6; take++) begin
+        // Odd rounds take again until the last take finds the tile back
+        for (int take = 0; take < 6 || (round % 2 == 1 && !back_e && take < 12); take++) begin
           int tiles[$];
           do step(); while (!idle);
           wait_cycles(2);
@@ -1239,6 +1537,147 @@ module tb_list_writer #(
       check(chosen_line > 0, "a recorded tile taken back chosen with its line");
     end
 
+    // A standby tile taken again by a miss whose entry the fence discards.
+    // The line is only taken at the fence and is dropped in the clock after
+    // it. Read two clocks after the fence, the flag is clear. Read one clock
+    // after it, the flag is still set, and the tail flush asked for with
+    // first_line must write no line first, because the line holds no state
+    // of the tile. The tile's list must still be complete at first_ready.
+    phase = "standby line not filled";
+    begin
+      int unsigned fallbacks;
+      int unsigned clear_late;
+      int unsigned skipped;
+      fallbacks  = 0;
+      clear_late = 0;
+      skipped    = 0;
+      u_mem.lat_min = 250;
+      u_mem.lat_max = 300;
+      for (int round = 0; round < 16; round++) begin
+        int          tiles     [$];
+        int          tile_t;
+        int unsigned committed;
+        int unsigned cut_seq;
+        int unsigned taken;
+        bit          flag_p1;
+        bit          staged;
+        new_epoch(0);
+        prims_sent  = 0;
+        commits     = 0;
+        commit_base = 0;
+        random_prims(0, 400, CACHE_TILE0, FRAME_TILES - 1, 2);
+        do step(); while (!idle);
+        wait_cycles(2);
+
+        // Primitive P covers 201 new tiles and ends on a tile X evicted
+        // before. Its misses evict every older line, and the last of them is
+        // recorded as T. X waits for its table read at the head of the loop,
+        // so P stays uncommitted and every later victim is a line of P,
+        // which is not eligible. The miss on T that follows takes a line for
+        // T again, keeps T recorded, and waits in the queue behind X.
+        tiles.delete();
+        while (tiles.size() < 201) begin
+          int  tile;
+          bit  seen;
+          tile = CACHE_TILE0 + $urandom % (FRAME_TILES - CACHE_TILE0);
+          seen = lists[0].exists(tile);
+          foreach (tiles[k]) if (tiles[k] == tile) seen = 1'b1;
+          if (!seen) tiles.push_back(tile);
+        end
+        foreach (lists[0][tile]) begin
+          bit resident = 1'b0;
+          for (int line = 0; line < tpz_lw_pkg::LW_CACHE_LINES; line++) begin
+            if (u_dut.line_valid[line] && int'(u_dut.line_tile[line]) == tile) resident = 1'b1;
+          end
+          if (!resident && lists[0][tile].size() != 0) begin
+            tiles.push_back(tile);
+            break;
+          end
+        end
+        random_valid = 1'b0;
+        send_prim(0, tiles);
+        do @(negedge clk); while (u_dut.skid_valid);
+        wait_cycles(4);
+        tile_t = int'(evicted_tile);
+        taken  = entries_taken;
+        tiles  = '{tile_t};
+        fork
+          send_prim(0, tiles, 1'b1, 1'b1);
+        join_none
+        // The fence follows as soon as the flag shows T taken again, while
+        // its entry is still ahead of the write-back
+        begin
+          int unsigned waited = 0;
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (!(evicted_valid && int'(evicted_tile) == tile_t && evicted_resident)
+                     && waited < 2000);
+          staged = (waited < 2000);
+        end
+        random_valid = 1'b1;
+        if (!staged) skipped++;
+        step();
+
+        entry_valid = 1'b0;
+        pipe_flush  = 1'b1;
+        step();
+        pipe_flush = 1'b0;
+        committed  = commits;
+        flag_p1    = evicted_resident;
+        cut_seq    = 0;
+        for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+          if (cut_seq == 0) cut_seq = epoch_prims[j];
+          foreach (lists[0][tile]) begin
+            for (int k = lists[0][tile].size() - 1; k >= 0; k--) begin
+              if (lists[0][tile][k].seq == epoch_prims[j]) lists[0][tile].delete(k);
+            end
+          end
+        end
+        if (staged && fallbacks <= clear_late) begin
+          // Read one clock after the fence, with the flag still set
+          check(flag_p1, "flag set in the clock after the fence");
+
+          if (flag_p1 && !u_dut.standby_ok) fallbacks++;
+          first_wait = 1'b1;
+          first_line = flag_p1;
+          tail_flush = 1'b1;
+          step();
+        end else begin
+          // Read two clocks after the fence, as the sequencer does
+          step();
+          if (staged) begin
+            check(!evicted_resident, "flag clear two clocks after the fence");
+            if (!evicted_resident) clear_late++;
+          end
+          first_wait = evicted_valid;
+          first_line = evicted_valid && evicted_resident;
+          tile_t     = int'(evicted_tile);
+          tail_flush = 1'b1;
+          step();
+        end
+        tail_flush = 1'b0;
+        if (first_wait) begin
+          first_wait = 1'b0;
+          first_line = 1'b0;
+          do @(negedge clk); while (!first_ready && !tail_flush_done);
+          check(first_ready, "first_ready ahead of tail_flush_done");
+          compare_list(0, tile_t, cut_seq, 1'b1);
+          step();
+        end
+        first_line = 1'b0;
+        do @(negedge clk); while (!tail_flush_done);
+        step();
+        check(commits == committed, "no commit after the fence");
+        compare_all(0, 1'b1, cut_seq);
+      end
+      $display("tb_list_writer: stale flag taken with no chosen line %0d times, flag clear late %0d times, %0d rounds not staged",
+               fallbacks, clear_late, skipped);
+      check(fallbacks > 0, "a stale flag taken with no chosen line");
+      u_mem.lat_min = 20;
+      u_mem.lat_max = 300;
+    end
+
     // The minimum heap: one page left, and a primitive whose 64 tiles fill it
     // exactly must commit without asking for another page
     phase = "one page left";
@@ -1271,6 +1710,96 @@ module tb_list_writer #(
       step();
     end
     page_budget = -1;
+
+    // A miss reads tile T's entry, and a fence discards that entry while the
+    // read is in flight. The read returns long after the tail flush, when
+    // the next epoch has its own table read of tile U queued behind it on
+    // the same ID. U's refill must take U's own response.
+    phase = "table read after the flush";
+    new_epoch(0);
+    begin
+      int tiles[$];
+      int unsigned cut_seq;
+      int unsigned committed;
+      late_tile        = CACHE_TILE0 + 5;
+      late_ar_cycle    = 0;
+      late_r_cycle     = 0;
+      late_flush_cycle = 0;
+      late_other_ar    = 0;
+      watch_tile   = late_tile;
+      watch_slow   = 1'b0;
+      watch_evicts = 0;
+      tiles = '{late_tile};
+      send_prim(0, tiles);
+      for (int k = 0; k < 400; k++) begin
+        tiles = '{CACHE_TILE0 + 100 + k};
+        send_prim(0, tiles);
+      end
+      while (!idle) step();
+      check(watch_evicts > 0, "tile T evicted before it is touched again");
+      wait_cycles(20);
+      late_watch    = 1'b1;
+      u_mem.lat_min = 4000;
+      u_mem.lat_max = 4000;
+      tiles = '{late_tile};
+      send_prim(0, tiles);
+      for (int k = 0; k < 50 && late_ar_cycle == 0; k++) step();
+      u_mem.lat_min = 20;
+      u_mem.lat_max = 60;
+      check(late_ar_cycle != 0, "table read of the re-touched tile issued");
+      // The fence discards the pipeline, with the read in flight
+      entry_valid = 1'b0;
+      step();
+      pipe_flush = 1'b1;
+      step();
+      pipe_flush = 1'b0;
+      committed  = commits;
+      step();
+      tail_flush = 1'b1;
+      late_flush_cycle = cycle;
+      step();
+      tail_flush = 1'b0;
+      do @(negedge clk); while (!tail_flush_done);
+      step();
+      check(late_r_cycle == 0, "the table read still in flight at tail_flush_done");
+      cut_seq = 0;
+      for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+        if (cut_seq == 0) cut_seq = epoch_prims[j];
+        foreach (lists[0][tile]) begin
+          for (int k = lists[0][tile].size() - 1; k >= 0; k--) begin
+            if (lists[0][tile][k].seq == epoch_prims[j]) lists[0][tile].delete(k);
+          end
+        end
+      end
+      compare_all(0, 1'b1, cut_seq);
+
+      // Next epoch at once: U is touched, evicted and touched again, so its
+      // refill reads the table while T's response is still to come
+      new_epoch(0);
+      watch_tile   = CACHE_TILE0 + 9;
+      watch_evicts = 0;
+      tiles = '{CACHE_TILE0 + 9};
+      send_prim(0, tiles);
+      for (int k = 0; k < 400 && watch_evicts == 0; k++) begin
+        tiles = '{CACHE_TILE0 + 600 + k};
+        send_prim(0, tiles);
+      end
+      check(watch_evicts > 0, "tile U evicted before it is touched again");
+      wait_cycles(150);
+      tiles = '{CACHE_TILE0 + 9};
+      send_prim(0, tiles);
+      wait_cycles(20);
+      check(late_r_cycle == 0 && late_other_ar > 0, $sformatf(
+            "a table read of the next epoch issued before the late response (%0d reads, response at %0d)",
+            late_other_ar, late_r_cycle));
+      end_pass(0);
+      while (!idle) step();
+      check(late_r_cycle != 0, "the late table read returned");
+      compare_all(0, 1'b0, 0);
+      $display("tb_list_writer: table read at %0d, tail flush at %0d, response at %0d, %0d reads behind it",
+               late_ar_cycle, late_flush_cycle, late_r_cycle, late_other_ar);
+      late_watch = 1'b0;
+    end
 
     // Write errors name the context that owns the write
     phase = "write error owner";
@@ -1323,11 +1852,293 @@ module tb_list_writer #(
     wait_cycles(20);
     check(idle, "idle after reset");
 
+
+    // Fence flushes with the flush progress watched: dense store lines with
+    // the first tile waited for, sparse lines over a slow memory, and a
+    // chunk beat still queued at the fence. Every fence ends inside a
+    // primitive, so some lines start at or above N.
+    phase = "progress, dense lines";
+    new_epoch(0);
+    u_mem.lat_min   = 20;
+    u_mem.lat_max   = 200;
+    u_mem.ready_pct = 80;
+    progress_clear();
+    random_prims(0, 2500, 0, (STORE_LINES < 1024 ? STORE_LINES : 1024) - 1, 4);
+    random_prims(0, 100, CACHE_TILE0, CACHE_TILE0 + 300, 2);
+    cut_prim(0, 40, 0, STORE_LINES - 1);
+    progress_fence(0, 1'b1);
+
+    phase = "progress, sparse lines";
+    new_epoch(0);
+    u_mem.lat_min = 250;
+    u_mem.lat_max = 450;
+    progress_clear();
+    random_prims(0, 40, 0, STORE_LINES - 1, 1);
+    random_prims(0, 10, CACHE_TILE0, FRAME_TILES - 1, 1);
+    cut_prim(0, 6, 0, STORE_LINES - 1);
+    progress_fence(0, 1'b0);
+
+    phase = "progress, chunk beat at the fence";
+    new_epoch(0);
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 200;
+    progress_clear();
+    random_prims(0, 600, 0, 255, 3);
+    fork
+      random_prims(0, 400, 0, 255, 3);
+      begin
+        u_mem.ready_pct = 0;
+        do step(); while (!u_dut.u_mem.bt_out_valid);
+        wait_cycles(20);
+        stop_sending = 1'b1;
+      end
+    join
+    stop_sending = 1'b0;
+    entry_valid  = 1'b0;
+    progress_beat_held = 1'b1;
+    progress_fence(0, 1'b0);
+    progress_beat_held = 1'b0;
+    check(progress_beat_seen, "chunk beat queued at the fence request");
+    u_mem.ready_pct = 80;
+
     $display("tb_list_writer: %0d pages granted, %0d write beats, %0d read beats", pages_granted,
              u_mem.write_beats, u_mem.read_beats);
     $display("tb_list_writer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_list_writer: FAILED");
     $finish;
   end
+
+  // Placed after the test sequence, so the sequence's random stream is that
+  // of the earlier phases
+  always @(posedge clk) begin
+    if (rst_n && late_watch) begin
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        if (axi_req.ar.addr == table_base(0) + ADDR_W'(late_tile) * 32 && late_ar_cycle == 0) begin
+          late_ar_cycle = cycle;
+        end else if (late_ar_cycle != 0 && late_r_cycle == 0) begin
+          late_other_ar++;
+        end
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && late_ar_cycle != 0 && late_r_cycle == 0) begin
+        late_r_cycle = cycle;
+      end
+      if (late_flush_cycle != 0 && late_r_cycle == 0) begin
+        check(!idle, "list writer idle with a table read of the flush still in flight");
+      end
+    end
+  end
+
+
+  // Flush progress monitor and its phases
+  task automatic progress_clear();
+    while (!idle) step();
+    progress_aw.delete();
+    progress_b.delete();
+    progress_pass.delete();
+    progress_groups.delete();
+    progress_armed = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      progress_clock++;
+      if (axi_req.aw_valid && axi_rsp.aw_ready) progress_aw.push_back(longint'(axi_req.aw.addr));
+      if (axi_rsp.b_valid && axi_req.b_ready) progress_b.push_back(progress_clock);
+      if (tail_flush) begin
+        progress_req   = progress_clock;
+        progress_armed = 1'b1;
+        progress_last  = 0;
+        progress_pass.delete();
+        progress_groups.delete();
+        if (progress_beat_held) progress_beat_seen = u_dut.u_mem.bt_out_valid;
+      end else if (progress_armed) begin
+        int unsigned lines;
+        lines = flush_progress.lines;
+        if (progress_clock == progress_req + 1) begin
+          check(lines == 0, $sformatf("flush progress %0d in the clock after the request", lines));
+        end
+        check(lines >= progress_last, $sformatf("flush progress falls from %0d to %0d",
+                                                progress_last, lines));
+        check(lines <= STORE_LINES, $sformatf("flush progress %0d beyond the store", lines));
+        for (int unsigned line = progress_last; line < lines; line++) begin
+          progress_pass[line] = progress_clock;
+        end
+        if (lines > progress_last) progress_last = lines;
+        if (flush_group.valid) begin
+          group_seen_t seen;
+          seen.group  = flush_group.group;
+          seen.ctx    = flush_group.ctx;
+          seen.filled = flush_group.filled;
+          seen.issued = progress_aw.size();
+          progress_groups.push_back(seen);
+        end
+      end
+      if (flush_group.valid && !progress_armed) check(1'b0, "group reported outside a fence flush");
+    end else begin
+      progress_armed = 1'b0;
+    end
+  end
+
+  // A marker flush reports nothing
+  always @(posedge clk) begin
+    if (rst_n && eop_done) progress_armed = 1'b0;
+  end
+
+  // One primitive over new tiles that is cut by the fence: its entries are
+  // sent and never its last one
+  task automatic cut_prim(int ctx, int count, int tile_lo, int tile_hi);
+    bin_entry_t item;
+    int         tiles[$];
+    while (tiles.size() < count) begin
+      int  tile = tile_lo + $urandom % (tile_hi - tile_lo + 1);
+      bit  seen = 1'b0;
+      foreach (tiles[k]) if (tiles[k] == tile) seen = 1'b1;
+      if (!seen) tiles.push_back(tile);
+    end
+    seq_q += 1;
+    item     = '0;
+    item.ctx = CTX_W'(ctx);
+    item.seq = SEQ_W'(seq_q);
+    item.rec = REC_W'(rec_q);
+    epoch_prims.push_back(seq_q);
+    foreach (tiles[k]) begin
+      ref_entry_t value;
+      value.seq = seq_q;
+      value.rec = rec_q;
+      lists[ctx][tiles[k]].push_back(value);
+      item.tile = TILE_IDX_W'(tiles[k]);
+      item.last = 1'b0;
+      send(item);
+    end
+    while (commits - commit_base < epoch_prims.size() - 1) step();
+    wait_cycles(50);
+  endtask
+
+  // Fence with no chosen line, then the progress and the groups are checked
+  // against the write responses and the model
+  task automatic progress_fence(int ctx, bit wait_first);
+    int unsigned committed;
+    int unsigned top_seq;
+    int          last;
+    bit          any_committed;
+    int unsigned done_clock;
+    int unsigned first_walk;
+    bit          walk_seen;
+    int unsigned filled_lines;
+    int unsigned fresh_lines;
+
+    step();
+    pipe_flush = 1'b1;
+    step();
+    pipe_flush = 1'b0;
+    committed  = commits;
+    step();
+    tail_flush = 1'b1;
+    first_wait = wait_first;
+    step();
+    tail_flush = 1'b0;
+    first_wait = 1'b0;
+    if (progress_beat_held) begin
+      wait_cycles(40);
+      u_mem.ready_pct = 80;
+    end
+    do @(negedge clk); while (!tail_flush_done);
+    done_clock = progress_clock;
+    step();
+    progress_armed = 1'b0;
+
+    // Last committed primitive of the epoch
+    last = int'(committed - commit_base) - 1;
+    while (last >= 0 && last < epoch_prims.size() && epoch_prims[last] == MARKER_SEQ) last--;
+    any_committed = (last >= 0 && last < epoch_prims.size());
+    top_seq = any_committed ? epoch_prims[last] : 0;
+
+    // One group per 64 store lines, in order, each with the model's mask
+    check(progress_groups.size() == STORE_LINES / 64, $sformatf(
+          "%0d groups reported for %0d store lines", progress_groups.size(), STORE_LINES));
+    foreach (progress_groups[k]) begin
+      bit [63:0] want = '0;
+      for (int i = 0; i < 64; i++) begin
+        int tile = k * 64 + i;
+        if (any_committed && lists[ctx].exists(tile) && lists[ctx][tile].size() != 0
+            && lists[ctx][tile][0].seq <= top_seq) want[i] = 1'b1;
+        if (lists[ctx].exists(tile) && lists[ctx][tile].size() != 0) begin
+          if (want[i]) filled_lines++;
+          else fresh_lines++;
+        end
+      end
+      check(progress_groups[k].group == k && progress_groups[k].ctx == ctx, $sformatf(
+            "group report %0d names group %0d of context %0d", k, progress_groups[k].group,
+            progress_groups[k].ctx));
+      check(progress_groups[k].filled == want, $sformatf(
+            "group %0d mask %h, model %h", k, progress_groups[k].filled, want));
+    end
+
+    // Every store line's table write and partial beat, and every write
+    // before them, have responses before the progress passes the line
+    walk_seen = 1'b0;
+    foreach (progress_aw[i]) begin
+      longint addr = progress_aw[i];
+      if (addr >= table_base(ctx) && addr < table_base(ctx) + 32 * longint'(STORE_LINES)) begin
+        int           tile = int'((addr - table_base(ctx)) / 32);
+        table_entry_t te   = table_entry_t'(read_entry(ctx, tile));
+        bit           part = (te.tail_offset[3:0] != 0);
+        int unsigned  need = i + 1 + part;
+        int unsigned  group = tile / 64;
+        if (!walk_seen) first_walk = i;
+        walk_seen = 1'b1;
+        if (part) check(i + 1 < progress_aw.size() && progress_aw[i+1] >= HEAP_BASE, $sformatf(
+                        "tile %0d table write not followed by its partial beat", tile));
+        check(progress_b.size() >= need, $sformatf("tile %0d writes without a response", tile));
+        check(progress_pass.exists(tile), $sformatf("flush progress never passes tile %0d", tile));
+        if (progress_b.size() >= need && progress_pass.exists(tile)) begin
+          check(progress_pass[tile] > progress_b[need-1], $sformatf(
+                "progress passes tile %0d in clock %0d, response in clock %0d", tile,
+                progress_pass[tile], progress_b[need-1]));
+          check(progress_pass[tile] <= progress_b[need-1] + 2, $sformatf(
+                "progress passes tile %0d %0d clocks after its response", tile,
+                progress_pass[tile] - progress_b[need-1]));
+        end
+        if (group < progress_groups.size()) begin
+          check(progress_groups[group].issued <= i, $sformatf(
+                "tile %0d written before its group was reported", tile));
+        end
+      end
+    end
+    // The monitor sees the progress a clock after the pulse seen here
+    check(progress_pass.exists(STORE_LINES - 1) && progress_pass[STORE_LINES-1] <= done_clock + 1,
+          "flush progress covers the store by the end of the flush");
+
+    // No chunk beat after the first write of the walk: every later heap
+    // write is the partial beat of the table write just before it
+    if (walk_seen) begin
+      for (int unsigned i = first_walk; i < progress_aw.size(); i++) begin
+        if (progress_aw[i] >= HEAP_BASE) begin
+          longint prev = progress_aw[i-1];
+          bit     ok   = (prev >= table_base(ctx) && prev < table_base(ctx) + 32 * longint'(FRAME_TILES));
+          if (ok) begin
+            table_entry_t te = table_entry_t'(read_entry(ctx, int'((prev - table_base(ctx)) / 32)));
+            ok = (te.tail_offset[3:0] != 0);
+          end
+          check(ok, $sformatf("chunk write %h issued after the walk's first write", progress_aw[i]));
+        end
+      end
+    end
+    $display("tb_list_writer: %s, %0d lines below N, %0d at or above, progress done %0d clocks after the request",
+             phase, filled_lines, fresh_lines, progress_pass.exists(STORE_LINES - 1)
+             ? progress_pass[STORE_LINES-1] - progress_req : 0);
+
+    // The lists, without the cut primitive
+    for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+      foreach (lists[ctx][tile]) begin
+        for (int k = lists[ctx][tile].size() - 1; k >= 0; k--) begin
+          if (lists[ctx][tile][k].seq == epoch_prims[j]) lists[ctx][tile].delete(k);
+        end
+      end
+    end
+    compare_all(ctx, 1'b1, (committed - commit_base < epoch_prims.size())
+                ? epoch_prims[committed-commit_base] : 0);
+  endtask
+
 
 endmodule
