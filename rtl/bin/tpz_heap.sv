@@ -9,6 +9,8 @@ module tpz_heap
     parameter int unsigned LINE_PAGES   = 16,
     parameter int unsigned CACHE_LINES  = 8,
     parameter int unsigned SPILL_MAX    = 4,
+    // Cached pages below which a stack line is filled
+    parameter int unsigned FILL_BELOW   = LINE_PAGES * CACHE_LINES / 4,
     parameter int unsigned LOG_READS    = 4,
     parameter int unsigned WINDOW_DEPTH = 256
 ) (
@@ -589,7 +591,8 @@ module tpz_heap
   tpz_heap_stack #(
       .LINE_PAGES (LINE_PAGES),
       .CACHE_LINES(CACHE_LINES),
-      .SPILL_MAX  (SPILL_MAX)
+      .SPILL_MAX  (SPILL_MAX),
+      .FILL_BELOW (FILL_BELOW)
   ) u_stack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -9,6 +9,7 @@ module tpz_heap_stack
     parameter  int unsigned LINE_PAGES  = 16,
     parameter  int unsigned CACHE_LINES = 8,
     parameter  int unsigned SPILL_MAX   = 4,
+    parameter  int unsigned FILL_BELOW  = LINE_PAGES * CACHE_LINES / 4,
     localparam int unsigned LINE_W      = LINE_PAGES * 32
 ) (
     input  logic                 clk_i,
@@ -57,7 +58,6 @@ module tpz_heap_stack
   localparam int unsigned BEATS = (LINE_W + HP_DATA_W - 1) / HP_DATA_W;
   localparam int unsigned BEAT_LOG = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int unsigned SPILL_W = $clog2(SPILL_MAX + 1);
-  localparam int unsigned FILL_BELOW = CACHE / 4;
   localparam int unsigned SPILL_ABOVE = FILL_BELOW + LINE_PAGES;
   localparam int unsigned INIT_MAX = 64;
   localparam int unsigned INIT_W = $clog2(INIT_MAX + 1);

@@ -873,6 +873,15 @@ module tb_heap;
     traffic(800, 50, 5);
     error_and_rebuild("log write");
 
+    // An aborted context that holds pages returns them all
+    phase = "An aborted context that holds pages returns them all";
+    grant_list(0, 8);
+    wait_cycles(50);
+    ctx_abort = 2'b01;
+    do_free(0, FREE_CONTEXT, 0);
+    ctx_abort = '0;
+    wait_cycles(50);
+
     traffic(800, 50, 5);
     grant_list(0, 40);
     wait_cycles(300);
