@@ -6,35 +6,43 @@
 module tpz_list_reader
   import tpz_pkg::*;
   import tpz_lr_pkg::*;
+  import tpz_bin_pkg::lw_flush_group_t;
+  import tpz_bin_pkg::lw_flush_prog_t;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  heap_cfg_t                  heap_cfg_i,
-    input  ctx_cfg_t     [NUM_CTX-1:0] ctx_cfg_i,
-    input  partition_t   [NUM_CTX-1:0] ctx_part_i,
-    input  logic         [  CTX_W-1:0] render_ctx_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  heap_cfg_t                     heap_cfg_i,
+    input  ctx_cfg_t        [NUM_CTX-1:0] ctx_cfg_i,
+    input  partition_t      [NUM_CTX-1:0] ctx_part_i,
+    input  logic            [  CTX_W-1:0] render_ctx_i,
     // Scan and tile hand-off
-    input  logic                       scan_valid_i,
-    output logic                       scan_ready_o,
-    input  scan_cmd_t                  scan_i,
-    output logic                       scan_done_o,
-    output logic                       found_valid_o,
-    input  logic                       found_ready_i,
-    output tile_found_t                found_o,
-    input  logic                       go_valid_i,
-    output logic                       go_ready_o,
-    input  logic         [ SLOT_W-1:0] go_slot_i,
-    output logic                       idle_o,
+    input  logic                          scan_valid_i,
+    output logic                          scan_ready_o,
+    input  scan_cmd_t                     scan_i,
+    input  logic                          scan_open_i,
+    input  logic                          scan_stop_i,
+    output logic                          scan_done_o,
+    // Fence flush progress of the list writer
+    input  logic                          flush_start_i,
+    input  lw_flush_group_t               flush_group_i,
+    input  lw_flush_prog_t                flush_prog_i,
+    output logic                          found_valid_o,
+    input  logic                          found_ready_i,
+    output tile_found_t                   found_o,
+    input  logic                          go_valid_i,
+    output logic                          go_ready_o,
+    input  logic            [ SLOT_W-1:0] go_slot_i,
+    output logic                          idle_o,
     // Primitives to the rasterizer
-    output logic                       prim_valid_o,
-    input  logic                       prim_ready_i,
-    output raster_prim_t               prim_o,
+    output logic                          prim_valid_o,
+    input  logic                          prim_ready_i,
+    output raster_prim_t                  prim_o,
     // Memory
-    output axi_hp_req_t                list_req_o,
-    input  axi_hp_rsp_t                list_rsp_i,
-    output axi_hp_req_t                vtx_req_o,
-    input  axi_hp_rsp_t                vtx_rsp_i,
-    output err_report_t                err_o
+    output axi_hp_req_t                   list_req_o,
+    input  axi_hp_rsp_t                   list_rsp_i,
+    output axi_hp_req_t                   vtx_req_o,
+    input  axi_hp_rsp_t                   vtx_rsp_i,
+    output err_report_t                   err_o
 );
 
   // ---------------------------------------------------------------------------
@@ -94,6 +102,11 @@ module tpz_list_reader
       .scan_valid_i (scan_valid),
       .scan_ready_o (scan_ready),
       .scan_i       (scan_i),
+      .open_i       (scan_open_i),
+      .stop_i       (scan_stop_i),
+      .flush_start_i(flush_start_i),
+      .flush_group_i(flush_group_i),
+      .flush_prog_i (flush_prog_i),
       .ctx_o        (scan_ctx),
       .partial_o    (scan_partial),
       .fence_seq_o  (scan_fence),

@@ -6,37 +6,52 @@
 module tpz_lr_scan
   import tpz_pkg::*;
   import tpz_lr_pkg::*;
+  import tpz_bin_pkg::FLUSH_GROUP_LINES;
+  import tpz_bin_pkg::FLUSH_STORE_MAX;
+  import tpz_bin_pkg::FLUSH_GROUPS;
+  import tpz_bin_pkg::FLUSH_GROUP_W;
+  import tpz_bin_pkg::lw_flush_group_t;
+  import tpz_bin_pkg::lw_flush_prog_t;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg_i,
-    input  partition_t  [NUM_CTX-1:0] ctx_part_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  ctx_cfg_t        [NUM_CTX-1:0] ctx_cfg_i,
+    input  partition_t      [NUM_CTX-1:0] ctx_part_i,
     // Command
-    input  logic                      scan_valid_i,
-    output logic                      scan_ready_o,
-    input  scan_cmd_t                 scan_i,
-    output logic        [  CTX_W-1:0] ctx_o,
-    output logic                      partial_o,
-    output logic        [  SEQ_W-1:0] fence_seq_o,
-    output logic                      busy_o,
-    output logic                      done_o,
+    input  logic                          scan_valid_i,
+    output logic                          scan_ready_o,
+    input  scan_cmd_t                     scan_i,
+    input  logic                          open_i,
+    input  logic                          stop_i,
+    // Fence flush progress
+    input  logic                          flush_start_i,
+    input  lw_flush_group_t               flush_group_i,
+    input  lw_flush_prog_t                flush_prog_i,
+    output logic            [  CTX_W-1:0] ctx_o,
+    output logic                          partial_o,
+    output logic            [  SEQ_W-1:0] fence_seq_o,
+    output logic                          busy_o,
+    output logic                          done_o,
     // Visited tiles
-    output logic                      found_valid_o,
-    input  logic                      found_ready_i,
-    output tile_found_t               found_o,
-    output logic                      list_valid_o,
-    input  logic                      list_ready_i,
-    output lr_list_t                  list_o,
+    output logic                          found_valid_o,
+    input  logic                          found_ready_i,
+    output tile_found_t                   found_o,
+    output logic                          list_valid_o,
+    input  logic                          list_ready_i,
+    output lr_list_t                      list_o,
     // Table reads
-    output logic                      ar_valid_o,
-    input  logic                      ar_ready_i,
-    output axi_ax_t                   ar_o,
-    input  logic                      r_valid_i,
-    input  axi_hp_r_t                 r_i,
-    output err_report_t               err_o
+    output logic                          ar_valid_o,
+    input  logic                          ar_ready_i,
+    output axi_ax_t                       ar_o,
+    input  logic                          r_valid_i,
+    input  axi_hp_r_t                     r_i,
+    output err_report_t                   err_o
 );
 
   localparam int unsigned CNT_W = $clog2(LR_FOUND_DEPTH + 1);
+  localparam int unsigned POS_W = $clog2(FLUSH_GROUP_LINES);
+  localparam int unsigned STORE_W = $clog2(FLUSH_STORE_MAX);
+  localparam int unsigned STEP_W = POS_W + 1;
 
   typedef struct packed {
     logic [TILE_IDX_W-1:0]   tile;
@@ -60,22 +75,23 @@ module tpz_lr_scan
   // Command registers
   // ---------------------------------------------------------------------------
   state_e state_d, state_q;
-  logic [       CTX_W-1:0] ctx_q;
-  logic                    partial_q;
-  logic [       SEQ_W-1:0] fence_q;
-  logic [     EPOCH_W-1:0] epoch_q;
-  logic                    first_q;
-  logic                    skip_valid_q;
-  logic [  TILE_IDX_W-1:0] skip_tile_q;
-  logic                    issuing_d, issuing_q;
+  logic [     CTX_W-1:0] ctx_q;
+  logic                  partial_q;
+  logic [     SEQ_W-1:0] fence_q;
+  logic [   EPOCH_W-1:0] epoch_q;
+  logic                  first_q;
+  logic                  skip_valid_q;
+  logic [TILE_IDX_W-1:0] skip_tile_q;
+  logic issuing_d, issuing_q;
   logic [TILE_COORD_W-1:0] next_x_d, next_x_q;
   logic [TILE_COORD_W-1:0] next_y_d, next_y_q;
-  logic [  TILE_IDX_W-1:0] next_tile_d, next_tile_q;
+  logic [TILE_IDX_W-1:0] next_tile_d, next_tile_q;
   logic [      ADDR_W-1:0] table_base_q;
   logic [      ADDR_W-1:0] next_addr;
   logic [TILE_COORD_W-1:0] last_x;
   logic [TILE_COORD_W-1:0] last_y;
   logic                    last_tile;
+  logic                    scan_take;
 
   // Counts run to 2048, so the last index still fits the coordinate width
   assign last_x       = TILE_COORD_W'(ctx_part_i[ctx_q].tiles_x - 1'b1);
@@ -116,6 +132,129 @@ module tpz_lr_scan
                    && (list_used < (CNT_W + 1)'(LR_FOUND_DEPTH));
 
   // ---------------------------------------------------------------------------
+  // Filled masks of the store lines
+  // ---------------------------------------------------------------------------
+  // The masks of the latest fence flush are kept by group, and a group counts
+  // only once it has been received for the context of the scan.
+  logic [      FLUSH_GROUP_W:0] groups_q;
+  logic [            CTX_W-1:0] mask_ctx_q;
+  logic [    FLUSH_GROUP_W-1:0] cur_group;
+  logic                         cur_store;
+  logic                         mask_range;
+  logic                         mask_known;
+  logic                         mask_need;
+  logic                         mask_rd;
+  logic                         mask_rd_q;
+  logic [    FLUSH_GROUP_W-1:0] mask_rd_group_q;
+  logic                         mw_valid_q;
+  logic [    FLUSH_GROUP_W-1:0] mw_group_q;
+  logic [FLUSH_GROUP_LINES-1:0] mw_q;
+  logic [FLUSH_GROUP_LINES-1:0] mask_rd_data;
+  logic [            POS_W-1:0] cur_pos;
+  logic                         cur_filled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      groups_q   <= '0;
+      mask_ctx_q <= '0;
+    end else if (flush_start_i) begin
+      groups_q <= '0;
+    end else if (flush_group_i.valid) begin
+      groups_q   <= (FLUSH_GROUP_W + 1)'(flush_group_i.group) + 1'b1;
+      mask_ctx_q <= flush_group_i.ctx;
+    end
+  end
+
+  tpz_ram_1r1w #(
+      .WIDTH(FLUSH_GROUP_LINES),
+      .DEPTH(FLUSH_GROUPS)
+  ) u_masks (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (mask_rd),
+      .rd_addr_i(cur_group),
+      .rd_data_o(mask_rd_data),
+      .wr_en_i  (flush_group_i.valid),
+      .wr_addr_i(flush_group_i.group),
+      .wr_data_i(flush_group_i.filled),
+      .wr_mask_i({FLUSH_GROUP_LINES{1'b1}})
+  );
+
+  assign cur_group = next_tile_q[POS_W+:FLUSH_GROUP_W];
+  assign cur_pos = next_tile_q[POS_W-1:0];
+  assign cur_store = (next_tile_q[TILE_IDX_W-1:STORE_W] == '0);
+  assign mask_range = partial_q && !first_q && cur_store && (mask_ctx_q == ctx_q)
+                   && ((FLUSH_GROUP_W + 1)'(cur_group) < groups_q);
+  assign mask_known = mask_range && mw_valid_q && (mw_group_q == cur_group);
+  assign mask_need = mask_range && !mask_known;
+  assign mask_rd = (state_q == ST_SCAN) && issuing_q && mask_need && !mask_rd_q;
+  assign cur_filled = mw_q[cur_pos];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_rd_q       <= 1'b0;
+      mask_rd_group_q <= '0;
+      mw_valid_q      <= 1'b0;
+      mw_group_q      <= '0;
+      mw_q            <= '0;
+    end else begin
+      mask_rd_q <= mask_rd;
+      if (mask_rd) begin
+        mask_rd_group_q <= cur_group;
+      end
+      if (flush_start_i || scan_take) begin
+        mw_valid_q <= 1'b0;
+      end else if (mask_rd_q) begin
+        mw_valid_q <= 1'b1;
+        mw_group_q <= mask_rd_group_q;
+        mw_q       <= mask_rd_data;
+      end
+    end
+  end
+
+  // Passing empty store tiles
+  // The step runs to the next filled line, and stops at the end of the group
+  // or of the tile row, so x and y only ever step forward.
+  logic [FLUSH_GROUP_LINES-1:0] mask_ahead;
+  logic [           STEP_W-1:0] next_set;
+  logic [           STEP_W-1:0] set_dist;
+  logic [       TILE_COORD_W:0] row_left;
+  logic                         step_row_end;
+  logic [       TILE_COORD_W:0] step_len;
+  logic                         pass_empty;
+
+  always_comb begin
+    mask_ahead = mw_q & ({FLUSH_GROUP_LINES{1'b1}} << cur_pos);
+    next_set   = STEP_W'(FLUSH_GROUP_LINES);
+    for (int i = FLUSH_GROUP_LINES - 1; i >= 0; i--) begin
+      if (mask_ahead[i]) begin
+        next_set = STEP_W'(i);
+      end
+    end
+  end
+
+  assign set_dist     = next_set - STEP_W'(cur_pos);
+  assign row_left     = (TILE_COORD_W + 1)'(last_x) - (TILE_COORD_W + 1)'(next_x_q) + 1'b1;
+  assign step_row_end = ((TILE_COORD_W + 1)'(set_dist) >= row_left);
+  assign step_len     = step_row_end ? row_left : (TILE_COORD_W + 1)'(set_dist);
+  assign pass_empty   = (state_q == ST_SCAN) && issuing_q && mask_known && !cur_filled;
+
+  // Ready tiles
+  // A tile's entry is read only once the flush has written it and has the
+  // response, so a read never returns a state older than the tile's last
+  // entries.
+  logic tile_ready;
+  logic issue_ok;
+  logic stop_now;
+
+  assign tile_ready = open_i || !partial_q || first_q
+                   || ((flush_prog_i.ctx == ctx_q)
+                       && (next_tile_q < TILE_IDX_W'(flush_prog_i.lines)));
+  assign issue_ok = tile_ready && !mask_need && !(mask_known && !cur_filled);
+  assign stop_now   = (state_q == ST_SCAN) && issuing_q && stop_i && !tile_ready && !mask_need
+                   && !(mask_known && !cur_filled);
+
+  // ---------------------------------------------------------------------------
   // Table read issue
   // ---------------------------------------------------------------------------
   // Only the first 16 bytes of an entry are read; they hold the epoch, head,
@@ -128,7 +267,7 @@ module tpz_lr_scan
     ar_o.size = 3'($clog2(HP_DATA_W / 8));
   end
 
-  assign ar_valid_o = (state_q == ST_SCAN) && issuing_q && credit_ok && pend_ready;
+  assign ar_valid_o = (state_q == ST_SCAN) && issuing_q && issue_ok && credit_ok && pend_ready;
   assign pend_push  = ar_valid_o && ar_ready_i;
 
   always_comb begin
@@ -279,8 +418,6 @@ module tpz_lr_scan
   // ---------------------------------------------------------------------------
   // Scan state
   // ---------------------------------------------------------------------------
-  logic scan_take;
-
   assign scan_take = scan_valid_i && scan_ready_o;
 
   always_comb begin
@@ -334,23 +471,35 @@ module tpz_lr_scan
       end else begin
         next_x_d = next_x_q + 1'b1;
       end
+    end else if (pass_empty) begin
+      next_tile_d = next_tile_q + TILE_IDX_W'(step_len);
+      if (step_row_end && (next_y_q == last_y)) begin
+        issuing_d = 1'b0;
+      end else if (step_row_end) begin
+        next_x_d = '0;
+        next_y_d = next_y_q + 1'b1;
+      end else begin
+        next_x_d = next_x_q + TILE_COORD_W'(step_len);
+      end
+    end else if (stop_now) begin
+      issuing_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= ST_IDLE;
-      issuing_q   <= 1'b0;
-      ctx_q       <= '0;
-      partial_q   <= 1'b0;
-      fence_q     <= '0;
-      epoch_q     <= '0;
-      first_q     <= 1'b0;
+      state_q      <= ST_IDLE;
+      issuing_q    <= 1'b0;
+      ctx_q        <= '0;
+      partial_q    <= 1'b0;
+      fence_q      <= '0;
+      epoch_q      <= '0;
+      first_q      <= 1'b0;
       skip_valid_q <= 1'b0;
-      skip_tile_q <= '0;
-      next_x_q    <= '0;
-      next_y_q    <= '0;
-      next_tile_q <= '0;
+      skip_tile_q  <= '0;
+      next_x_q     <= '0;
+      next_y_q     <= '0;
+      next_tile_q  <= '0;
       table_base_q <= '0;
     end else begin
       state_q     <= state_d;
@@ -359,10 +508,10 @@ module tpz_lr_scan
       next_y_q    <= next_y_d;
       next_tile_q <= next_tile_d;
       if (scan_take) begin
-        ctx_q       <= scan_i.ctx;
-        partial_q   <= scan_i.partial;
-        fence_q     <= scan_i.fence_seq;
-        epoch_q     <= scan_i.epoch;
+        ctx_q        <= scan_i.ctx;
+        partial_q    <= scan_i.partial;
+        fence_q      <= scan_i.fence_seq;
+        epoch_q      <= scan_i.epoch;
         first_q      <= scan_i.first_valid;
         skip_valid_q <= scan_i.skip_valid;
         skip_tile_q  <= scan_i.skip_tile;
@@ -391,6 +540,14 @@ module tpz_lr_scan
   // ---------------------------------------------------------------------------
   logic unused_inputs;
   assign unused_inputs = ^{ctx_cfg_i, ctx_part_i, r_i.id, r_i.last};
+
+  // Groups arrive in order from group 0, one per flush
+  `TPZ_ASSERT(
+      a_scan_group_order,
+      flush_group_i.valid && !flush_start_i |-> (flush_group_i.group == '0) || ((FLUSH_GROUP_W + 1)'(flush_group_i.group) == groups_q))
+  `TPZ_ASSERT(a_scan_group_not_at_start, flush_start_i |-> !flush_group_i.valid)
+  `TPZ_ASSERT(a_scan_step_forward, pass_empty |-> (step_len != '0))
+  `TPZ_ASSERT(a_scan_ready_kept, ar_valid_o && !ar_ready_i |=> ar_valid_o)
 
   `TPZ_ASSERT(a_scan_rsp_expected, r_valid_i |-> pend_valid)
   `TPZ_ASSERT(a_scan_rsp_single, r_valid_i |-> r_i.last)

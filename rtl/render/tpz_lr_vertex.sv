@@ -38,6 +38,7 @@ module tpz_lr_vertex
   localparam int unsigned REC_BEATS = REC_BITS / HP_DATA_W;
   localparam int unsigned SKID = 3;
   localparam int unsigned SKID_W = $clog2(SKID + 1);
+  localparam int unsigned ISSUE_CNT_W = $clog2(LR_ISSUE + 1);
 
   typedef struct packed {
     logic [LR_RING_W-1:0] index;
@@ -78,17 +79,17 @@ module tpz_lr_vertex
   // ---------------------------------------------------------------------------
   // Read issue
   // ---------------------------------------------------------------------------
-  fetch_t               fetch_out;
-  logic   [LR_RING_W:0] fetch_count;
-  logic   [LR_RING_W:0] inflight_count;
-  logic                 rsp_ready;
-  logic                 rsp_valid;
-  fetch_t               rsp_head;
-  logic                 ar_take;
+  fetch_t                   fetch_out;
+  logic   [ISSUE_CNT_W-1:0] fetch_count;
+  logic   [    LR_RING_W:0] inflight_count;
+  logic                     rsp_ready;
+  logic                     rsp_valid;
+  logic   [  LR_RING_W-1:0] rsp_index;
+  logic                     ar_take;
 
   tpz_fifo #(
       .WIDTH($bits(fetch_t)),
-      .DEPTH(LR_RING)
+      .DEPTH(LR_ISSUE)
   ) u_fetch (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -114,7 +115,7 @@ module tpz_lr_vertex
 
   // Responses return in issue order on one ID
   tpz_fifo #(
-      .WIDTH($bits(fetch_t)),
+      .WIDTH(LR_RING_W),
       .DEPTH(LR_RING)
   ) u_inflight (
       .clk_i      (clk_i),
@@ -122,11 +123,31 @@ module tpz_lr_vertex
       .flush_i    (1'b0),
       .in_valid_i (ar_take),
       .in_ready_o (rsp_ready),
-      .in_data_i  (fetch_out),
+      .in_data_i  (fetch_out.index),
       .out_valid_o(rsp_valid),
       .out_ready_i(r_valid_i && r_i.last),
-      .out_data_o (rsp_head),
+      .out_data_o (rsp_index),
       .count_o    (inflight_count)
+  );
+
+  // Record addresses for error reports. The address of the oldest read is
+  // read out a clock ahead, and a response has two beats, so it is ready at
+  // the last beat.
+  logic [ADDR_W-1:0] rsp_addr;
+
+  tpz_ram_1r1w #(
+      .WIDTH(ADDR_W),
+      .DEPTH(LR_RING)
+  ) u_addresses (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(rsp_index),
+      .rd_data_o(rsp_addr),
+      .wr_en_i  (alloc && !entry_i.tile_end),
+      .wr_addr_i(wr_index),
+      .wr_data_i(fetch_in.addr),
+      .wr_mask_i('1)
   );
 
   // ---------------------------------------------------------------------------
@@ -178,7 +199,7 @@ module tpz_lr_vertex
       .rd_addr_i(rd_index),
       .rd_data_o(ram_rd_data),
       .wr_en_i  (r_valid_i),
-      .wr_addr_i(rsp_head.index),
+      .wr_addr_i(rsp_index),
       .wr_data_i(ram_wr_data),
       .wr_mask_i(ram_wr_mask)
   );
@@ -190,7 +211,7 @@ module tpz_lr_vertex
     err_o.cls   = CLS_VERTEX;
     err_o.resp  = rsp_error ? r_i.resp : RESP_SLVERR;
     err_o.ctx   = ctx_i;
-    err_o.addr  = rsp_head.addr;
+    err_o.addr  = rsp_addr;
   end
 
   // ---------------------------------------------------------------------------
@@ -324,8 +345,8 @@ module tpz_lr_vertex
         err_q[wr_index]      <= 1'b0;
       end
       if (rsp_done) begin
-        done_q[rsp_head.index] <= 1'b1;
-        err_q[rsp_head.index]  <= rsp_any_err;
+        done_q[rsp_index] <= 1'b1;
+        err_q[rsp_index]  <= rsp_any_err;
       end
       if (pop) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
@@ -345,7 +366,8 @@ module tpz_lr_vertex
   `TPZ_ASSERT(a_vtx_inflight_room, ar_take |-> rsp_ready)
   `TPZ_ASSERT(a_vtx_rsp_last, r_valid_i && (beat_q == BEAT_W'(REC_BEATS - 1)) |-> r_i.last)
   `TPZ_ASSERT(a_vtx_skid_room, read_q |-> skid_ready)
-  `TPZ_ASSERT(a_vtx_alloc_order, alloc && rsp_done |-> wr_index != rsp_head.index)
+  `TPZ_ASSERT(a_vtx_alloc_order, alloc && rsp_done |-> wr_index != rsp_index)
+  `TPZ_ASSERT(a_vtx_err_addr_ready, rsp_done |-> $stable(rsp_index))
   `TPZ_ASSERT_HANDSHAKE(a_vtx_ar_hs, ar_valid_o, ar_ready_i, ar_o)
   `TPZ_ASSERT_HANDSHAKE(a_vtx_prim_hs, prim_valid_o, prim_ready_i, prim_o)
   `TPZ_ASSERT_KNOWN(a_vtx_prim_known, prim_o, prim_valid_o)

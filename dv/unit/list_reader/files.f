@@ -1,4 +1,5 @@
 ${TPZ_ROOT}/rtl/pkg/tpz_pkg.sv
+${TPZ_ROOT}/rtl/pkg/tpz_bin_pkg.sv
 ${TPZ_ROOT}/rtl/render/tpz_lr_pkg.sv
 ${TPZ_ROOT}/rtl/common/tpz_fifo.sv
 ${TPZ_ROOT}/rtl/common/tpz_ram_1r1w.sv

@@ -6,6 +6,8 @@
 module tb_list_reader;
 
   import tpz_pkg::*;
+  import tpz_bin_pkg::lw_flush_group_t;
+  import tpz_bin_pkg::lw_flush_prog_t;
   import tb_lr_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -15,7 +17,7 @@ module tb_list_reader;
   localparam longint unsigned TABLE_BASE = 40'h30_0000_0000;
   localparam longint unsigned TABLE_STEP = 40'h00_1000_0000;
   localparam longint unsigned REC_BASE = 35'h6_4000_0000;
-  localparam int MAX_TILES = 64;
+  localparam int MAX_TILES = 256;
   localparam int WATCHDOG = 400000;
 
   typedef enum int {
@@ -56,6 +58,11 @@ module tb_list_reader;
   logic                       scan_valid;
   logic                       scan_ready;
   scan_cmd_t                  scan;
+  logic                       scan_open;
+  logic                       scan_stop;
+  logic                       flush_start;
+  lw_flush_group_t            flush_group;
+  lw_flush_prog_t             flush_prog;
   logic                       scan_done;
   logic                       found_valid;
   logic                       found_ready;
@@ -83,7 +90,12 @@ module tb_list_reader;
       .scan_valid_i (scan_valid),
       .scan_ready_o (scan_ready),
       .scan_i       (scan),
+      .scan_open_i  (scan_open),
+      .scan_stop_i  (scan_stop),
       .scan_done_o  (scan_done),
+      .flush_start_i(flush_start),
+      .flush_group_i(flush_group),
+      .flush_prog_i (flush_prog),
       .found_valid_o(found_valid),
       .found_ready_i(found_ready),
       .found_o      (found),
@@ -233,7 +245,7 @@ module tb_list_reader;
     tail_offset = offset;
   endfunction
 
-  function automatic void build_scene(int ctx, int max_len);
+  function automatic void build_scene(int ctx, int max_len, int size_x = 0, int size_y = 0);
     mem.clear();
     used_chunk.delete();
     scene_ctx = ctx;
@@ -241,6 +253,10 @@ module tb_list_reader;
     tiles_y   = $urandom_range(MAX_TILES / tiles_x, 1);
     if (tiles_y > 6) begin
       tiles_y = 6;
+    end
+    if (size_x > 0) begin
+      tiles_x = size_x;
+      tiles_y = size_y;
     end
     epoch = $urandom_range(32'hFFFF_FFFF, 1);
     ctx_part[ctx].tiles_x = TILE_COORD_W'(tiles_x);
@@ -321,18 +337,28 @@ module tb_list_reader;
   bit     checking;
   bit     done_seen;
 
+  // A scan that stops early visits only the tiles below scan_limit, and a
+  // skip command never visits scan_skip
+  int scan_limit = -1;
+  int scan_skip = -1;
+
   function automatic void expect_scan(bit partial, int unsigned fence, inject_e inject,
                                       int err_tile, int err_ord, int err_prim);
     int kept;
+    int tiles;
     exp_found.delete();
     exp_items.delete();
-    kept = 0;
-    for (int t = 0; t < tiles_x * tiles_y; t++) begin
+    kept  = 0;
+    tiles = (scan_limit >= 0 && scan_limit < tiles_x * tiles_y) ? scan_limit : tiles_x * tiles_y;
+    for (int t = 0; t < tiles; t++) begin
       bit     match;
       bit     visit;
       visit_t v;
       match = tile_match[t] && !(inject == ERR_TABLE_INJ && t == err_tile);
       visit = partial ? (match && tile_first_seq[t] < fence) : 1'b1;
+      if (t == scan_skip) begin
+        visit = 1'b0;
+      end
       if (visit) begin
         v.tile     = t;
         v.tile_x   = t % tiles_x;
@@ -397,6 +423,32 @@ module tb_list_reader;
   int found_ready_pct = 60;
   int prim_ready_pct = 60;
   int go_delay_max = 30;
+  bit err_before_tail = 0;
+
+  // Chunk reads in flight, told from table reads by their 64-byte length
+  int chunk_reads = 0;
+  int chunk_reads_peak = 0;
+  int chunk_ids[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_reads = 0;
+      chunk_ids.delete();
+    end else begin
+      if (list_req.ar_valid && list_rsp.ar_ready && list_req.ar.len == 8'(64 / (HP_DATA_W / 8) - 1)) begin
+        chunk_reads++;
+        chunk_ids.push_back(int'(list_req.ar.id));
+      end
+      if (list_rsp.r_valid && list_req.r_ready && list_rsp.r.last && chunk_ids.size() > 0
+          && int'(list_rsp.r.id) == chunk_ids[0]) begin
+        chunk_reads--;
+        void'(chunk_ids.pop_front());
+      end
+      if (chunk_reads > chunk_reads_peak) begin
+        chunk_reads_peak = chunk_reads;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -535,12 +587,13 @@ module tb_list_reader;
       end
       ERR_CHUNK_INJ: begin
         for (int t = 0; t < tiles_x * tiles_y; t++) begin
-          if (tile_match[t] && (err_tile < 0 || $urandom_range(1) == 0)) begin
+          if (tile_match[t] && (!err_before_tail || tile_chunk_addr[t].size() > 1)
+              && (err_tile < 0 || $urandom_range(1) == 0)) begin
             err_tile = t;
           end
         end
         if (err_tile >= 0) begin
-          err_ord                 = $urandom_range(tile_chunk_addr[err_tile].size() - 1);
+          err_ord = $urandom_range(tile_chunk_addr[err_tile].size() - (err_before_tail ? 2 : 1));
           u_list_port.err_addr_en = 1;
           u_list_port.err_addr    = tile_chunk_addr[err_tile][err_ord];
           exp_err_cls             = int'(CLS_LIST_READ);
@@ -601,6 +654,230 @@ module tb_list_reader;
     u_vtx_port.err_index_en = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Scans behind a fence's tail flush
+  // ---------------------------------------------------------------------------
+  // The table entries are written only as the flush progress passes them, so
+  // an entry read too early holds a stale epoch. The filled masks cover every
+  // tile with a list, and some others.
+  typedef enum int {
+    FS_PROGRESS,
+    FS_MASKS,
+    FS_STOP,
+    FS_OTHER_CTX,
+    FS_ABSENT
+  } flush_mode_e;
+
+  byte unsigned    saved_entry   [MAX_TILES][32];
+  bit              entry_written [MAX_TILES];
+  bit              mask_bit      [MAX_TILES];
+  int              groups_sent;
+  int              group_ctx;
+  int              table_reads;
+  int              table_reads_masked;
+  int              fs_passes;
+
+  function automatic void hide_entries();
+    for (int t = 0; t < tiles_x * tiles_y; t++) begin
+      for (int b = 0; b < 32; b++) begin
+        saved_entry[t][b] = mem.rd(tile_table_addr[t] + longint'(b));
+      end
+      mem.wr32(tile_table_addr[t], epoch ^ 32'h8000_0001);
+      entry_written[t] = 1'b0;
+    end
+  endfunction
+
+  function automatic void write_entries(int below);
+    for (int t = 0; t < tiles_x * tiles_y && t < below; t++) begin
+      if (!entry_written[t]) begin
+        for (int b = 0; b < 32; b++) begin
+          mem.wr(tile_table_addr[t] + longint'(b), saved_entry[t][b]);
+        end
+        entry_written[t] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Table reads against the flush progress and the masks sent
+  always @(posedge clk) begin
+    if (rst_n && list_req.ar_valid && list_rsp.ar_ready
+        && (list_req.ar.id[AXI_SUB_W-1:0] == AXI_SUB_W'(0))) begin
+      longint unsigned a;
+      int t;
+      a = longint'(list_req.ar.addr) - (TABLE_BASE + longint'(scene_ctx) * TABLE_STEP);
+      t = int'(a / 32);
+      table_reads++;
+      if (t >= 0 && t < MAX_TILES) begin
+        check(scan_open || entry_written[t], $sformatf(
+              "table read of tile %0d before the flush progress passed it", t));
+        if (group_ctx == scene_ctx && (t / 64) < groups_sent) begin
+          table_reads_masked++;
+          check(mask_bit[t], $sformatf("table read of tile %0d, whose line is not filled", t));
+        end
+      end
+    end
+  end
+
+  task automatic run_flush_scan(flush_mode_e mode);
+    int tiles;
+    int unsigned fence;
+    int stop_at;
+    int cycles;
+    bit use_masks;
+    bit other;
+    tiles     = tiles_x * tiles_y;
+    use_masks = mode inside {FS_MASKS, FS_STOP, FS_OTHER_CTX};
+    other     = (mode == FS_OTHER_CTX);
+    fence     = $urandom_range(400, 150);
+    stop_at   = (mode == FS_STOP) ? $urandom_range(tiles - 1) : -1;
+    scan_skip = ($urandom_range(1) == 0) ? $urandom_range(tiles - 1) : -1;
+    scan_limit = stop_at;
+    // A bit is set for every list that starts below the fence, and for some
+    // other tiles, which then cost a read
+    for (int t = 0; t < MAX_TILES; t++) begin
+      mask_bit[t] = (t < tiles) && ((tile_match[t] && tile_first_seq[t] < fence)
+                                    || $urandom_range(5) == 0);
+    end
+    hide_entries();
+    expect_scan(1'b1, fence, ERR_NONE_INJ, -1, 0, -1);
+    done_seen   = 1'b0;
+    seen_errors = 0;
+    exp_errors  = 0;
+    exp_err_cls = -1;
+    groups_sent = 0;
+    group_ctx   = other ? (1 - scene_ctx) : scene_ctx;
+    table_reads = 0;
+    table_reads_masked = 0;
+    $display("tb_list_reader: flush scan %0d of %0dx%0d tiles, fence %0d, stop at %0d, skip %0d",
+             mode, tiles_x, tiles_y, fence, stop_at, scan_skip);
+
+    // Groups of an earlier fence of the same context, with every line empty,
+    // which the scan of this flush must never use
+    scan_open <= 1'b0;
+    scan_stop <= 1'b0;
+    for (int g = 0; g * 64 < tiles; g++) begin
+      flush_group.valid  <= 1'b1;
+      flush_group.ctx    <= CTX_W'(scene_ctx);
+      flush_group.group  <= 7'(g);
+      flush_group.filled <= '0;
+      @(posedge clk);
+    end
+    flush_group.valid <= 1'b0;
+    flush_start <= 1'b1;
+    flush_prog  <= '0;
+    @(posedge clk);
+    flush_start <= 1'b0;
+    flush_prog.ctx <= CTX_W'(group_ctx);
+
+    fork
+      // Command, sent before or after the first groups
+      begin
+        repeat ($urandom_range(20)) @(posedge clk);
+        render_ctx       <= CTX_W'(scene_ctx);
+        scan.ctx         <= CTX_W'(scene_ctx);
+        scan.partial     <= 1'b1;
+        scan.fence_seq   <= SEQ_W'(fence);
+        scan.epoch       <= epoch;
+        scan.first_valid <= 1'b0;
+        scan.skip_valid  <= (scan_skip >= 0);
+        scan.skip_tile   <= TILE_IDX_W'((scan_skip >= 0) ? scan_skip : 0);
+        scan_valid       <= 1'b1;
+        do begin
+          @(posedge clk);
+        end while (!scan_ready);
+        scan_valid <= 1'b0;
+      end
+      // Groups as the walk passes them
+      begin
+        if (use_masks) begin
+          repeat ($urandom_range(30, 1)) @(posedge clk);
+          for (int g = 0; g * 64 < tiles; g++) begin
+            flush_group.valid <= 1'b1;
+            flush_group.ctx   <= CTX_W'(group_ctx);
+            flush_group.group <= 7'(g);
+            for (int i = 0; i < 64; i++) begin
+              flush_group.filled[i] <= mask_bit[g*64+i];
+            end
+            @(posedge clk);
+            groups_sent = g + 1;
+            flush_group.valid <= 1'b0;
+            repeat ($urandom_range(3)) @(posedge clk);
+          end
+        end
+      end
+      // Progress, with each entry written before the progress passes it
+      begin
+        int lines;
+        lines = 0;
+        if (mode != FS_ABSENT) begin
+          while (lines < tiles && (stop_at < 0 || lines < stop_at)) begin
+            repeat ($urandom_range(12)) @(posedge clk);
+            lines += $urandom_range(4, 1);
+            if (stop_at >= 0 && lines > stop_at) begin
+              lines = stop_at;
+            end
+            if (lines > tiles) begin
+              lines = tiles;
+            end
+            // The walk reports a group before any of its lines is written
+            if (use_masks && !other && lines > 64 * groups_sent) begin
+              lines = 64 * groups_sent;
+            end
+            if (!other) begin
+              write_entries(lines);
+            end
+            flush_prog.lines <= 14'(lines);
+            @(posedge clk);
+          end
+        end
+        if (mode == FS_STOP) begin
+          // The render is aborted while the scan waits at the first tile
+          // that is not written
+          repeat ($urandom_range(400, 250)) @(posedge clk);
+          scan_stop <= 1'b1;
+        end else begin
+          repeat ($urandom_range(300, 20)) @(posedge clk);
+          write_entries(tiles);
+          scan_open <= 1'b1;
+        end
+      end
+    join
+
+    cycles = 0;
+    while (!(done_seen && exp_items.size() == 0 && idle) && cycles < WATCHDOG) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(cycles < WATCHDOG, $sformatf(
+          "watchdog after %0d cycles, %0d items and %0d tiles left",
+          cycles,
+          exp_items.size(),
+          exp_found.size()
+          ));
+    repeat (3) @(posedge clk);
+    if (mode == FS_OTHER_CTX || mode == FS_ABSENT || mode == FS_PROGRESS) begin
+      check(table_reads == tiles, $sformatf("%0d table reads of %0d tiles", table_reads, tiles));
+    end
+    if (mode == FS_MASKS) begin
+      int filled;
+      filled = 0;
+      for (int t = 0; t < tiles; t++) begin
+        filled += mask_bit[t];
+      end
+      check(table_reads == filled, $sformatf("%0d table reads of %0d filled tiles", table_reads,
+                                             filled));
+    end
+    check(!prim_valid && !found_valid, "output valid after the scan");
+    write_entries(tiles);
+    scan_open  <= 1'b1;
+    scan_stop  <= 1'b0;
+    @(posedge clk);
+    scan_limit = -1;
+    scan_skip  = -1;
+    groups_sent = 0;
+    fs_passes++;
+  endtask
+
   task automatic apply_reset();
     rst_n <= 1'b0;
     scan_valid <= 1'b0;
@@ -621,6 +898,7 @@ module tb_list_reader;
   // ---------------------------------------------------------------------------
   initial begin
     int scenes;
+    int before_tail;
     mem                = new();
     u_list_port.mem    = mem;
     u_vtx_port.mem     = mem;
@@ -631,8 +909,13 @@ module tb_list_reader;
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_cfg[c].table_base = ADDR_W'(TABLE_BASE + longint'(c) * TABLE_STEP);
     end
-    scan       = '0;
-    scan_valid = 1'b0;
+    scan        = '0;
+    scan_valid  = 1'b0;
+    scan_open   = 1'b1;
+    scan_stop   = 1'b0;
+    flush_start = 1'b0;
+    flush_group = '0;
+    flush_prog  = '0;
     render_ctx = '0;
     scenes     = 12;
     if ($value$plusargs("scenes=%d", scenes)) begin
@@ -672,6 +955,25 @@ module tb_list_reader;
       run_scan(1'b1, fence, ERR_NONE_INJ);
     end
 
+    // Scans behind the tail flush, in frames of up to four groups
+    for (int s = 0; s < 15; s++) begin
+      u_list_port.max_lat      = (s % 2 == 0) ? 200 : 30;
+      u_vtx_port.max_lat       = u_list_port.max_lat;
+      u_list_port.min_lat      = (s % 2 == 0) ? 150 : 1;
+      u_vtx_port.min_lat       = u_list_port.min_lat;
+      u_list_port.ar_ready_pct = 90;
+      u_vtx_port.ar_ready_pct  = 90;
+      prim_ready_pct           = 95;
+      found_ready_pct          = (s % 3 == 2) ? 20 : 80;
+      if (s % 3 == 0) begin
+        build_scene(s % NUM_CTX, 6, $urandom_range(40, 1), $urandom_range(6, 1));
+      end else begin
+        build_scene(s % NUM_CTX, 6);
+      end
+      run_flush_scan(flush_mode_e'(s % 5));
+    end
+    check(fs_passes == 15, "flush scans not all run");
+
     // Error injection in each class, each followed by a clean scan
     for (int s = 0; s < 6; s++) begin
       u_list_port.max_lat = 60;
@@ -682,6 +984,62 @@ module tb_list_reader;
       run_scan(1'b0, 0, inject_e'(1 + s % 3));
       run_scan(1'b0, 0, ERR_NONE_INJ);
     end
+
+    // A chunk error ahead of the tail, whose read is already in flight or
+    // back. The tail must be dropped and the tile end right after the error.
+    before_tail = 0;
+    for (int s = 0; s < 6; s++) begin
+      u_list_port.max_lat = (s % 2 == 0) ? 200 : 20;
+      u_vtx_port.max_lat  = u_list_port.max_lat;
+      u_list_port.min_lat = (s % 2 == 0) ? 150 : 1;
+      u_vtx_port.min_lat  = u_list_port.min_lat;
+      build_scene(s % NUM_CTX, 90);
+      err_before_tail = 1;
+      run_scan(1'b0, 0, ERR_CHUNK_INJ);
+      err_before_tail = 0;
+      before_tail += (exp_err_cls >= 0);
+      run_scan(1'b0, 0, ERR_NONE_INJ);
+    end
+    check(before_tail >= 4, $sformatf("%0d of 6 scenes had an error ahead of a tail", before_tail));
+
+    // Lists in flight. With every tile holding a list of several chunks and no
+    // backpressure, eight chains and their tails are read at once, more than
+    // one read per list.
+    for (int s = 0; s < 2; s++) begin
+      int cycles;
+      int items;
+      int multi;
+      u_list_port.max_lat      = 200;
+      u_vtx_port.max_lat       = 200;
+      u_list_port.min_lat      = 200;
+      u_vtx_port.min_lat       = 200;
+      u_list_port.ar_ready_pct = 100;
+      u_vtx_port.ar_ready_pct  = 100;
+      u_list_port.r_bubble_pct = 0;
+      u_vtx_port.r_bubble_pct  = 0;
+      prim_ready_pct           = 100;
+      found_ready_pct          = 100;
+      go_delay_max             = 0;
+      // Scenes are drawn until eight tiles hold lists of several chunks
+      do begin
+        multi = 0;
+        build_scene(s % NUM_CTX, 90);
+        for (int t = 0; t < tiles_x * tiles_y; t++) begin
+          multi += (tile_match[t] && tile_chunk_addr[t].size() > 1);
+        end
+      end while (multi < 8);
+      chunk_reads_peak = 0;
+      items            = count_kept(1'b0, 0);
+      cycles           = $time;
+      run_scan(1'b0, 0, ERR_NONE_INJ);
+      cycles = ($time - cycles) / 2;
+      $display("tb_list_reader: %0d entries in %0d clocks, %0d chunk reads in flight at most", items,
+               cycles, chunk_reads_peak);
+      check(chunk_reads_peak > 8, $sformatf("at most %0d chunk reads in flight", chunk_reads_peak));
+    end
+    u_list_port.r_bubble_pct = 20;
+    u_vtx_port.r_bubble_pct  = 20;
+    go_delay_max             = 30;
 
     // Reset in mid-traffic, then a scan in the first clock after reset
     build_scene(0, 40);
