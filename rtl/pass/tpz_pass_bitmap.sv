@@ -93,34 +93,36 @@ module tpz_pass_bitmap
   // ---------------------------------------------------------------------------
   // Credits cover every word requested and not yet consumed, so the data FIFO
   // never refuses a beat and r_ready stays high.
-  word_idx_t                rd_next_q;
-  logic      [RD_CNT_W-1:0] rd_owed_q;
-  logic      [   LEN_W-1:0] rd_len;
-  logic                     rd_issue;
-  logic                     ar_valid_q;
-  axi_ax_t                  ar_q;
-  logic                     rd_track_ready;
-  logic                     rd_valid;
-  word_t                    rd_word;
-  logic                     rd_pop;
-  logic      [RD_CNT_W-1:0] rd_count;
-  logic                     rd_fifo_ready;
+  word_idx_t                  rd_next_q;
+  logic      [  RD_CNT_W-1:0] rd_owed_q;
+  logic      [     LEN_W-1:0] rd_len;
+  logic                       rd_issue;
+  logic                       ar_valid_q;
+  axi_ax_t                    ar_q;
+  logic                       rd_track_ready;
+  logic                       rd_valid;
+  word_t                      rd_word;
+  logic                       rd_pop;
+  logic      [  RD_CNT_W-1:0] rd_count;
+  logic                       rd_fifo_ready;
 
-  logic      [  ADDR_W-1:0] rd_addr_q;
+  logic      [    ADDR_W-1:0] rd_addr_q;
 
   // The stored bit of the first tile comes with the command, because the
   // sequencer reads its word before the render starts
-  logic                  first_q;
-  logic                  first_reload_q;
-  logic [TILE_IDX_W-1:0] first_tile_q;
+  logic                       first_q;
+  logic                       first_reload_q;
+  logic      [TILE_IDX_W-1:0] first_tile_q;
 
-  // Burst lengths are registered, so each address add starts from a register.
-  // An issue leaves one clock for the next length.
-  logic [LEN_W-1:0] rd_len_q;
-  logic             rd_len_ok_q;
+  // Burst lengths and the words-left test are registered, so each address
+  // add starts from a register and its enable is short. An issue leaves one
+  // clock for the next length.
+  logic      [     LEN_W-1:0] rd_len_q;
+  logic                       rd_len_ok_q;
+  logic                       rd_more_q;
 
   assign rd_len = rd_len_q;
-  assign rd_issue = active_q && read_q && rd_len_ok_q && (rd_next_q != words_q)
+  assign rd_issue = active_q && read_q && rd_len_ok_q && rd_more_q
                  && (!ar_valid_q || ar_ready_i) && rd_track_ready
                  && ((rd_owed_q + RD_CNT_W'(rd_len)) <= RD_CNT_W'(BM_RD_DEPTH));
 
@@ -198,9 +200,11 @@ module tpz_pass_bitmap
     if (!rst_ni) begin
       rd_len_q    <= '0;
       rd_len_ok_q <= 1'b0;
+      rd_more_q   <= 1'b0;
     end else begin
       rd_len_q    <= burst_len(rd_addr_q[11:4], rd_next_q, words_q);
       rd_len_ok_q <= !(start_i || rd_issue);
+      rd_more_q   <= (rd_next_q != words_q);
     end
   end
 
@@ -251,8 +255,8 @@ module tpz_pass_bitmap
     end
   end
 
-  assign merged = (read_q ? rd_word : '0) | acc_q | first_bit;
-  assign rd_pop = advance && read_q;
+  assign merged  = (read_q ? rd_word : '0) | acc_q | first_bit;
+  assign rd_pop  = advance && read_q;
   assign wd_push = advance && write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,11 +323,12 @@ module tpz_pass_bitmap
 
   logic      [  ADDR_W-1:0] wr_addr_q;
 
-  logic [LEN_W-1:0] wr_len_q;
-  logic             wr_len_ok_q;
+  logic      [   LEN_W-1:0] wr_len_q;
+  logic                     wr_len_ok_q;
+  logic                     wr_more_q;
 
   assign wr_len = wr_len_q;
-  assign wr_issue = active_q && write_q && wr_len_ok_q && (wr_next_q != words_q)
+  assign wr_issue = active_q && write_q && wr_len_ok_q && wr_more_q
                  && (!aw_valid_q || aw_ready_i)
                  && wr_track_ready && wlen_ready
                  && ((wd_count - wd_claimed_q) >= WR_CNT_W'(wr_len));
@@ -348,9 +353,11 @@ module tpz_pass_bitmap
     if (!rst_ni) begin
       wr_len_q    <= '0;
       wr_len_ok_q <= 1'b0;
+      wr_more_q   <= 1'b0;
     end else begin
       wr_len_q    <= burst_len(wr_addr_q[11:4], wr_next_q, words_q);
       wr_len_ok_q <= !(start_i || wr_issue);
+      wr_more_q   <= (wr_next_q != words_q);
     end
   end
 

@@ -50,7 +50,7 @@ module tpz_pass_clear
   logic   [    ADDR_W-1:0] base_q;
   logic   [    ADDR_W-1:0] offset_q;
   logic   [     CTX_W-1:0] ctx_q;
-  logic   [    ADDR_W-1:0] addr;
+  logic   [    ADDR_W-1:0] addr_q;
   logic   [   BEATS_W-1:0] beats_left_d;
   logic   [   BEATS_W-1:0] beats_left_q;
   logic   [           8:0] to_boundary;
@@ -61,7 +61,7 @@ module tpz_pass_clear
   logic                    track_ready;
   logic                    wlen_ready;
 
-  assign to_boundary = 9'd256 - 9'(addr[11:4]);
+  assign to_boundary = 9'd256 - 9'(addr_q[11:4]);
 
   always_comb begin
     burst_beats = beats_left_q;
@@ -70,10 +70,10 @@ module tpz_pass_clear
     end
   end
 
-  // The base is added after the offset register, and the beat count is taken
-  // from the registered range in the clock after the start, which keeps the
-  // context's clean-count compare and range select out of both adders' clock
-  assign addr = base_q + offset_q;
+  // The address and the beat count are formed from the registered range in
+  // the clock after the start, which keeps the context's clean-count compare
+  // and range select out of both adders' clock. The address then runs on by
+  // itself, so each burst's boundary test and the next address take one add.
   assign issue  = active_q && !load_q && (beats_left_q != '0) && (!aw_valid_q || aw_ready_i)
                && track_ready;
 
@@ -97,6 +97,7 @@ module tpz_pass_clear
       end_q        <= '0;
       base_q       <= '0;
       offset_q     <= '0;
+      addr_q       <= '0;
       ctx_q        <= '0;
       beats_left_q <= '0;
       aw_valid_q   <= 1'b0;
@@ -112,8 +113,9 @@ module tpz_pass_clear
         offset_q <= ADDR_W'({first_tile_i, 5'b0});
       end else if (load_q) begin
         load_q <= 1'b0;
+        addr_q <= base_q + offset_q;
       end else if (issue) begin
-        offset_q <= offset_q + ADDR_W'({burst_beats, 4'b0});
+        addr_q <= addr_q + ADDR_W'({burst_beats, 4'b0});
       end else if (done_o) begin
         active_q <= 1'b0;
       end
@@ -121,7 +123,7 @@ module tpz_pass_clear
 
       if (issue) begin
         aw_valid_q <= 1'b1;
-        aw_q.addr  <= addr;
+        aw_q.addr  <= addr_q;
         aw_q.len   <= 8'(burst_beats - 1'b1);
       end else if (aw_ready_i) begin
         aw_valid_q <= 1'b0;
@@ -200,7 +202,7 @@ module tpz_pass_clear
       .flush_i    (1'b0),
       .in_valid_i (issue),
       .in_ready_o (track_ready),
-      .in_data_i  (addr),
+      .in_data_i  (addr_q),
       .out_valid_o(track_valid),
       .out_ready_i(b_valid_i),
       .out_data_o (track_addr),

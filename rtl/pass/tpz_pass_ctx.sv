@@ -111,6 +111,7 @@ module tpz_pass_ctx
   logic [NUM_CTX-1:0] marker_d, marker_q;
   logic [NUM_CTX-1:0] drain_lw_d, drain_lw_q;
   logic [NUM_CTX-1:0] early_d, early_q;
+  logic [NUM_CTX-1:0] ahead_read_d, ahead_read_q;
   logic [NUM_CTX-1:0] blocked_q;
   logic [NUM_CTX-1:0][SEQ_W-1:0] fence_seq_d, fence_seq_q;
   logic [NUM_CTX-1:0][ADDR_W-1:0] keep_attr_d, keep_attr_q;
@@ -274,6 +275,7 @@ module tpz_pass_ctx
     marker_d         = marker_q;
     drain_lw_d       = drain_lw_q;
     early_d          = early_q;
+    ahead_read_d     = ahead_read_q;
     fence_seq_d      = fence_seq_q;
     keep_attr_d      = keep_attr_q;
     keep_all_d       = keep_all_q;
@@ -545,7 +547,8 @@ module tpz_pass_ctx
               partial_start    = 1'b1;
               step_d[c]        = 3'd1;
             end
-          end else if ((render_reads_done_i || render_done_i) && (render_ctx_i == CTX_W'(c))) begin
+          end else if (((render_reads_done_i || render_done_i) && (render_ctx_i == CTX_W'(c)))
+                       || ahead_read_q[c]) begin
             // The rest of the render runs on in the back end
             flushed_d[c]  = 1'b1;
             drain_lw_d[c] = aborted_q[c];
@@ -632,6 +635,16 @@ module tpz_pass_ctx
         default: state_d[c] = CS_IDLE;
       endcase
 
+      // A render started ahead can read its last list before the tail flush
+      // ends, because its scan follows the flush progress. The point is kept
+      // until PARTIAL, which would otherwise wait for it forever.
+      if (early_q[c] && (render_reads_done_i || render_done_i) && (render_ctx_i == CTX_W'(c))) begin
+        ahead_read_d[c] = 1'b1;
+      end
+      if (!(state_d[c] inside {CS_FENCE, CS_PARTIAL})) begin
+        ahead_read_d[c] = 1'b0;
+      end
+
       // Setup reports the marker a clock after taking it, when the context may
       // already have left BIN for an overflow
       if (eop_accepted_i && bin_role[c] && (state_q[c] != CS_ABORT_DROP)) begin
@@ -683,6 +696,7 @@ module tpz_pass_ctx
       marker_q       <= '0;
       drain_lw_q     <= '0;
       early_q        <= '0;
+      ahead_read_q   <= '0;
       blocked_q      <= '0;
       fence_seq_q    <= '0;
       keep_attr_q    <= '0;
@@ -701,6 +715,7 @@ module tpz_pass_ctx
       marker_q       <= marker_d;
       drain_lw_q     <= drain_lw_d;
       early_q        <= early_d;
+      ahead_read_q   <= ahead_read_d;
       fence_seq_q    <= fence_seq_d;
       keep_attr_q    <= keep_attr_d;
       keep_all_q     <= keep_all_d;

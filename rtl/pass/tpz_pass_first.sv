@@ -201,7 +201,9 @@ module tpz_pass_first
   logic    [         TILE_IDX_W-1:0] pre_tile;
   logic                              pre_idle;
 
-  assign pre_barrier = !render_busy_i;
+  // A render may start in the clock of the issue, and the read must then wait
+  // for that render to end like any other
+  assign pre_barrier = !render_busy_i && !render_start_i;
   assign pre_issue_rs = rs_want_q;
   assign pre_tile = pre_issue_rs ? rs_tile_q : sb_tile_q;
   assign pre_base = ctx_cfg_i[first_ctx_q].bitmap_base;

@@ -109,6 +109,8 @@ module tb_pass_seq;
   logic                                       scan_valid;
   logic                                       scan_ready;
   scan_cmd_t                                  scan;
+  logic                                       scan_open;
+  logic                                       scan_stop;
   logic                                       scan_done;
   logic                                       found_valid;
   logic                                       found_ready;
@@ -207,6 +209,8 @@ module tb_pass_seq;
       .scan_valid_o       (scan_valid),
       .scan_ready_i       (scan_ready),
       .scan_o             (scan),
+      .scan_open_o        (scan_open),
+      .scan_stop_o        (scan_stop),
       .scan_done_i        (scan_done),
       .found_valid_i      (found_valid),
       .found_ready_o      (found_ready),
@@ -730,9 +734,11 @@ module tb_pass_seq;
   int sb_first_scans;
   bit sb_res_seen[NUM_CTX];
 
-  // Tail flush and idle
+  // Tail flush and idle. With tf_long set the flush runs on long after the
+  // chosen tile's first_ready, as a walk over many store lines does.
   int tf_wait;
   int fr_wait;
+  bit tf_long;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -753,7 +759,10 @@ module tb_pass_seq;
       if (tail_flush) begin
         check(tf_wait < 0, "second tail flush before the first is done");
         tf_wait = $urandom_range(50, 1);
-        if (first_wait) begin
+        if (first_wait && tf_long) begin
+          tf_wait = $urandom_range(400, 200);
+          fr_wait = $urandom_range(60, 1);
+        end else if (first_wait) begin
           tf_wait = $urandom_range(60, 10);
           fr_wait = $urandom_range(tf_wait - 5, 1);
         end
@@ -763,7 +772,8 @@ module tb_pass_seq;
         tail_flush_done <= 1'b1;
         tf_wait = -1;
         if (fl_phase[bin_ctx] == 2) begin
-          fl_phase[bin_ctx] = 3;
+          fl_phase[bin_ctx] = skip_early[bin_ctx] ? 4 : 3;
+          skip_early[bin_ctx] = 1'b0;
         end
       end
       lw_idle <= (eop_wait < 0) && (tf_wait < 0) && !(bin_enable && $urandom_range(1));
@@ -847,6 +857,7 @@ module tb_pass_seq;
       rebuild_wait = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
         fl_phase[c]   = 0;
+        skip_early[c] = 1'b0;
         prev_state[c] = 0;
       end
     end else begin
@@ -980,6 +991,7 @@ module tb_pass_seq;
         p = bound_pass[c];
         check(fl_phase[c] == 10, $sformatf("replay in flush phase %0d", fl_phase[c]));
         fl_phase[c]  = 0;
+        skip_early[c] = 1'b0;
         lm_expect[c] = 1'b1;
         if (p >= 0 && p_ovf_mode[p] == OVF_TOO_SMALL && p_ovf_left[p] == 0) begin
           overflow[c] <= 1'b1;
@@ -1006,6 +1018,7 @@ module tb_pass_seq;
         end
         if (ctx_abort[c]) begin
           fl_phase[c] = 0;
+          skip_early[c] = 1'b0;
         end
         prev_state[c] = int'(ctx_state[c]);
       end
@@ -1127,6 +1140,13 @@ module tb_pass_seq;
   // when that starts ahead
   bit early_open;
   bit first_scan;
+  // A skip scan taken while the tail flush still runs waits for scan_open,
+  // and one of an aborted render ends there on scan_stop
+  bit skip_early[NUM_CTX];
+  bit skip_scan;
+  int skip_early_seen;
+  int skip_stopped;
+  int skip_open_waits;
   int early_tile;
   int cur_ctx;
   int cur_pass;
@@ -1221,10 +1241,17 @@ module tb_pass_seq;
       go_ready    <= 1'b0;
       lr_idle     <= 1'b1;
       scan_active = 1'b0;
+      skip_scan   = 1'b0;
+      foreach (skip_early[c]) begin
+        skip_early[c] = 1'b0;
+      end
       await_go.delete();
       visit.delete();
     end else begin
       scan_done <= 1'b0;
+      if (scan_active && skip_scan && scan_open) begin
+        check(!skip_early[scan_ctx], "scan_open before tail_flush_done");
+      end
       // A partial render that starts with its first tile ahead of the scan
       // is opened here, and its two scan commands only fill the visit list
       if (u_dut.render_start && u_dut.render_first) begin
@@ -1249,6 +1276,7 @@ module tb_pass_seq;
               "first tile %0d has no entry below the fence", t));
         visit.delete();
         visit.push_back(t);
+        skip_scan     = 1'b0;
         first_scan    = 1'b1;
         scan_active   = 1'b1;
         found_gap     = $urandom_range(5);
@@ -1258,11 +1286,15 @@ module tb_pass_seq;
         c = int'(scan.ctx);
         check(!scan_active, "scan while a scan is active");
         check(early_open && scan.partial && c == scan_ctx, "skip scan outside a render started ahead");
-        check(fl_phase[c] == 3 || ctx_abort[c], $sformatf(
+        check(fl_phase[c] inside {2, 3} || ctx_abort[c], $sformatf(
               "skip scan in flush phase %0d", fl_phase[c]));
         if (fl_phase[c] == 3) begin
           fl_phase[c] = 4;
+        end else if (fl_phase[c] == 2) begin
+          skip_early[c] = 1'b1;
+          skip_early_seen++;
         end
+        skip_scan = 1'b1;
         early_open = 1'b0;
         first_scan = 1'b0;
         visit.delete();
@@ -1280,6 +1312,7 @@ module tb_pass_seq;
       end else if (scan_valid && scan_ready) begin
         early_open = 1'b0;
         first_scan = 1'b0;
+        skip_scan  = 1'b0;
         open_render(int'(scan.ctx), scan.partial, int'(scan.fence_seq), scan.epoch, 1'b0);
         scan_active = 1'b1;
         found_gap   = $urandom_range(5);
@@ -1309,6 +1342,19 @@ module tb_pass_seq;
           scan_active = 1'b0;
           first_scan  = 1'b0;
         end
+      end else if (scan_active && skip_scan && !scan_open && scan_stop) begin
+        // An aborted render's scan ends at the first tile not yet written
+        check(ctx_abort[scan_ctx], "scan_stop without an abort");
+        visit.delete();
+        scan_done <= 1'b1;
+        scan_active = 1'b0;
+        skip_scan   = 1'b0;
+        skip_stopped++;
+      end else if (scan_active && skip_scan && !scan_open && !found_valid) begin
+        // Tiles wait until the tail flush has written them
+        check(fl_phase[scan_ctx] inside {2, 3, 4} || ctx_abort[scan_ctx], $sformatf(
+              "skip scan waits in flush phase %0d", fl_phase[scan_ctx]));
+        skip_open_waits++;
       end else if (scan_active && !found_valid && visit.size() > 0) begin
         if (found_gap == 0) begin
           int t;
@@ -1737,6 +1783,10 @@ module tb_pass_seq;
   int inject_every = 0;
   bit inject_heap = 1'b0;
   int injected;
+  // With inject_at_skip set, one bus error of the rendering context lands
+  // while its skip scan waits for the tail flush
+  bit inject_at_skip = 1'b0;
+  bit skip_injected;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1745,7 +1795,20 @@ module tb_pass_seq;
     end else begin
       err_in     <= '0;
       heap_error <= 1'b0;
-      if (inject_every > 0 && $urandom_range(inject_every - 1) == 0) begin
+      if (!skip_scan) begin
+        skip_injected = 1'b0;
+      end
+      if (inject_at_skip && scan_active && skip_scan && !scan_open && !skip_injected
+          && bound_pass[scan_ctx] >= 0 && !ctx_release[scan_ctx] && $urandom_range(3) == 0) begin
+        err_in[0].valid <= 1'b1;
+        err_in[0].code  <= ERR_BUS;
+        err_in[0].cls   <= axi_class_e'(0);
+        err_in[0].resp  <= RESP_SLVERR;
+        err_in[0].ctx   <= CTX_W'(scan_ctx);
+        p_abort_exp[bound_pass[scan_ctx]] = 1'b1;
+        skip_injected = 1'b1;
+        injected++;
+      end else if (inject_every > 0 && $urandom_range(inject_every - 1) == 0) begin
         int c;
         c = $urandom_range(NUM_CTX - 1);
         if (bound_pass[c] >= 0 && !ctx_release[c] && cycle > bind_cycle[c] + 2) begin
@@ -1981,6 +2044,27 @@ module tb_pass_seq;
     $display("tb_pass_seq: oldest tile taken from the lookup %0d, passed %0d, nothing shown %0d",
              lk_taken, lk_passed, lk_empty);
     check(lk_taken > 0 && lk_passed > 0, "oldest tile from the lookup not both taken and passed");
+    $display("tb_pass_seq: skip scans during the tail flush %0d, clocks held for scan_open %0d, stopped %0d",
+             skip_early_seen, skip_open_waits, skip_stopped);
+    check(skip_early_seen > 0 && skip_open_waits > 0,
+          "no skip scan taken while the tail flush ran");
+
+    // Tail flushes that run long after the first tile's list is ready, so
+    // the skip scan waits for scan_open, and bus errors while it waits
+    tf_long = 1'b1;
+    sb_enable = 1'b1;
+    add_passes(12, 12, OVF_RANDOM, 2);
+    run_until_done("long tail flush");
+    inject_at_skip = 1'b1;
+    add_passes(16, 12, OVF_RANDOM, 2);
+    run_until_done("errors while the skip scan waits");
+    inject_at_skip = 1'b0;
+    add_passes(3, 12, OVF_RANDOM, 1);
+    run_until_done("clean passes after errors in the skip scan");
+    sb_enable = 1'b0;
+    tf_long   = 1'b0;
+    $display("tb_pass_seq: skip scans stopped by an abort %0d", skip_stopped);
+    check(skip_stopped > 0, "no skip scan stopped by an abort");
 
     // Overflow once the last sequence number has committed, and as it
     // commits inside the fence
