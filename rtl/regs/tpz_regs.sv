@@ -420,9 +420,18 @@ module tpz_regs
   assign bind_start = (q_count_q != '0) && !bound_q[bind_ctx_q];
   assign q_pop      = (bind_state_q == BIND_IDLE) && bind_start;
 
+  // The shape is chosen from the queue's read data in BIND_READ, and the
+  // partition of that shape from bind_desc_q in BIND_PART
+  pass_desc_t q_rd_desc;
+
+  assign q_rd_desc = pass_desc_t'(q_rd_data[$bits(pass_desc_t)-1:0]);
+
   tpz_regs_partition u_partition (
-    .desc_i (bind_desc_q),
-    .part_o (bind_part)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .shape_desc_i (q_rd_desc),
+    .desc_i       (bind_desc_q),
+    .part_o       (bind_part)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -572,10 +581,35 @@ module tpz_regs
   logic [31:0] triangles_q;
   logic [31:0] tiles_q;
   logic [31:0] quads_q;
-  logic [63:0] rt_read_q;
-  logic [63:0] rt_write_q;
+  logic [31:0] rt_read_lo_q;
+  logic [31:0] rt_read_hi_q;
+  logic        rt_read_carry_q;
+  logic [31:0] rt_write_lo_q;
+  logic [31:0] rt_write_hi_q;
+  logic        rt_write_carry_q;
   logic [31:0] flushes_q;
   logic [31:0] depth_rejects_q;
+
+  // The render-target byte counts follow the port handshakes, so they are
+  // registered ahead of the adds. A clear also drops the registered count, so
+  // the counters still lose exactly the bytes of the clear's clock. Each
+  // 64-bit counter adds in two halves, the upper half taking the carry of
+  // the lower one a clock later, and a read adds a pending carry back in.
+  logic [6:0] rt_read_bytes_q;
+  logic [6:0] rt_write_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_read_bytes_q  <= '0;
+      rt_write_bytes_q <= '0;
+    end else if (counters_clear) begin
+      rt_read_bytes_q  <= '0;
+      rt_write_bytes_q <= '0;
+    end else begin
+      rt_read_bytes_q  <= perf_i.rt_read_bytes;
+      rt_write_bytes_q <= perf_i.rt_write_bytes;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -583,8 +617,10 @@ module tpz_regs
       triangles_q <= '0;
       tiles_q     <= '0;
       quads_q     <= '0;
-      rt_read_q   <= '0;
-      rt_write_q  <= '0;
+      {rt_read_carry_q, rt_read_lo_q}   <= '0;
+      rt_read_hi_q                      <= '0;
+      {rt_write_carry_q, rt_write_lo_q} <= '0;
+      rt_write_hi_q                     <= '0;
       flushes_q   <= '0;
       depth_rejects_q <= '0;
     end else if (counters_clear) begin
@@ -592,8 +628,10 @@ module tpz_regs
       triangles_q <= '0;
       tiles_q     <= '0;
       quads_q     <= '0;
-      rt_read_q   <= '0;
-      rt_write_q  <= '0;
+      {rt_read_carry_q, rt_read_lo_q}   <= '0;
+      rt_read_hi_q                      <= '0;
+      {rt_write_carry_q, rt_write_lo_q} <= '0;
+      rt_write_hi_q                     <= '0;
       flushes_q   <= '0;
       depth_rejects_q <= '0;
     end else begin
@@ -601,8 +639,10 @@ module tpz_regs
       triangles_q <= triangles_q + 32'(perf_i.triangle);
       tiles_q     <= tiles_q + 32'(perf_i.tile);
       quads_q     <= quads_q + 32'(perf_i.quads);
-      rt_read_q   <= rt_read_q + 64'(perf_i.rt_read_bytes);
-      rt_write_q  <= rt_write_q + 64'(perf_i.rt_write_bytes);
+      {rt_read_carry_q, rt_read_lo_q}   <= 33'(rt_read_lo_q) + 33'(rt_read_bytes_q);
+      rt_read_hi_q                      <= rt_read_hi_q + 32'(rt_read_carry_q);
+      {rt_write_carry_q, rt_write_lo_q} <= 33'(rt_write_lo_q) + 33'(rt_write_bytes_q);
+      rt_write_hi_q                     <= rt_write_hi_q + 32'(rt_write_carry_q);
       flushes_q   <= flushes_q + 32'(perf_i.flush);
       depth_rejects_q <= depth_rejects_q + 32'(perf_i.depth_rejects);
     end
@@ -685,10 +725,10 @@ module tpz_regs
       REG_TRIANGLES:     rd_word = triangles_q;
       REG_TILES:         rd_word = tiles_q;
       REG_QUADS:         rd_word = quads_q;
-      REG_RT_RD_LO:      rd_word = rt_read_q[31:0];
-      REG_RT_RD_HI:      rd_word = rt_read_q[63:32];
-      REG_RT_WR_LO:      rd_word = rt_write_q[31:0];
-      REG_RT_WR_HI:      rd_word = rt_write_q[63:32];
+      REG_RT_RD_LO:      rd_word = rt_read_lo_q;
+      REG_RT_RD_HI:      rd_word = rt_read_hi_q + 32'(rt_read_carry_q);
+      REG_RT_WR_LO:      rd_word = rt_write_lo_q;
+      REG_RT_WR_HI:      rd_word = rt_write_hi_q + 32'(rt_write_carry_q);
       REG_FLUSHES:       rd_word = flushes_q;
       REG_FENCE_LOG:     rd_word = fence_out_valid ? fence_out : '0;
       REG_FENCE_COUNT:   rd_word = 32'(fence_count);
@@ -787,6 +827,7 @@ module tpz_regs
               heap_cfg_q.heap_pages <= (PAGE_W + 1)'(1 << PAGE_W))
   `TPZ_ASSERT(a_queue_count_range, q_count_q <= QUEUE_CNT_W'(QUEUE_DEPTH))
   `TPZ_ASSERT(a_bind_only_free, bind_state_q == BIND_LOAD |-> !bound_q[bind_ctx_q])
+  `TPZ_ASSERT(a_bind_shape_desc, bind_state_q == BIND_PART |-> $past(q_rd_desc) == bind_desc_q)
   `TPZ_ASSERT(a_release_only_bound, |(ctx_release_i & ~bound_q) == 1'b0)
   `TPZ_ASSERT(a_part_fits, bind_state_q == BIND_LOAD |->
               32'(bind_part_q.slot_slices) <= SLICES_PER_BANK)

@@ -30,7 +30,7 @@ module tb_partition;
   endfunction
 
   localparam longint CONFIGS  = colour_sets() * NUM_DS * (MAX_SAMPLES_LOG + 1);
-  localparam longint WATCHDOG = CONFIGS + NUM_SHAPES * SIZE_PAIRS + 1000;
+  localparam longint WATCHDOG = 2 * (CONFIGS + NUM_SHAPES * SIZE_PAIRS) + 1000;
 
   logic       clk;
   pass_desc_t desc;
@@ -50,8 +50,11 @@ module tb_partition;
   // Device under test
   // ---------------------------------------------------------------------------
   tpz_regs_partition u_dut (
-    .desc_i (desc),
-    .part_o (part)
+    .clk_i        (clk),
+    .rst_ni       (1'b1),
+    .shape_desc_i (desc),
+    .desc_i       (desc),
+    .part_o       (part)
   );
 
   initial begin
@@ -121,9 +124,11 @@ module tb_partition;
     part_model_t model;
     string       diff;
 
+    // The shape is registered, so the partition is read a clock later
     @(negedge clk);
     desc = d;
     @(posedge clk);
+    @(negedge clk);
     model = partition_model(d);
     configs++;
     if (!model.fits) begin
