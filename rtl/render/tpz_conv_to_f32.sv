@@ -102,14 +102,51 @@ module tpz_conv_to_f32
         rgba_o = {FP_ONE, 32'h0, 32'h0, 32'h0};
       end
     endcase
-  end
 
+    // The converter has no clock, so its checks are immediate, at the end of
+    // the block that forms the result.
 `ifndef SYNTHESIS
-  always_comb begin
-    if (!$isunknown(fmt_i) && fmt_i == FMT_RGBA8 && word_i[7:0] == 8'hff) begin
-      `TPZ_CHECK(a_conv_unorm_one, rgba_o[0] == FP_ONE)
+    begin : checks
+      logic       checks_on;
+      logic       unorm;
+      logic [3:0] unorm_max;
+      logic [3:0] unorm_zero;
+      logic       nan_in;
+
+      checks_on = !$isunknown({fmt_i, word_i});
+      unorm     = checks_on && (fmt_i == FMT_RGBA8 || fmt_i == FMT_RGB10A2);
+      nan_in    = fp_is_nan(word_i[30:0]);
+      for (int c = 0; c < 4; c++) begin
+        unorm_max[c] = (fmt_i == FMT_RGBA8 && word_i[c*8+:8] == 8'hff)
+                    || (fmt_i != FMT_RGBA8 && c < 3 && word_i[c*10+:10] == 10'h3ff)
+                    || (fmt_i != FMT_RGBA8 && c == 3 && word_i[31:30] == 2'b11);
+        unorm_zero[c] = (fmt_i == FMT_RGBA8 && word_i[c*8+:8] == 8'h00)
+                     || (fmt_i != FMT_RGBA8 && c < 3 && word_i[c*10+:10] == 10'h000)
+                     || (fmt_i != FMT_RGBA8 && c == 3 && word_i[31:30] == 2'b00);
+      end
+      `TPZ_CHECK(a_conv_known, !checks_on || !$isunknown(rgba_o))
+
+      // Unsigned normalized channels lie in [0, 1], with both ends exact
+      for (int c = 0; c < 4; c++) begin
+        `TPZ_CHECK(a_conv_unorm_range, !unorm || rgba_o[c] <= FP_ONE)
+        `TPZ_CHECK(a_conv_unorm_one, !unorm || !unorm_max[c] || rgba_o[c] == FP_ONE)
+        `TPZ_CHECK(a_conv_unorm_zero, !unorm || !unorm_zero[c] || rgba_o[c] == 32'h0)
+      end
+
+      // Binary16 subnormals are flushed, so no channel is subnormal
+      for (int c = 0; c < 4; c++) begin
+        `TPZ_CHECK(a_conv_half_flush,
+                   !checks_on || fmt_i != FMT_RGBA16F
+                   || rgba_o[c][30:23] != 8'h00 || rgba_o[c][22:0] == '0)
+      end
+
+      // One channel with a single quiet NaN, and the others at 0, 0 and 1
+      `TPZ_CHECK(a_conv_r32f_fill,
+                 !checks_on || fmt_i != FMT_R32F || rgba_o[3:1] == {FP_ONE, 32'h0, 32'h0})
+      `TPZ_CHECK(a_conv_r32f_nan,
+                 !checks_on || fmt_i != FMT_R32F || !nan_in || rgba_o[0] == FP_QNAN)
     end
-  end
 `endif
+  end
 
 endmodule

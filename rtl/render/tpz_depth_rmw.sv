@@ -228,8 +228,13 @@ module tpz_depth_rmw
   // The row read in R0 misses the writes of the four rows ahead of it (the
   // tile buffer shows a write only to reads in later clocks), so the newest of
   // those that write the same row replaces the read data. The row in R3 is
-  // taken as it is formed.
-  logic [3:0] forward;
+  // still being formed, so it is never compared as a whole. Its words are
+  // compared in parts whose sources are registered (the new depth, the word
+  // before the write and each stencil operation's result), and R3's own pass
+  // bits select among the outcomes.
+  logic      [3:0] forward;
+  row_data_t       older;
+  row_data_t       prior;
 
   always_comb begin
     forward[0] = row_writes && (r3_ctrl_q.slice == r2_ctrl_q.slice)
@@ -240,35 +245,75 @@ module tpz_depth_rmw
               && (r5_row_q.addr == r2_ctrl_q.addr);
     forward[3] = r6_write_q && (r6_row_q.slice == r2_ctrl_q.slice)
               && (r6_row_q.addr == r2_ctrl_q.addr);
-    if (forward[0]) begin
-      stored = new_data;
-    end else if (forward[1]) begin
-      stored = r4_row_q.data;
+    if (forward[1]) begin
+      older = r4_row_q.data;
     end else if (forward[2]) begin
-      stored = r5_row_q.data;
+      older = r5_row_q.data;
     end else if (forward[3]) begin
-      stored = r6_row_q.data;
+      older = r6_row_q.data;
     end else begin
-      stored = tb_rd_data_i;
+      older = tb_rd_data_i;
     end
+    prior  = forward[0] ? r3_stored_q : older;
+    stored = forward[0] ? new_data : older;
   end
+
+  // Stencil order of a reference against a stored value, under one face
+  function automatic ds_order_t stencil_order(stencil_face_t face, logic [7:0] value);
+    ds_order_t order;
+    order.unordered = 1'b0;
+    order.less      = (face.ref_value & face.read_mask) < (value & face.read_mask);
+    order.equal     = (face.ref_value & face.read_mask) == (value & face.read_mask);
+    stencil_order   = order;
+  endfunction
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      stencil_face_t       face;
-      logic          [7:0] stencil;
-      ds_order_t           order;
-      ds_order_t           stencil_order;
+      stencil_face_t            face;
+      stencil_face_t            r3_face;
+      logic          [7:0]      r3_stencil;
+      logic          [2:0][7:0] r3_result;
+      ds_order_t     [2:0]      r3_result_order;
+      ds_order_t                r3_stencil_order;
+      ds_order_t                prior_order;
+      ds_order_t                order;
+      ds_order_t                s_order;
+      logic                     r3_depth_written;
+      logic                     r3_stencil_written;
 
-      face    = r2_ctrl_q.back_face[lane/4] ? ds_q.back : ds_q.front;
-      order   = ds_depth_order(ds_q.fmt, r2_value_q[lane], stored[lane]);
-      stencil = (ds_q.fmt == DS_S8) ? stored[lane][7:0] : stored[lane][31:24];
+      face = r2_ctrl_q.back_face[lane/4] ? ds_q.back : ds_q.front;
+      r3_face = r3_ctrl_q.back_face[lane/4] ? ds_q.back : ds_q.front;
 
-      stencil_order.unordered = 1'b0;
-      stencil_order.less = (face.ref_value & face.read_mask) < (stencil & face.read_mask);
-      stencil_order.equal = (face.ref_value & face.read_mask) == (stencil & face.read_mask);
-      stencil_pass[lane] = !stencil_on || ds_compare(face.func, stencil_order);
-      depth_pass[lane] = !depth_on || ds_compare(ds_q.depth_func, order);
+      // Depth against the row before R3, and against R3's new depth
+      r3_depth_written = pass[lane] && depth_writes;
+      prior_order = ds_depth_order(ds_q.fmt, r2_value_q[lane], prior[lane]);
+      order = (forward[0] && r3_depth_written) ?
+          ds_depth_order(ds_q.fmt, r2_value_q[lane], r3_value_q[lane]) : prior_order;
+
+      // Stencil against the row before R3, and against each result R3 can write
+      r3_stencil = (ds_q.fmt == DS_S8) ? r3_stored_q[lane][7:0] : r3_stored_q[lane][31:24];
+      r3_result[0] = stencil_op(r3_face.fail_op, r3_stencil, r3_face.ref_value);
+      r3_result[1] = stencil_op(r3_face.zfail_op, r3_stencil, r3_face.ref_value);
+      r3_result[2] = stencil_op(r3_face.zpass_op, r3_stencil, r3_face.ref_value);
+      for (int op = 0; op < 3; op++) begin
+        r3_result_order[op] = stencil_order(
+            face, (r3_stencil & ~r3_face.write_mask) | (r3_result[op] & r3_face.write_mask));
+      end
+      if (!r3_stencil_pass_q[lane]) begin
+        r3_stencil_order = r3_result_order[0];
+      end else if (!r3_depth_pass_q[lane]) begin
+        r3_stencil_order = r3_result_order[1];
+      end else begin
+        r3_stencil_order = r3_result_order[2];
+      end
+      r3_stencil_written = r3_ctrl_q.active[lane] && stencil_on && !r3_skip_q;
+      s_order = stencil_order(face, (ds_q.fmt == DS_S8) ? prior[lane][7:0] : prior[lane][31:24]);
+      if (forward[0] && r3_stencil_written) begin
+        s_order = r3_stencil_order;
+      end
+
+      stencil_pass[lane] = !stencil_on || ds_compare(face.func, s_order);
+      depth_pass[lane]   = !depth_on || ds_compare(ds_q.depth_func, order);
     end
   end
 

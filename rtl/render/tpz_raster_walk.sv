@@ -321,22 +321,20 @@ module tpz_raster_walk
     end
   end
 
-  logic                              e1_valid_q;
-  block_info_t                       e1_info_q;
-  prod_t           [2:0][HALVES-1:0] e1_a_step_q;
-  prod_t           [2:0]             e1_b_step_q;
-  rast_edge_t      [2:0]             e1_edges_q;
-  sample_offsets_t                   e1_offsets_q;
+  logic                                         e1_valid_q;
+  block_info_t                                  e1_info_q;
+  logic            [HALVES-1:0][RAST_BLK_W-1:0] e1_quad_x_q;
+  prod_t           [       2:0]                 e1_b_step_q;
+  rast_edge_t      [       2:0]                 e1_edges_q;
+  sample_offsets_t                              e1_offsets_q;
 
   always_ff @(posedge clk_i) begin
     if (en) begin
       e1_info_q    <= issue_info;
       e1_edges_q   <= cur_rec_q.prim.edges;
       e1_offsets_q <= cur_offsets_q;
+      e1_quad_x_q  <= quad_x;
       for (int k = 0; k < 3; k++) begin
-        for (int h = 0; h < HALVES; h++) begin
-          e1_a_step_q[k][h] <= $signed(cur_rec_q.prim.edges[k].a) * $signed({1'b0, quad_x[h]});
-        end
         e1_b_step_q[k] <= $signed(cur_rec_q.prim.edges[k].b) * $signed({1'b0, by_q});
       end
     end
@@ -345,6 +343,9 @@ module tpz_raster_walk
   // ===========================================================================
   // Stage E2: step sum A*qx + B*qy
   // ===========================================================================
+  // The column product is formed here from the registered column, because
+  // in E1 it would follow the lowest-block encoder of the walk mask. Its
+  // partial products fold into the adder of the sum.
   logic                                          e2_valid_q;
   block_info_t                                   e2_info_q;
   logic signed     [2:0][HALVES-1:0][STEP_W-1:0] e2_step_q;
@@ -358,7 +359,8 @@ module tpz_raster_walk
       e2_offsets_q <= e1_offsets_q;
       for (int k = 0; k < 3; k++) begin
         for (int h = 0; h < HALVES; h++) begin
-          e2_step_q[k][h] <= STEP_W'($signed(e1_a_step_q[k][h])) + STEP_W'($signed(e1_b_step_q[k]));
+          e2_step_q[k][h] <= STEP_W'($signed(e1_edges_q[k].a) * $signed({1'b0, e1_quad_x_q[h]})) +
+              STEP_W'($signed(e1_b_step_q[k]));
         end
       end
     end

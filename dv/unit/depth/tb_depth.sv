@@ -243,8 +243,9 @@ module tb_depth;
   // Drivers, monitors and scoreboards
   // ===========================================================================
   quad_beat_t quad_send_q[$];
-  retire_beat_t retire_send_q[$];
-  quad_beat_t issue_expect_q[$];
+  int unsigned accepted, first_accept, last_accept;
+  retire_beat_t retire_send_q [$];
+  quad_beat_t   issue_expect_q[$];
   retire_beat_t blend_expect_q[$];
 
   always @(posedge clk) begin
@@ -252,7 +253,12 @@ module tb_depth;
       quad_valid   <= 1'b0;
       retire_valid <= 1'b0;
     end else begin
-      if (quad_valid && quad_ready) void'(quad_send_q.pop_front());
+      if (quad_valid && quad_ready) begin
+        void'(quad_send_q.pop_front());
+        if (accepted == 0) first_accept = cycles;
+        last_accept = cycles;
+        accepted++;
+      end
       if (!quad_valid || quad_ready) begin
         if (quad_send_q.size() > (quad_valid && quad_ready ? 0 : 0) && $urandom_range(
                 0, 99
@@ -1382,6 +1388,33 @@ module tb_depth;
       if (cycles - start_cycle - 80 > quads + 60) begin
         failed++;
         $display("FAIL tested beats below one per clock");
+      end
+    end
+
+    // Rate on one row and on two rows in turn, with depth and stencil tests
+    // and writes on, so that every beat takes the row R3 is forming. The
+    // rate is taken at the input, from the first accepted beat to the last.
+    for (int pattern = 0; pattern < 2; pattern++) begin
+      string name;
+      name = (pattern == 0) ? "one row" : "two rows in turn";
+      configure(DS_D24S8, 0, 0);
+      desc.ds.depth_test   = 1'b1;
+      desc.ds.depth_write  = 1'b1;
+      desc.ds.stencil_test = 1'b1;
+      fill_memory();
+      ready_percent = 100;
+      valid_percent = 100;
+      accepted      = 0;
+      for (int i = 0; i < 300; i++) begin
+        early_quad(0, (pattern == 0) ? 0 : i % 2, 32, 16);
+      end
+      wait_drained();
+      compare_memory();
+      $display("tb_depth: %s: %0d tested beats accepted in %0d clocks", name, accepted,
+               last_accept - first_accept + 1);
+      if (accepted < 290 || last_accept - first_accept + 1 != accepted) begin
+        failed++;
+        $display("FAIL tested beats below one per clock on %s", name);
       end
     end
 
