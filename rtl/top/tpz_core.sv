@@ -151,6 +151,10 @@ module tpz_core
   logic                               scan_ready;
   logic                               scan_done;
   scan_cmd_t                          scan;
+  logic                               scan_open;
+  logic                               scan_stop;
+  lw_flush_group_t                    flush_group;
+  lw_flush_prog_t                     flush_prog;
   logic                               found_valid;
   logic                               found_ready;
   tile_found_t                        found;
@@ -173,6 +177,12 @@ module tpz_core
   logic                               blend_valid;
   logic                               blend_ready;
   retire_beat_t                       blend_in;
+  logic                               depth_quad_valid;
+  logic                               depth_quad_ready;
+  quad_beat_t                         depth_quad;
+  logic                               blend_beat_valid;
+  logic                               blend_beat_ready;
+  retire_beat_t                       blend_beat;
   logic [QUADS_PER_CLK-1:0]           wb_done;
   logic [QUADS_PER_CLK-1:0][TAG_W-1:0] wb_done_tag;
   logic                               drained;
@@ -370,6 +380,8 @@ module tpz_core
     .evicted_tile_o    (evicted_tile),
     .evicted_resident_o(evicted_resident),
     .idle_o            (lw_idle),
+    .flush_group_o     (flush_group),
+    .flush_progress_o  (flush_prog),
     .res_start_i       (res_start),
     .res_valid_o       (res_valid),
     .res_ready_i       (res_ready),
@@ -500,6 +512,8 @@ module tpz_core
     .scan_valid_o        (scan_valid),
     .scan_ready_i        (scan_ready),
     .scan_o              (scan),
+    .scan_open_o         (scan_open),
+    .scan_stop_o         (scan_stop),
     .scan_done_i         (scan_done),
     .found_valid_i       (found_valid),
     .found_ready_o       (found_ready),
@@ -551,7 +565,12 @@ module tpz_core
     .scan_valid_i  (scan_valid),
     .scan_ready_o  (scan_ready),
     .scan_i        (scan),
+    .scan_open_i   (scan_open),
+    .scan_stop_i   (scan_stop),
     .scan_done_o   (scan_done),
+    .flush_start_i (tail_flush),
+    .flush_group_i (flush_group),
+    .flush_prog_i  (flush_prog),
     .found_valid_o (found_valid),
     .found_ready_i (found_ready),
     .found_o       (found),
@@ -582,14 +601,43 @@ module tpz_core
     .quad_o       (rq)
   );
 
+  // Register slices of the render stream. Each unit's ready stops at the
+  // slice in front of it, so no ready crosses more than one unit. A slice
+  // adds one clock of latency and still passes one beat per clock.
+  tpz_skid #(
+    .WIDTH($bits(quad_beat_t))
+  ) u_depth_slice (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .in_valid_i  (rq_valid),
+    .in_ready_o  (rq_ready),
+    .in_data_i   (rq),
+    .out_valid_o (depth_quad_valid),
+    .out_ready_i (depth_quad_ready),
+    .out_data_o  (depth_quad)
+  );
+
+  tpz_skid #(
+    .WIDTH($bits(retire_beat_t))
+  ) u_blend_slice (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .in_valid_i  (blend_valid),
+    .in_ready_o  (blend_ready),
+    .in_data_i   (blend_in),
+    .out_valid_o (blend_beat_valid),
+    .out_ready_i (blend_beat_ready),
+    .out_data_o  (blend_beat)
+  );
+
   tpz_depth u_depth (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .desc_i         (render_desc),
     .part_i         (render_part),
-    .quad_valid_i   (rq_valid),
-    .quad_ready_o   (rq_ready),
-    .quad_i         (rq),
+    .quad_valid_i   (depth_quad_valid),
+    .quad_ready_o   (depth_quad_ready),
+    .quad_i         (depth_quad),
     .issue_valid_o  (issue_valid),
     .issue_ready_i  (issue_ready),
     .issue_o        (issue),
@@ -642,9 +690,9 @@ module tpz_core
     .rst_ni        (rst_n),
     .desc_i        (render_desc),
     .part_i        (render_part),
-    .in_valid_i    (blend_valid),
-    .in_ready_o    (blend_ready),
-    .in_i          (blend_in),
+    .in_valid_i    (blend_beat_valid),
+    .in_ready_o    (blend_beat_ready),
+    .in_i          (blend_beat),
     .wb_done_o     (wb_done),
     .wb_done_tag_o (wb_done_tag),
     .tb_rd_valid_o (bl_rd_valid),
@@ -753,6 +801,38 @@ module tpz_core
     rt_req_o.ar_valid = port_rt_req.ar_valid && rst_n;
     rt_req_o.r_ready  = port_rt_req.r_ready && rst_n;
   end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  // Render stream: valid held and beat stable until taken
+  `TPZ_ASSERT_HANDSHAKE(a_core_prim_hold, prim_valid, prim_ready, prim, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_raster_quad_hold, rq_valid, rq_ready, rq, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_depth_quad_hold, depth_quad_valid, depth_quad_ready, depth_quad,
+                        clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_issue_hold, issue_valid, issue_ready, issue, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_retire_hold, retire_valid, retire_ready, retire, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_blend_hold, blend_valid, blend_ready, blend_in, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_blend_beat_hold, blend_beat_valid, blend_beat_ready, blend_beat,
+                        clk_i, rst_n)
+
+  // Tile jobs and the outbound port streams
+  `TPZ_ASSERT_HANDSHAKE(a_core_load_job_hold, ld_valid, ld_ready, ld_job, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_store_job_hold, st_valid, st_ready, st_job, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_quad_out_hold, quad_valid_o, quad_ready_i, quad_o, clk_i, rst_n)
+  `TPZ_ASSERT_HANDSHAKE(a_core_page_rsp_hold, page_rsp_valid_o, page_rsp_ready_i, page_rsp_o,
+                        clk_i, rst_n)
+
+  // A beat taken by a slice is offered on in the next clock
+  `TPZ_ASSERT(a_core_depth_slice_flow, rq_valid && rq_ready |=> depth_quad_valid, clk_i, rst_n)
+  `TPZ_ASSERT(a_core_blend_slice_flow, blend_valid && blend_ready |=> blend_beat_valid, clk_i,
+              rst_n)
+
+  // Unit errors and stream valids known out of reset
+  `TPZ_ASSERT_KNOWN(a_core_err_known, err, 1'b1, clk_i, rst_n)
+  `TPZ_ASSERT_KNOWN(a_core_stream_valid_known,
+                    {prim_valid, rq_valid, depth_quad_valid, issue_valid, retire_valid,
+                     blend_valid, blend_beat_valid, ld_valid, st_valid}, 1'b1, clk_i, rst_n)
 
 
 endmodule
