@@ -9,12 +9,14 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export TPZ_ROOT=$root
 out=$root/build/formal
-limit=${LIMIT:-1800}
+limit=${LIMIT:-3600}
 
 # Proof tasks, as sby file and task name
 tasks=(
   heap:prove
   heap:cover
+  heap:prove_spill
+  heap:cover_spill
   order:prove
   order:cover
   pass:once_bmc

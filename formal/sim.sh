@@ -53,7 +53,7 @@ wait
 # -----------------------------------------------------------------------------
 # A run passes when the simulator exits cleanly, which it does not after an
 # error or a failed assertion, no checker instance printed a message, and the
-# checker saw at least one event of every kind that it counts.
+# checker saw at least one event of every kind that it counts or reaches.
 failed=0
 printf '%-16s %-6s %-44s %s\n' run result checks seconds
 for entry in "${runs[@]}"; do
@@ -71,6 +71,8 @@ for entry in "${runs[@]}"; do
   elif grep -q -E 'u_fprops|u_order_sva|u_pass_seq_sva' "$log"; then
     result=FAIL
   elif [ -z "$line" ] || grep -q -w 0 <<< "$checks"; then
+    result=NOCHECK
+  elif grep -q -E "^${checker[$unit]}: reached 0 " "$log"; then
     result=NOCHECK
   fi
   [ "$result" = PASS ] || failed=1

@@ -3,7 +3,11 @@
 // =============================================================================
 module tpz_heap_formal
   import tpz_pkg::*;
-(
+#(
+    // Cached pages below which a stack line is filled. At 1 the six pages
+    // spill line 0 and fill it again.
+    parameter int unsigned FILL_BELOW = 2
+) (
     input logic                    clk,
     // Free inputs, chosen anew by the solver in every step
     input logic                    any_page_req_valid,
@@ -90,6 +94,7 @@ module tpz_heap_formal
       .LINE_PAGES  (4),
       .CACHE_LINES (2),
       .SPILL_MAX   (2),
+      .FILL_BELOW  (FILL_BELOW),
       .LOG_READS   (1),
       .WINDOW_DEPTH(4)
   ) u_heap (
@@ -294,11 +299,38 @@ module tpz_heap_formal
     end
   end
 
+  // Stack spills: one kept, one made stale by a later grant and dropped
+  // after the free of an aborted context holding pages, and a line filled
+  // again after it was spilled
+  logic stack_resp;
+  logic abort_seen_q;
+  logic spill_kept_q;
+
+  assign stack_resp = u_heap.u_stack.wr_resp_valid_i && u_heap.u_stack.state_q == 2'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_seen_q <= 1'b0;
+      spill_kept_q <= 1'b0;
+    end else begin
+      if (u_heap.u_fprops.freed_aborted) abort_seen_q <= 1'b1;
+      if (stack_resp && u_heap.u_stack.wr_resp_ok_i && u_heap.u_stack.clean_q != '0) begin
+        spill_kept_q <= 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cover (ready && free_count == '0);
       cover (free_done);
       cover (error_seen_q && ready);
+      if (FILL_BELOW == 1) begin
+        cover (u_heap.u_stack.spill_issue && u_heap.u_stack.wr_ready_i);
+        cover (stack_resp && u_heap.u_stack.wr_resp_ok_i && u_heap.u_stack.clean_q != '0);
+        cover (abort_seen_q && stack_resp && u_heap.u_stack.clean_q == '0);
+        cover (spill_kept_q && u_heap.u_stack.fill_issue && u_heap.u_stack.rd_ready_i);
+      end
     end
   end
 
@@ -389,6 +421,7 @@ module tpz_heap_formal
   write_track_t [WRITE_TRACK-1:0]                          write_entry;
   read_track_t  [ READ_TRACK-1:0]                          read_entry;
   logic [           3:0]                          lines_writing;
+  logic [           3:0]                          stack_writes;
   logic [           1:0]                          stack_reads;
   logic [           1:0]                          log_reads;
 
@@ -455,8 +488,12 @@ module tpz_heap_formal
         lines_writing = lines_writing + 4'(u_heap.u_log.busy_q[log][half] && !u_heap.u_log.wreq_q[log][half]);
       end
     end
+    stack_writes = '0;
     for (int i = 0; i < WRITE_TRACK; i++) begin
       write_entry[i] = u_heap.u_axi.u_wr_track.mem_q[write_slot(u_heap.u_axi.u_wr_track.rd_ptr_q, 4'(i))];
+      if (i < int'(u_heap.u_axi.u_wr_track.count_q) && !write_entry[i].src) begin
+        stack_writes = stack_writes + 1'b1;
+      end
     end
     stack_reads = '0;
     log_reads   = '0;
@@ -596,8 +633,22 @@ module tpz_heap_formal
     if (rst_n && cycle_q > 4'd1 && heap_ready) begin
       // Free stack
       assert (u_heap.u_stack.state_q == STACK_IDLE);
-      assert (u_heap.u_stack.spills_q == '0);
-      assert (u_heap.u_stack.clean_q == '0);
+
+      // At 6 pages only line 0 can spill, so at most one spill is in flight,
+      // and only while no line is in memory
+      assert (u_heap.u_stack.spills_q <= 1);
+      assert (u_heap.u_stack.clean_q <= u_heap.u_stack.spills_q);
+      assert (32'(stack_writes) == 32'(u_heap.u_stack.spills_q));
+      if (u_heap.u_stack.spills_q != '0) begin
+        assert (u_heap.u_stack.mem_lines_q == '0);
+        assert (!u_heap.u_stack.fill_q);
+      end
+
+      // A grant from line 0 makes its spill stale, so a clean one leaves the
+      // line whole in the cache
+      if (u_heap.u_stack.clean_q != '0) begin
+        assert (u_heap.u_stack.free_count_q >= 21'(LINE_SLOTS));
+      end
       assert (u_heap.u_stack.init_out_q == '0);
       assert (u_heap.u_stack.free_count_q <= 21'(PAGES));
       assert (u_heap.u_stack.mem_lines_q <= 1);
@@ -689,15 +740,30 @@ module tpz_heap_formal
 
       // Log line writes in flight, each for a line still marked busy, with
       // the line's own pages once accepted without error
-      assert (32'(lines_writing) == 32'(u_heap.u_axi.u_wr_track.count_q));
+      assert (32'(lines_writing) + 32'(stack_writes) == 32'(u_heap.u_axi.u_wr_track.count_q));
       for (int i = 0; i < 3; i++) begin
-        if (i < int'(u_heap.u_axi.u_wr_track.count_q)) begin
-          assert (write_entry[i].src);
+        // A spill of line 0 that is still clean carries the cached line
+        if (i < int'(u_heap.u_axi.u_wr_track.count_q) && !write_entry[i].src) begin
+          assert (write_entry[i].addr == '0);
+          if (u_heap.u_stack.clean_q != '0) begin
+            for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+              if (i < int'(wq_count_q) && wq_resp_q[i] == RESP_OKAY) begin
+                assert (mem_q[slot] == 4'(u_heap.u_stack.cache_q[slot]));
+              end
+              if (i == int'(wq_count_q)) begin
+                assert (u_heap.u_axi.wr_line_q[slot*32+:4] == 4'(u_heap.u_stack.cache_q[slot]));
+              end
+            end
+          end
+        end
+        if (i < int'(u_heap.u_axi.u_wr_track.count_q) && write_entry[i].src) begin
           assert (u_heap.u_log.busy_q[write_entry[i].log][write_entry[i].half]);
           assert (!u_heap.u_log.wreq_q[write_entry[i].log][write_entry[i].half]);
           assert (write_entry[i].addr == line_addr(int'(write_entry[i].log),
                   u_heap.u_log.wline_q[{write_entry[i].log, write_entry[i].half}]));
-          for (int j = 0; j < i; j++) assert ({write_entry[j].log, write_entry[j].half} != {write_entry[i].log, write_entry[i].half});
+          for (int j = 0; j < i; j++) begin
+            if (write_entry[j].src) assert ({write_entry[j].log, write_entry[j].half} != {write_entry[i].log, write_entry[i].half});
+          end
           if (i < int'(wq_count_q) && wq_resp_q[i] == RESP_OKAY) begin
             for (int slot = 0; slot < LINE_SLOTS; slot++) begin
               assert (mem_q[log_word(int'(write_entry[i].log))

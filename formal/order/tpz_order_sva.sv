@@ -48,7 +48,9 @@ module tpz_order_sva
   bit              tag_known[TAGS];
   bit              tag_result[TAGS];
   bit              tag_retired[TAGS];
+  bit              tag_early[TAGS];
   int unsigned     retires = 0;
+  int unsigned     early_retires = 0;
 
   function automatic logic [SEQ_W+2*FRAME_W-1:0] key_of(logic [SEQ_W-1:0] seq,
                                                         logic [FRAME_W-1:0] x,
@@ -120,14 +122,20 @@ module tpz_order_sva
       if (result_valid_i && result_ready_o) begin
         for (int l = 0; l < L; l++) begin
           if (result_i.valid[l] && result_i.res[l].last) begin
-            tag_result[int'(result_i.res[l].tag) % TAGS] = 1'b1;
+            int tag;
+            tag             = int'(result_i.res[l].tag) % TAGS;
+            tag_result[tag] = 1'b1;
+            tag_early[tag]  = tag_known[tag] && tag_ticket[tag] > done[tag_slot[tag]][tag_pos[tag]];
           end
         end
       end
       for (int l = 0; l < L; l++) begin
         if (retire_valid_o && retire_ready_i && retire_o.valid[l]) begin
           retires++;
-          if (retire_o.quad[l].last) tag_retired[int'(retire_o.quad[l].tag) % TAGS] = 1'b1;
+          if (retire_o.quad[l].last) begin
+            tag_retired[int'(retire_o.quad[l].tag) % TAGS] = 1'b1;
+            if (tag_early[int'(retire_o.quad[l].tag) % TAGS]) early_retires++;
+          end
         end
       end
     end
@@ -172,6 +180,8 @@ module tpz_order_sva
 
   final begin
     $display("tpz_order_sva: checked %0d retire beats", retires);
+    $display("tpz_order_sva: reached %0d retires of a quad whose result returned before an %s",
+             early_retires, "older quad at its position wrote back");
   end
 
 endmodule

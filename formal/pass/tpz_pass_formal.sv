@@ -175,6 +175,8 @@ module tpz_pass_formal
   logic                                     scan_valid;
   logic                                     scan_ready;
   scan_cmd_t                                scan;
+  logic                                     scan_open;
+  logic                                     scan_stop;
   logic                                     scan_done;
   logic                                     found_valid;
   logic                                     found_ready;
@@ -270,6 +272,8 @@ module tpz_pass_formal
       .scan_valid_o       (scan_valid),
       .scan_ready_i       (scan_ready),
       .scan_o             (scan),
+      .scan_open_o        (scan_open),
+      .scan_stop_o        (scan_stop),
       .scan_done_i        (scan_done),
       .found_valid_i      (found_valid),
       .found_ready_o      (found_ready),
@@ -750,7 +754,10 @@ module tpz_pass_formal
     later_any  = (visit & ~(tile_set_t'(1) << found_tile)) != '0;
 
     scan_ready           = !scan_act_q && any_scan_ready;
-    found_valid          = scan_act_q && found_any && any_found;
+    // The list writer reports no flush progress here, so the tiles of a skip
+    // scan wait for the end of the tail flush, and an aborted render's scan
+    // ends there
+    found_valid          = scan_act_q && found_any && any_found && (scan_first_q || scan_open);
     found                = '0;
     found.tile           = TILE_IDX_W'(found_tile);
     found.tile_x         = TILE_COORD_W'(found_tile[0]);
@@ -758,7 +765,7 @@ module tpz_pass_formal
     found.has_list       = listed[found_tile] != '0;
     found.last           = !later_any;
     found_take           = found_valid && found_ready;
-    scan_done            = scan_act_q && !found_any;
+    scan_done            = scan_act_q && (!found_any || (!scan_first_q && !scan_open && scan_stop));
     go_ready             = (go_count_q != '0) && any_go_ready;
     go_take              = go_valid && go_ready;
     lr_idle              = any_lr_idle && !scan_act_q && !scan_valid && (go_count_q == '0);
@@ -1251,6 +1258,8 @@ module tpz_pass_formal
       .scan_valid_o       (alt_scan_valid),
       .scan_ready_i       (scan_ready),
       .scan_o             (alt_scan),
+      .scan_open_o        (),
+      .scan_stop_o        (),
       .scan_done_i        (scan_done),
       .found_valid_i      (found_valid),
       .found_ready_o      (alt_found_ready),

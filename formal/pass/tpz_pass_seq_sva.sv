@@ -147,10 +147,15 @@ module tpz_pass_seq_sva
       scan_valid_o && scan_o.partial |-> scan_o.fence_seq == fence_n_q[scan_o.ctx])
     else $error("%m: partial scan filter differs from the fence");
 
+  // The two commands of a render started ahead are sent from FENCE, and the
+  // second may still wait for the list reader when the context has moved on
+  // to PARTIAL or, after an abort, to its drain
   a_once_scan_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
       scan_valid_o |-> scan_o.partial == ((ctx_state_o[scan_o.ctx] == 4'(CS_PARTIAL))
-                                        || (scan_o.first_valid
-                                            && (ctx_state_o[scan_o.ctx] == 4'(CS_FENCE)))))
+                                        || ((scan_o.first_valid || scan_o.skip_valid)
+                                            && (ctx_state_o[scan_o.ctx] inside {
+                                                4'(CS_FENCE), 4'(CS_ABORT_DROP),
+                                                4'(CS_ABORT_DRAIN), 4'(CS_REBUILD)}))))
     else $error("%m: scan kind differs from the context state");
 
   a_once_scan_epoch : assert property (@(posedge clk_i) disable iff (!rst_ni)
