@@ -120,15 +120,21 @@ def check_fence_cover(report, scene, fences):
     for pass_id, points in fences.items():
         p = scene.passes[pass_id]
         by_seq = {tri.seq: tri for tri in p.triangles}
+        own = {"any": True, "repeat": len(points) > 1}
         for point in points:
-            hits["first"] |= bool(p.triangles) and point == p.triangles[0].seq
-            hits["last"] |= bool(p.triangles) and point == p.triangles[-1].seq
+            own["first"] = own.get("first", False) or bool(p.triangles) and point == p.triangles[0].seq
+            own["last"] = own.get("last", False) or bool(p.triangles) and point == p.triangles[-1].seq
             # Every triangle committed, so only the marker can be left to replay
-            hits["after_last"] |= bool(p.triangles) and point > p.triangles[-1].seq
+            own["after_last"] = own.get("after_last", False) or bool(p.triangles) and point > p.triangles[-1].seq
             tri = by_seq.get(point)
             if tri is not None and not tri.culled_by_mode(p.cull) and tri.pixel_box(p.clip) is not None:
-                hits["multi_tile"] |= len(tri.tiles(p.clip, p.tile_w, p.tile_h)[0]) > 1
+                own["multi_tile"] = own.get("multi_tile", False) or len(tri.tiles(p.clip, p.tile_w, p.tile_h)[0]) > 1
+        for name, hit in own.items():
+            hits["%s@%d" % (name, pass_id)] = hit
+            if name not in ("any", "repeat"):
+                hits[name] |= hit
     for name in scene.fence_cover:
+        hits.setdefault(name, False)
         report.check(hits[name], "fence cover %s" % name, "not reached" if not hits[name] else "")
 
 

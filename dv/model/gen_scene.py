@@ -293,8 +293,14 @@ def queue_race(program, scene):
     for p in scene.passes[:6]:
         descriptor(program, p)
         program.write(REG_SUBMIT, 1)
-    program.lines.append("IDLE %d" % scene.queue_race)
-    descriptor(program, scene.passes[6])
+    if scene.queue_race_after:
+        # Staged first, so the submission follows the response by the idle clocks alone
+        descriptor(program, scene.passes[6])
+        program.lines.append("WAIT_RESP %d %d" % scene.queue_race_after)
+        program.lines.append("IDLE %d" % scene.queue_race)
+    else:
+        program.lines.append("IDLE %d" % scene.queue_race)
+        descriptor(program, scene.passes[6])
     program.write(REG_SUBMIT, 1)
     if scene.queue_race_refused:
         program.read(REG_SUBMIT_STATUS, 6 << 16 | ERR_QUEUE_FULL << 9 | 1 << 8 | 5, 0x00FF0FFF)
@@ -481,6 +487,10 @@ def generate(scene_path, build, out):
             # Initialization writes the whole free stack in 64-byte bursts
             nth += -(-cfg["pages"] * 4 // 64)
         plusargs.update({"ERR_CLASS": error.traffic_class, "ERR_NTH": nth, "ERR_RESP": error.resp})
+    if scene.aim:
+        aim = scene.aim
+        plusargs.update({"HOLD_CLASS": aim.traffic_class, "HOLD_NTH": aim.nth, "AIM_BEAT": aim.beat,
+                         "AIM_DELAY": aim.delay})
     write_lines(os.path.join(out, "plusargs.txt"), ["+%s=%s" % (k, v) for k, v in plusargs.items()])
 
     shutil.copyfile(scene_path, os.path.join(out, "scene.json"))

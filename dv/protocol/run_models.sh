@@ -118,8 +118,12 @@ run order_retire_ignores_writes "$order" "destination read before an older write
   's/if tags\[t\]\.result & !writeDue\(i\) then/if tags[t].result then/'
 run order_same_cycle_write "$order" "destination read before an older write" \
   's/for i : 0\.\.BLEND-1 do\n    if blPipe/for i : 0..BLEND-2 do\n    if blPipe/'
-run order_early_depth_no_hold "$order" "early depth read before an older write" \
-  's/!\(early & edHazard\(input\)\)/true/'
+run order_early_depth_no_forward "$order" "early depth read before an older write" \
+  's/edPipe\[i\]\.valid & edPipe\[i\]\.pos = s\.pos/false/; s/edDone\.valid & edDone\.pos = s\.pos/false/'
+run order_early_depth_oldest_forward "$order" "early depth read before an older write" \
+  's/(  for i := ECMP\+1 to EDEPTH-1 do\n.*?\n  end;\n)(  if edDone\.valid.*?\n)/$2$1/s'
+run order_early_depth_no_written_forward "$order" "early depth read before an older write" \
+  's/edDone\.valid & edDone\.pos = s\.pos/false/'
 run order_drain_at_retire "$order" "drained only with no write pending" \
   's/(\n    if blPipe\[BLEND-1\]\.valid then\n      q := blPipe\[BLEND-1\]\.quad;\n      blendDone\[q\] := true;\n)      pending\[slotOf\(q\)\] := pending\[slotOf\(q\)\] - 1;\n/$1/; s/(      retired\[q\] := true;\n)/$1      pending[slotOf(q)] := pending[slotOf(q)] - 1;\n/'
 

@@ -8,7 +8,8 @@ const
   NTAG   : 3;
   NQUAD  : 6;
   NSLOT  : 2;
-  EDEPTH : 2;   -- early depth: read in stage 0, write in stage 1
+  EDEPTH : 3;   -- early depth: read in stage 0, compare in 1, write in 2
+  ECMP   : 1;
   LDEPTH : 2;   -- late depth: read at retire, write in stage 1
   BLEND  : 3;   -- blend: read at retire, write in stage 2
 
@@ -26,6 +27,7 @@ type
     valid : boolean;
     quad  : Quad;
     pos   : Pos;
+    seen  : QuadN;       -- writer of the depth row read, NQUAD for none
   end;
 
   TagRec : record
@@ -41,8 +43,10 @@ var
   issued   : QuadN;
   quadPos  : array [Quad] of Pos;
 
-  -- early depth pipeline
+  -- early depth pipeline, its rows written and the depth rows themselves
   edPipe   : array [0..EDEPTH-1] of Stage;
+  edDone   : Stage;
+  depthRow : array [Pos] of QuadN;
 
   -- ordering buffer tables
   tags     : array [Tag] of TagRec;
@@ -95,12 +99,27 @@ begin
   return false;
 end;
 
-function edHazard(p : Pos) : boolean;
+-- the newest quad older than q at its position, NQUAD for none
+function newestOlder(q : Quad) : QuadN;
+var
+  r : QuadN;
 begin
-  for i : 0..EDEPTH-1 do
-    if edPipe[i].valid & edPipe[i].pos = p then return true; end;
+  r := NQUAD;
+  for i : Quad do
+    if i < q & quadPos[i] = quadPos[q] then r := i; end;
   end;
-  return false;
+  return r;
+end;
+
+-- the row seen at the compare: the newest row ahead of it at its position,
+-- from the stages after the compare and then the row written last clock
+function edForward(s : Stage) : QuadN;
+begin
+  for i := ECMP+1 to EDEPTH-1 do
+    if edPipe[i].valid & edPipe[i].pos = s.pos then return edPipe[i].quad; end;
+  end;
+  if edDone.valid & edDone.pos = s.pos then return edDone.quad; end;
+  return s.seen;
 end;
 
 function freeTag(var t : Tag) : boolean;
@@ -116,6 +135,7 @@ begin
   s.valid := false;
   undefine s.quad;
   undefine s.pos;
+  undefine s.seen;
 end;
 
 procedure resetAll(mode : boolean);
@@ -125,6 +145,8 @@ begin
   issued := 0;
   undefine quadPos;
   for i : 0..EDEPTH-1 do clearStage(edPipe[i]); end;
+  clearStage(edDone);
+  for p : Pos do depthRow[p] := NQUAD; end;
   for i : 0..LDEPTH-1 do clearStage(ldPipe[i]); end;
   for i : 0..BLEND-1 do clearStage(blPipe[i]); end;
   for t : Tag do
@@ -237,38 +259,52 @@ ruleset input : PosN; back : TagN do
       tags[back].result := true;
     end;
 
-    -- early depth leaves into a tag, or the pipeline holds
+    -- early depth moves unless its last row finds no free tag
     edMove := true;
     if edPipe[EDEPTH-1].valid then
-      if freeTag(t) then
-        q := edPipe[EDEPTH-1].quad;
-        p := edPipe[EDEPTH-1].pos;
-        if early then depthDone[q] := true; end;
-        tags[t].busy := true;
-        tags[t].quad := q;
-        tags[t].pos := p;
-        order[p][orderLen[p]] := t;
-        orderLen[p] := orderLen[p] + 1;
-        pending[slotOf(q)] := pending[slotOf(q)] + 1;
-        issued := issued + 1;
-        clearStage(edPipe[EDEPTH-1]);
-      else
-        edMove := false;
+      edMove := freeTag(t);
+    end;
+
+    -- The read-modify-write steps only with the pipeline. Stage 0 reads the
+    -- depth row before this clock's write, the compare takes the newest row
+    -- ahead of it at its position, and the last stage writes.
+    if edMove & early then
+      if edPipe[0].valid then
+        edPipe[0].seen := depthRow[edPipe[0].pos];
       end;
+      if edPipe[ECMP].valid then
+        assert edForward(edPipe[ECMP]) = newestOlder(edPipe[ECMP].quad)
+          "early depth read before an older write";
+        undefine edPipe[ECMP].seen;
+      end;
+      if edPipe[EDEPTH-1].valid then
+        depthRow[edPipe[EDEPTH-1].pos] := edPipe[EDEPTH-1].quad;
+        depthDone[edPipe[EDEPTH-1].quad] := true;
+      end;
+      edDone := edPipe[EDEPTH-1];
+    end;
+
+    -- the last row takes a tag
+    if edMove & edPipe[EDEPTH-1].valid then
+      q := edPipe[EDEPTH-1].quad;
+      p := edPipe[EDEPTH-1].pos;
+      tags[t].busy := true;
+      tags[t].quad := q;
+      tags[t].pos := p;
+      order[p][orderLen[p]] := t;
+      orderLen[p] := orderLen[p] + 1;
+      pending[slotOf(q)] := pending[slotOf(q)] + 1;
+      issued := issued + 1;
     end;
     if edMove then
       for i := EDEPTH-1 to 1 by -1 do edPipe[i] := edPipe[i-1]; end;
       clearStage(edPipe[0]);
     end;
 
-    -- next quad enters early depth, held while an older quad at its
-    -- position has not written depth
-    if input != NPOS & edMove & !(early & edHazard(input)) then
+    -- next quad enters early depth
+    if input != NPOS & edMove then
       q := nextQuad;
       quadPos[q] := input;
-      if early then
-        assert olderWritten(q, depthDone) "early depth read before an older write";
-      end;
       edPipe[0].valid := true;
       edPipe[0].quad := q;
       edPipe[0].pos := input;

@@ -35,6 +35,7 @@ module tb_apb_driver
     OP_READ,
     OP_POLL,
     OP_WAIT_IRQ,
+    OP_WAIT_RESP,
     OP_IDLE,
     OP_RESET,
     OP_RESET_ACCESS,
@@ -94,6 +95,13 @@ module tb_apb_driver
       else if (words[0] == "POLL" && words.size() == 4) command.op = OP_POLL;
       else if (words[0] == "WAIT_IRQ" && words.size() == 1) command.op = OP_WAIT_IRQ;
       else if (words[0] == "END" && words.size() == 1) command.op = OP_END;
+      else if (words[0] == "WAIT_RESP" && words.size() == 3) begin
+        ok = parse_decimal(words[1], count) && count < 8;
+        command.addr = 32'(count);
+        ok &= parse_decimal(words[2], count) && count > 0 && count < (64'h1 << 31);
+        command.data = 32'(count);
+        command.op   = OP_WAIT_RESP;
+      end
       else if ((words[0] == "IDLE" || words[0] == "RESET" || words[0] == "RESET_ACCESS") &&
                words.size() == 2) begin
         ok = parse_decimal(words[1], count) && count < (64'h1 << 31);
@@ -236,6 +244,14 @@ module tb_apb_driver
         OP_WAIT_IRQ: begin
           while (irq_i !== 1'b1) @(posedge clk_i);
           #1;
+        end
+        OP_WAIT_RESP: begin
+          // Sampled one time unit after each edge, so the count of that edge is in
+          while (memory.class_answers[command.addr] < command.data) begin
+            @(posedge clk_i);
+            #1;
+          end
+          $display("[%0d] apb: response %0d of class %0d taken", cycle, command.data, command.addr);
         end
         OP_IDLE: begin
           wait_cycles(command.addr);

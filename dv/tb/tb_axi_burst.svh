@@ -10,6 +10,7 @@ class tb_axi_burst;
   bit [1:0]    resp;
   longint      ready_cycle;
   longint      order;
+  bit          held;
 
   // Write data, 32-bit words in address order
   bit [31:0]   data[$];

@@ -99,6 +99,11 @@ module tb_axi_mem
                 burst.addr);
       $fflush(trace_fd);
     end
+    if (tb_config::hold_class == int'(cls) && memory.class_bursts[cls] == tb_config::hold_nth) begin
+      $display("[%0d] %s: response of burst %0d of class %0d at %010h held for the aim", cycle,
+               NAME, tb_config::hold_nth, cls, burst.addr);
+      burst.held = 1'b1;
+    end
     if (tb_config::err_class == int'(cls) && memory.class_bursts[cls] == tb_config::err_nth) begin
       $display("[%0d] %s: burst %0d of class %0d at %010h gets response %0d", cycle, NAME,
                tb_config::err_nth, cls, burst.addr, tb_config::err_resp);
@@ -117,6 +122,24 @@ module tb_axi_mem
     log_error($sformatf("RESPONSE %0d", cycle));
   endfunction
 
+  // A held burst answers +AIM_DELAY clocks after the aimed beat is taken,
+  // exactly. A later answer misses the clock the scene was written for.
+  function automatic bit released(tb_axi_burst burst);
+    if (!burst.held) return 1'b1;
+    if (aim_cycle < 0 || cycle < aim_cycle + longint'(tb_config::aim_delay)) return 1'b0;
+    $display("[%0d] %s: held burst at %010h released, %0d clocks after the aimed beat", cycle,
+             NAME, burst.addr, cycle - aim_cycle);
+    if (cycle != aim_cycle + longint'(tb_config::aim_delay))
+      tb_error($sformatf(
+               "%s: held burst answered %0d clocks after the aimed beat, not %0d",
+               NAME,
+               cycle - aim_cycle,
+               tb_config::aim_delay
+               ));
+    burst.held = 1'b0;
+    return 1'b1;
+  endfunction
+
   // A candidate is the oldest burst of its ID whose latency has elapsed.
   // Without reordering only the head of the whole queue is a candidate.
   function automatic int pick(ref tb_axi_burst list[$]);
@@ -125,7 +148,7 @@ module tb_axi_mem
     for (int i = 0; i < list.size(); i++) begin
       if (seen[list[i].id]) continue;
       seen[list[i].id] = 1'b1;
-      if (list[i].ready_cycle <= cycle) candidates.push_back(i);
+      if (list[i].ready_cycle <= cycle && released(list[i])) candidates.push_back(i);
       if (!tb_config::mem_reorder) break;
     end
     if (candidates.size() == 0) return -1;
@@ -228,6 +251,7 @@ module tb_axi_mem
         burst.done_beats++;
         if (burst.done_beats == burst.beats) begin
           burst.ready_cycle = cycle + longint'(latency());
+          if (burst.held) aim_armed = 1'b1;
           b_queue.push_back(aw_queue.pop_front());
         end
       end
@@ -241,6 +265,7 @@ module tb_axi_mem
         burst.resp        = response_for(burst, 1'b0);
         burst.order       = order_count++;
         burst.ready_cycle = cycle + longint'(latency());
+        if (burst.held) aim_armed = 1'b1;
         r_queue.push_back(burst);
         stat_reads++;
       end
@@ -252,6 +277,7 @@ module tb_axi_mem
         b_class  = b_current.id[5:3];
         b_waited = cycle - b_current.ready_cycle;
         b_count[b_class]++;
+        memory.class_answers[b_class]++;
         b_wait_sum[b_class] += b_waited;
         if (b_waited > b_wait_max[b_class]) b_wait_max[b_class] = b_waited;
         if (b_current.resp == RESP_OKAY) apply_write(b_current);
@@ -277,6 +303,7 @@ module tb_axi_mem
         note_answer(r_current);
         r_current.done_beats++;
         if (r_current.done_beats == r_current.beats) begin
+          memory.class_answers[r_current.id[5:3]]++;
           foreach (r_queue[i])
           if (r_queue[i] == r_current) begin
             r_queue.delete(i);

@@ -29,6 +29,12 @@ class tb_config;
   static int unsigned geom_ahead     = 2;
   static int unsigned geom_gap       = 10;
 
+  // Aimed response
+  static int          hold_class     = -1;
+  static int unsigned hold_nth       = 1;
+  static int unsigned aim_beat       = 0;
+  static int unsigned aim_delay      = 0;
+
   static bit          loaded         = 1'b0;
 
   // Every model calls this first, so the order of initial blocks is free
@@ -70,6 +76,11 @@ class tb_config;
     if ($value$plusargs("GEOM_AHEAD=%d", value)) geom_ahead = value;
     if ($value$plusargs("GEOM_GAP=%d", value)) geom_gap = value;
 
+    if ($value$plusargs("HOLD_CLASS=%d", value)) hold_class = value;
+    if ($value$plusargs("HOLD_NTH=%d", value)) hold_nth = value;
+    if ($value$plusargs("AIM_BEAT=%d", value)) aim_beat = value;
+    if ($value$plusargs("AIM_DELAY=%d", value)) aim_delay = value;
+
     // Range checks
     if (mem_bp > 100 || shader_bp > 100 || geom_gap > 100)
       tb_error("backpressure percentages must be 0 to 100");
@@ -78,6 +89,8 @@ class tb_config;
                                  shader_max));
     if (err_class >= 0 && (err_resp < 2 || err_resp > 3 || err_nth < 1))
       tb_error("ERR_RESP must be 2 or 3 and ERR_NTH at least 1");
+    if (hold_class >= 0 && (hold_class > 6 || hold_nth < 1 || aim_beat < 1))
+      tb_error("HOLD_CLASS needs a class of 0 to 6, HOLD_NTH and AIM_BEAT of at least 1");
   endfunction
 
   static function void print();
@@ -90,6 +103,9 @@ class tb_config;
     $display("tb_config: geometry ahead %0d pages, gaps %0d%%", geom_ahead, geom_gap);
     if (err_class >= 0)
       $display("tb_config: burst %0d of class %0d gets response %0d", err_nth, err_class, err_resp);
+    if (hold_class >= 0)
+      $display("tb_config: response of burst %0d of class %0d held to %0d clocks after beat %0d",
+               hold_nth, hold_class, aim_delay, aim_beat);
   endfunction
 
 endclass

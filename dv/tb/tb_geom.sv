@@ -66,6 +66,7 @@ module tb_geom
   longint                      stat_triangles = 0;
   longint                      stat_pages = 0;
   longint                      stat_aborted = 0;
+  longint                      beats_taken = 0;
 
   // ---------------------------------------------------------------------------
   // Program
@@ -209,6 +210,7 @@ module tb_geom
     end else begin
       queued_t  entry;
       command_t command;
+      bit       aim_wait;
 
       // Page port
       if (page_req_valid_o && page_req_ready_i) page_req_valid_o <= 1'b0;
@@ -278,8 +280,19 @@ module tb_geom
       // Triangle input with random gaps
       if (tri_valid_o && tri_ready_i && tri_o.eop)
         log_page($sformatf("E %0d %0d", cycle, presented_pass));
+      if (tri_valid_o && tri_ready_i) begin
+        beats_taken++;
+        if (aim_cycle < 0 && beats_taken == longint'(tb_config::aim_beat)) begin
+          aim_cycle = cycle;
+          $display("[%0d] geometry: aimed beat %0d taken, sequence %06h", cycle, beats_taken,
+                   tri_o.seq);
+        end
+      end
       if (!tri_valid_o || tri_ready_i) begin
-        if (queue.size() > 0 && !rng.chance(tb_config::geom_gap)) begin
+        // The aimed beat waits until the held burst awaits its response
+        aim_wait = tb_config::hold_class >= 0 && !aim_armed &&
+            beats_taken + 1 == longint'(tb_config::aim_beat);
+        if (queue.size() > 0 && !rng.chance(tb_config::geom_gap) && !aim_wait) begin
           entry = queue.pop_front();
           presented_pass = entry.pass;
           tri_valid_o <= 1'b1;

@@ -12,12 +12,15 @@ class tb_memory;
   local int unsigned page_count[bit [27:0]];
   bit                fill_zero;
 
-  // Bursts seen per traffic class, for error injection
+  // Bursts seen per traffic class, for error injection, and bursts whose
+  // response the design has taken, for the program's WAIT_RESP
   int unsigned     class_bursts[8];
+  int unsigned     class_answers[8];
 
   function new(bit zero);
     fill_zero = zero;
     foreach (class_bursts[i]) class_bursts[i] = 0;
+    foreach (class_answers[i]) class_answers[i] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------

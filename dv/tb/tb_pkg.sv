@@ -14,6 +14,11 @@ package tb_pkg;
   string first_error = "";
   longint cycle = 0;
 
+  // Aim of a held response: set when the held burst awaits its response,
+  // and the clock in which the triangle input took beat +AIM_BEAT, or -1
+  bit aim_armed = 1'b0;
+  longint aim_cycle = -1;
+
   function automatic void tb_error(string message);
     if (error_count == 0) first_error = message;
     error_count++;

@@ -376,7 +376,7 @@ class Scene:
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
                       "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear",
-                      "heap_refused", "queue_race"), "scene")
+                      "heap_refused", "queue_race", "aim"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -409,12 +409,23 @@ class Scene:
         self.queue_race = None
         if "queue_race" in spec:
             race = spec["queue_race"]
-            _known(race, ("idle", "refused"), "queue_race")
+            _known(race, ("idle", "refused", "after"), "queue_race")
             idle = race["idle"]
             self.queue_race = int(idle[build] if isinstance(idle, dict) else idle)
+            # The idle clocks count from the response of one burst instead
+            self.queue_race_after = None
+            if "after" in race:
+                after = race["after"]
+                _known(after, ("class", "nth"), "queue_race after")
+                self.queue_race_after = (_pick(TRAFFIC_CLASSES, after["class"], "traffic class"),
+                                         int(after["nth"]))
             self.queue_race_refused = bool(race.get("refused", True))
             if len(self.passes) != 7 or self.error or self.reset or self.too_small or self.counter_clear:
                 raise SceneError("queue_race needs exactly seven passes and no error, reset or counter clear")
+
+        self.aim = Aim(spec["aim"], self.passes, build) if "aim" in spec else None
+        if self.aim and self.error:
+            raise SceneError("aim: a scene with an injected error has no aimed response")
 
         # HEAP_PAGES of a first initialization that the block must refuse
         self.heap_refused = spec.get("heap_refused")
@@ -430,7 +441,11 @@ class Scene:
         _known(drain, ("every", "times"), "fence_drain")
         self.drain_every = int(drain.get("every", 0))
         self.drain_times = int(drain.get("times", 0))
-        unknown = set(self.fence_cover) - set(FENCE_COVERS)
+        # NAME@PASS asks for the case in that pass alone
+        for name in self.fence_cover:
+            if "@" in name and not (name.split("@")[1].isdigit() and int(name.split("@")[1]) < len(self.passes)):
+                raise SceneError("fence cover %s names no pass of the scene" % name)
+        unknown = {name.split("@")[0] for name in self.fence_cover} - set(FENCE_COVERS)
         if unknown:
             raise SceneError("unknown fence cover(s) %s" % ", ".join(sorted(unknown)))
 
@@ -496,6 +511,35 @@ class BusError:
             raise SceneError("error: nth from 1, and a clean pass must follow the aborted ones")
         if self.next_bound and (self.traffic_class == TRAFFIC_CLASSES["heap"] or self.pass_id != self.last):
             raise SceneError("error: next_bound needs one aborted pass and an error that aborts only its owner")
+
+
+class Aim:
+    """A response held until a chosen clock after one triangle beat is taken.
+
+    The memory model holds the response of the nth burst of a class, the
+    geometry model presents the triangle only once that burst awaits its
+    response, and the response is sent exactly delay clocks after the
+    triangle input takes the beat. The delay may be given per build.
+    """
+
+    def __init__(self, spec, passes, build):
+        _known(spec, ("class", "nth", "pass", "triangle", "delay"), "aim")
+        self.traffic_class = _pick(TRAFFIC_CLASSES, spec["class"], "traffic class")
+        self.nth = int(spec["nth"])
+        pass_id = int(spec["pass"])
+        if not 0 <= pass_id < len(passes) or self.nth < 1:
+            raise SceneError("aim: pass outside the scene or nth below 1")
+        count = len(passes[pass_id].triangles)
+        index = int(spec.get("triangle", -1))
+        index = index + count if index < 0 else index
+        if not 0 <= index < count:
+            raise SceneError("aim: pass %d has no triangle %s" % (pass_id, spec.get("triangle")))
+        # Beats taken before it, each pass ending in its marker
+        self.beat = sum(len(p.triangles) + 1 for p in passes[:pass_id]) + index + 1
+        delay = spec["delay"]
+        self.delay = int(delay[build] if isinstance(delay, dict) else delay)
+        if self.delay < 0:
+            raise SceneError("aim: negative delay")
 
 
 class CounterClear:
