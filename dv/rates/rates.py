@@ -23,6 +23,8 @@ SCENES = {
     "rate_bin_scattered_2040": ("bin", 0.90, "scattered over 2,040 tiles"),
     "rate_bin_scattered_4080": ("bin", 0.90, "scattered over 4,080 tiles"),
     "rate_bin_scattered_5120": ("bin", 0.90, "scattered over 5,120 tiles, above the store"),
+    "rate_bin_scattered_8160": ("bin", 0.90, "scattered over 8,160 tiles, within the store"),
+    "rate_bin_scattered_10240": ("bin", None, "scattered over 10,240 tiles, above the store, recorded only"),
     "rate_bin_passes":     ("passes", None, "eight short passes back to back, recorded only"),
     # Tile shapes below 32x32 take more bytes per pixel, and the blend cost of
     # those bytes bounds them, so they are recorded against that bound
@@ -34,6 +36,7 @@ SCENES = {
     "rate_shape_wide_16x8":  ("shape", None, "16x8 tiles, recorded only"),
     "rate_shape_wide_8x8":   ("shape", None, "8x8 tiles, recorded only"),
     "rate_one_quad":         ("prims", None, "one-quad triangles, recorded only"),
+    "rate_eight_pixel":      ("prims8", None, "8-pixel triangles, recorded only"),
 }
 
 BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (\d+) marker (-?\d+) "
@@ -41,6 +44,7 @@ BIN_LINE = re.compile(r"^rate: bin pass (\d+) triangles (\d+) first (\d+) last (
 FLUSH_LINE = re.compile(r"^flush: (\d+) fence (\d+) tile (-?\d+) (-?\d+) job (\d+|none) start (\d+|none) kind (clear|reload|none) "
                         r"quad (\d+|none) done (\d+|none) idle (\d+|none) path (resident|oldest|standby_line|standby|none)$")
 FLUSH_END_LINE = re.compile(r"^flush-end: (\d+) free (\d+|none) stored (\d+|none)$")
+FLUSH_TILES_LINE = re.compile(r"^flush-tiles: (\d+) tiles (\d+) second (\d+|none) tenth (\d+|none) last (\d+|none)$")
 FLUSH_TARGET = 300
 FLUSH_NOTES = {
     "flush_start":            "memory latency 200",
@@ -55,7 +59,15 @@ FLUSH_NOTES = {
     "flush_start_store_at_fence": "5,120 tiles, oldest line evicted, store lines start at N",
     "flush_start_standby_resident": "4,992 tiles, standby tile back in the tail cache",
     "flush_start_oldest_evicted": "4,992 tiles, no standby tile, oldest line evicted",
+    "flush_tiles_256":        "256 store tiles with entries",
+    "flush_tiles_4096":       "4,096 store tiles with entries",
+    "flush_tiles_8160":       "8,160 store tiles with entries",
+    "flush_tiles_10240":      "10,240 tiles with entries, above the store",
+    "flush_tiles_1080p":      "1920x1080 frame, ten tiles with entries",
 }
+# Scenes whose first flush must render every touched tile
+FLUSH_TILES = {"flush_tiles_256": 256, "flush_tiles_4096": 4096, "flush_tiles_8160": 8160,
+               "flush_tiles_10240": 10240, "flush_tiles_1080p": 10}
 # Scenes built so that the first flush takes its first tile by one path
 FLUSH_FIRST_PATH = {
     "flush_start_evicted": "standby",
@@ -158,9 +170,9 @@ def measure(kind, build, scene_dir):
     if write < first:
         raise NotMeasured("no render-target write after the first quad")
     clocks = write - first + 1
-    if kind == "prims":
+    if kind in ("prims", "prims8"):
         triangles = len(first_pass["triangles"])
-        if quads != triangles:
+        if kind == "prims" and quads != triangles:
             raise NotMeasured("%d quads for %d one-quad triangles" % (quads, triangles))
         rate = triangles / clocks
         return rate, "%.3f tri/clk (%d triangles in %d clocks, %.3f px/clk)" % (
@@ -193,8 +205,14 @@ def flush_records(sim_log):
         raise NotMeasured("no simulator log")
     records = []
     ends = []
+    tiles = []
     for line in lines:
-        if line.startswith("flush-end:"):
+        if line.startswith("flush-tiles:"):
+            found = FLUSH_TILES_LINE.match(line)
+            if not found:
+                raise NotMeasured("unparsed monitor line: %s" % line)
+            tiles.append(found.groups())
+        elif line.startswith("flush-end:"):
             found = FLUSH_END_LINE.match(line)
             if not found:
                 raise NotMeasured("unparsed monitor line: %s" % line)
@@ -206,7 +224,7 @@ def flush_records(sim_log):
             records.append(found.groups())
     if not records:
         raise NotMeasured("no fence")
-    return records, ends
+    return records, ends, tiles
 
 
 # Misses on the known-issues list: SCENE BUILD FLUSH REASON
@@ -235,7 +253,7 @@ def flush_main(args):
         try:
             if failure:
                 raise NotMeasured("scene fails: %s" % failure)
-            records, ends = flush_records(os.path.join(args.root, "build", "scenes", scene, build + "-flush",
+            records, ends, tiles = flush_records(os.path.join(args.root, "build", "scenes", scene, build + "-flush",
                                                        "sim.log"))
         except NotMeasured as reason:
             print("%-22s %-4s FAIL   flush start not measured (%s), target %d, %s" % (
@@ -286,6 +304,18 @@ def flush_main(args):
                 failed += 1
             print("%-22s %-4s %-6s flush %s: list pages freed at %s, last tile stored at %s" % (
                 scene, build, verdict, index, free, stored))
+        # Load-job acceptances of the second, tenth and last tile of each
+        # partial render, recorded against no target
+        for index, count, second, tenth, last in tiles:
+            want = FLUSH_TILES.get(scene)
+            verdict = "RECORD"
+            if index == "1" and want is not None:
+                total += 1
+                if int(count) != want:
+                    verdict = "FAIL"
+                    failed += 1
+            print("%-22s %-4s %-6s flush %s: %s tiles, jobs of the second at %s, tenth at %s, last at %s" % (
+                scene, build, verdict, index, count, second, tenth, last))
     print("flush start: %d of %d checks failed, missed or not measured" % (failed, total))
     return 1 if failed else 0
 

@@ -84,7 +84,8 @@ flush_runs() {
 
 flush_scenes=(flush_start flush_first_tile overflow_heap_half flush_start_bottom_row
   overflow_wide_triangle flush_start_standby_reload flush_start_drain flush_start_evicted
-  flush_start_store_at_fence flush_start_standby_resident flush_start_oldest_evicted)
+  flush_start_store_at_fence flush_start_standby_resident flush_start_oldest_evicted
+  flush_tiles_256 flush_tiles_4096 flush_tiles_8160 flush_tiles_10240 flush_tiles_1080p)
 if [ $flush = 1 ]; then
   [ ${#scenes[@]} -gt 0 ] || scenes=("${flush_scenes[@]}")
   flush_runs "${scenes[@]}"
@@ -96,7 +97,8 @@ all=0
 if [ ${#scenes[@]} -eq 0 ]; then
   scenes=(rate_backend rate_backend_lat100 rate_bin_mesh rate_bin_overdraw rate_bin_abab
     rate_bin_abcabc rate_bin_scattered rate_bin_scattered_2040 rate_bin_scattered_4080
-    rate_bin_scattered_5120 rate_bin_passes rate_one_quad
+    rate_bin_scattered_5120 rate_bin_scattered_8160 rate_bin_scattered_10240 rate_bin_passes
+    rate_one_quad rate_eight_pixel
     rate_shape_base_32x16 rate_shape_base_16x16 rate_shape_base_16x8
     rate_shape_wide_32x16 rate_shape_wide_16x16 rate_shape_wide_16x8 rate_shape_wide_8x8)
 fi

@@ -1,5 +1,5 @@
 // =============================================================================
-// tpz_flush_monitor.sv : cycles from each fence to the first tile
+// tpz_flush_monitor.sv : cycles from each fence to its tile starts
 // =============================================================================
 module tpz_flush_monitor
   import tpz_pkg::*;
@@ -55,6 +55,13 @@ module tpz_flush_monitor
   longint            free_at     [int];
   int                running     [$];
 
+  // Load-job acceptances of each partial render's tiles: count, second,
+  // tenth and last
+  int                tile_count  [int];
+  longint            tile_second [int];
+  longint            tile_tenth  [int];
+  longint            tile_last   [int];
+
   function automatic string delta(longint at);
     return (at < 0) ? "none" : $sformatf("%0d", at - fence_cycle);
   endfunction
@@ -70,10 +77,27 @@ module tpz_flush_monitor
     open_flush = 0;
   endfunction
 
+  function automatic string since(int index, longint at[int]);
+    return at.exists(index) ? $sformatf("%0d", at[index] - fence_at[index]) : "none";
+  endfunction
+
   function automatic void report_end(int index, longint stored);
-    $display("flush-end: %0d free %s stored %s", index,
-             free_at.exists(index) ? $sformatf("%0d", free_at[index] - fence_at[index]) : "none",
+    $display("flush-end: %0d free %s stored %s", index, since(index, free_at),
              (stored < 0) ? "none" : $sformatf("%0d", stored - fence_at[index]));
+    $display("flush-tiles: %0d tiles %0d second %s tenth %s last %s", index,
+             tile_count.exists(index) ? tile_count[index] : 0, since(index, tile_second),
+             since(index, tile_tenth), since(index, tile_last));
+  endfunction
+
+  // A partial job belongs to the oldest partial render still running, or to
+  // the latest fence, whose render waits for the previous one to complete
+  function automatic void count_tile();
+    int index = (running.size() > 0) ? running[0] : flush_count;
+    if (!tile_count.exists(index)) tile_count[index] = 0;
+    tile_count[index]++;
+    if (tile_count[index] == 2) tile_second[index] = cycle;
+    if (tile_count[index] == 10) tile_tenth[index] = cycle;
+    tile_last[index] = cycle;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -149,6 +173,10 @@ module tpz_flush_monitor
           quad_cycle = cycle;
           report();
         end
+      end
+
+      if (flush_count > 0 && ld_valid_i && ld_ready_i && ld_job_i.partial) begin
+        count_tile();
       end
 
       // The list pages are freed at the end of PARTIAL, and the partial
