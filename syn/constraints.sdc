@@ -31,6 +31,35 @@ set_output_delay -clock core_clk -max $output_max [all_outputs]
 set_output_delay -clock core_clk -min $output_min [all_outputs]
 
 # -----------------------------------------------------------------------------
+# Port clock latency
+# -----------------------------------------------------------------------------
+# In the assembled core every port of a unit faces registers on the same clock
+# tree as its own. A unit laid out alone has a tree of its own, with some
+# 270 ps of insertion delay at the fast corner, and budgets counted from the
+# ideal clock edge made hold repair pad every input for all of it (12,000 to
+# 31,000 buffers in the depth unit). The budgets are therefore counted from
+# the clock at one flip-flop of the unit, the first by name, which carries the
+# unit's own insertion delay at each corner once the tree is built and none
+# before. The figures above stay, and the reference register's latency is
+# reported with the routed slack.
+set reference_names {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[regexp {/CLK$} $name]} {
+    lappend reference_names $name
+  }
+}
+
+if {[llength $reference_names] > 0} {
+  set reference_pin [get_pins [lindex [lsort $reference_names] 0]]
+
+  set_input_delay  -clock core_clk -max $input_max  -reference_pin $reference_pin $timed_inputs
+  set_input_delay  -clock core_clk -min $input_min  -reference_pin $reference_pin $timed_inputs
+  set_output_delay -clock core_clk -max $output_max -reference_pin $reference_pin [all_outputs]
+  set_output_delay -clock core_clk -min $output_min -reference_pin $reference_pin [all_outputs]
+}
+
+# -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
 # Recovery and removal at the asynchronous clear pins are not timed before

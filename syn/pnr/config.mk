@@ -33,7 +33,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Every macro that the RAM wrappers can choose is listed, so one setting
 # serves every unit. The macros have a single Liberty view, used at both
 # corners.
-PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeram7_256x256 fakeram7_2048x39
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -45,10 +45,17 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
 
-# The render units take wide input buses straight into registers, whose hold
-# padding at the fast corner (some 12,000 buffers in the depth unit) left
-# global routing overflowed at 40%, so these get more room
-PNR_SPARSE_UNITS = tpz_depth tpz_raster tpz_blend
+# The rasterizer and the Base blend unit take wide input buses straight into
+# registers, whose hold padding at the fast corner left global routing
+# overflowed at 40%, so they get more room. They were laid out so before the
+# port budgets counted the clock latency, and have not been laid out at 40%
+# since. The Wide blend unit signed off at 40% with the new budgets.
+PNR_SPARSE_UNITS = tpz_raster
+ifeq ($(PNR_UNIT),tpz_blend)
+  ifeq ($(filter tpz_wide.f,$(notdir $(PNR_FILELIST))),)
+    export CORE_UTILIZATION = 25
+  endif
+endif
 ifneq ($(filter $(PNR_UNIT),$(PNR_SPARSE_UNITS)),)
   export CORE_UTILIZATION = 25
 endif
@@ -82,24 +89,9 @@ export PLACE_DENSITY    ?= 0.60
 
 # The depth unit has some 4,200 ports. Left free, the pins of its wide beat
 # buses went to one edge, where global routing counted 3,555 nets for 3,139
-# tracks, so each port group is given an edge of its own. Its hold repair
-# pads some 2,000 input paths against a clock tree of up to 270 ps at the
-# fast corner, and with no margin the detailed routes left 4.7 ps of hold
-# violation at the payload RAM inputs, so the repair aims 20 ps above zero.
-# The sign-off check is unchanged.
+# tracks, so each port group is given an edge of its own.
 ifeq ($(PNR_UNIT),tpz_depth)
   export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/tpz_depth_pins.tcl
-  export HOLD_SLACK_MARGIN    = 20
-endif
-
-# The Wide depth unit ended global routing 37,598 over capacity at 25%, after
-# hold repair had placed some 31,000 buffers on its input paths, so the Wide
-# build of this unit gets a larger die. The Base unit stays at 25%, where it
-# ended closer to sign-off than at 18%.
-ifeq ($(PNR_UNIT),tpz_depth)
-  ifneq ($(PNR_WIDE),)
-    export CORE_UTILIZATION = 18
-  endif
 endif
 
 # Hold is repaired to a small margin in the rasterizer, because the Wide
@@ -110,14 +102,11 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_HOLD_MARGIN_UNITS)),)
   export HOLD_SLACK_MARGIN = 5
 endif
 
-# Setup is repaired to a margin in the Wide blend unit. Its tile-buffer read
-# data crosses the destination conversion into a register and carries some
-# 1,100 ps of hold padding at the slow corner, so the path met by 16 ps after
-# global routing and missed by 13.3 ps after detailed routing. The Base build
-# met with no margin and keeps that setting. The sign-off check is unchanged.
-# The Wide list writer missed by 22.6 ps after detailed routing at the write
-# queue's head register, and gets the same margin.
-PNR_SETUP_MARGIN_UNITS = tpz_blend tpz_list_writer
+# Setup is repaired to a margin in the Wide list writer, which missed by
+# 22.6 ps after detailed routing at the write queue's head register, with the
+# port budgets before they counted the clock latency. The sign-off check is
+# unchanged.
+PNR_SETUP_MARGIN_UNITS = tpz_list_writer
 ifneq ($(filter $(PNR_UNIT),$(PNR_SETUP_MARGIN_UNITS)),)
   ifneq ($(findstring tpz_wide,$(PNR_FILELIST)),)
     export SETUP_SLACK_MARGIN = 40
@@ -142,9 +131,9 @@ ifneq ($(PNR_WIDE),)
   endif
 endif
 
-# The depth unit at 18% left two shorts between neighbouring pins of its left
+# The Wide depth unit left two shorts between neighbouring pins of its left
 # edge (issue_o and quad_i) after detailed routing, so its pins are spaced
-# the same way in the build laid out at 18%
+# the same way in that build
 ifeq ($(PNR_UNIT),tpz_depth)
   ifneq ($(PNR_WIDE),)
     export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks

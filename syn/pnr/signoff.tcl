@@ -54,3 +54,20 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 set dbu [[ord::get_db_block] getDbUnitsPerMicron]
 signoff_line [format "cells %d area %.1f" $cells [expr {$area / $dbu / $dbu}]]
+
+# Clock latency at each corner, and at the register the port budgets count from
+set latency_report $::env(REPORTS_DIR)/6_clock_latency.rpt
+close [open $latency_report w]
+set reference_names {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[regexp {/CLK$} $name]} {
+    lappend reference_names $name
+  }
+}
+set reference_name [lindex [lsort $reference_names] 0]
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner -digits 1 >> $latency_report
+  report_checks -from [get_pins $reference_name] -path_delay max -corner $corner \
+    -format full_clock -digits 1 >> $latency_report
+}
