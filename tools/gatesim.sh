@@ -1,21 +1,28 @@
 #!/usr/bin/env bash
 # =============================================================================
-# gatesim.sh : Poppy runs of the synthesized Base netlist
+# gatesim.sh : Poppy runs of a synthesized build
 # =============================================================================
-# usage: tools/gatesim.sh NETLIST OUTDIR [SCENE]
+# usage: tools/gatesim.sh BUILD NETLIST OUTDIR [SCENE]
 #   Runs the reset check from unknown state, then SCENE (frame_1x1 if unset)
-#   against the reference model. Cells use the kit's models with no timing.
+#   against the reference model, on the netlist of BUILD (base or wide).
+#   Cells use the kit's models with no timing.
 #   GATESIM_TIMEOUT  wall-clock limit of each run in seconds, 3600 if unset
 set -uo pipefail
-netlist=$(realpath "$1")
-mkdir -p "$2"
-out=$(cd "$2" && pwd)
-scene=${3:-frame_1x1}
+build=$1
+netlist=$(realpath "$2")
+mkdir -p "$3"
+out=$(cd "$3" && pwd)
+scene=${4:-frame_1x1}
 root=${TPZ_ROOT:?TPZ_ROOT must point to the project}
 flow=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}
 limit=${GATESIM_TIMEOUT:-3600}
 cells=$flow/platforms/asap7/verilog/stdcell
 
+case $build in
+  base) defines=() ;;
+  wide) defines=(+define+TPZ_WIDE) ;;
+  *) echo "gatesim: build must be base or wide" >&2; exit 1 ;;
+esac
 command -v poppy >/dev/null || { echo "gatesim: missing tool poppy" >&2; exit 1; }
 [[ -f $netlist ]] || { echo "gatesim: no netlist $netlist" >&2; exit 1; }
 ls "$cells"/*RVT*.v >/dev/null 2>&1 || { echo "gatesim: no cell models in $cells" >&2; exit 1; }
@@ -23,8 +30,9 @@ ls "$cells"/*RVT*.v >/dev/null 2>&1 || { echo "gatesim: no cell models in $cells
 # Packages of the design, cell and macro models, then the netlist
 list=$out/files.f
 {
+  printf '%s\n' "${defines[@]}"
   echo "+incdir+$root/rtl/common"
-  echo "$root/rtl/pkg/tpz_cfg_base_pkg.sv"
+  echo "$root/rtl/pkg/tpz_cfg_${build}_pkg.sv"
   sed -n 's|^\${TPZ_ROOT}\(.*_pkg\.sv\)$|'"$root"'\1|p' "$root/rtl/tpz_common.f"
   ls "$cells"/*RVT*.v "$cells/empty.v"
   sed -n 's|^\${TPZ_ROOT}\(.*\.v\)$|'"$root"'\1|p' "$root/syn/macros.f"
@@ -52,7 +60,7 @@ fi
 work=$out/scene/$scene
 rm -rf "$work"
 mkdir -p "$work"
-python3 "$root/dv/model/gen_scene.py" "$root/dv/tests/cases/$scene.json" --build base \
+python3 "$root/dv/model/gen_scene.py" "$root/dv/tests/cases/$scene.json" --build "$build" \
   --out "$work" > "$work/gen.log" 2>&1 || { echo "gatesim: scene generator failed"; exit 1; }
 mapfile -t plusargs < <(grep -v '^[[:space:]]*\(#\|$\)' "$work/plusargs.txt" | tr -d '\r')
 seed=$(printf '%s\n' "${plusargs[@]}" | sed -n 's/^+SEED=//p' | head -1)
