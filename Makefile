@@ -11,7 +11,31 @@ include $(TPZ_ROOT)/tools/tools.mk
 
 .PHONY: mutants ci lint lint-verilator lint-slang test test-verilator test-long test-known test-range elab model clean
 
-ci: lint test elab mutants coverage formal
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+# The six targets run side by side, each with its own share of the cores, and
+# the output of each is printed whole when it ends. A failed target fails ci.
+# Coverage gets a job per core, because its two top-level testbench builds
+# take a quarter of its jobs each and are the longest steps of ci.
+CORES          := $(shell nproc)
+share           = $(shell echo $$(( $(CORES) / $(1) > 0 ? $(CORES) / $(1) : 1 )))
+CI_JOBS_test     ?= $(call share,4)
+CI_JOBS_coverage ?= $(CORES)
+CI_JOBS_formal   ?= $(call share,4)
+CI_JOBS_mutants  ?= 1
+CI_TARGETS       := lint elab test mutants coverage formal
+
+ci:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j$(words $(CI_TARGETS)) --output-sync=target \
+	  $(addprefix ci-,$(CI_TARGETS)); status=$$?; \
+	echo "ci: $$(( $$(date +%s) - start )) s, exit $$status"; exit $$status
+
+ci-%:
+	@begin=$$(date +%s); \
+	JOBS=$(or $(CI_JOBS_$*),1) $(MAKE) --no-print-directory $*; status=$$?; \
+	echo "ci $*: $$(( $$(date +%s) - begin )) s, exit $$status"; exit $$status
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -102,9 +126,10 @@ PNR_OUT    = $(BUILD)/pnr/$(PNR_BUILD)
 export PNR_FILELIST = $(TPZ_ROOT)/rtl/tpz_$(PNR_BUILD).f
 
 # Parameters of a unit's top for its layout. The list writer is laid out with
-# a tail store of 512 lines, every other size at its full value, because the
-# full store of 4,224 lines tiles 330 register files, too many for one unit
-# layout in the time of a run. The product keeps the full store.
+# a tail store of 512 lines, every other size at its full value. The full
+# store of 8,192 lines needs 74 macros but 16,384 registers of store flags,
+# and the unit then takes about 280,000 cells after layout and some 90
+# minutes of a run. The product keeps the full store.
 PNR_PARAMS_tpz_list_writer ?= STORE_LINES=512
 
 .PHONY: pnr
@@ -129,12 +154,18 @@ pnr-%:
 	exit $$status
 
 # -----------------------------------------------------------------------------
-# Synthesized Base netlist in the simulator, outside CI
+# Synthesized netlist of each build in the simulator, outside CI
 # -----------------------------------------------------------------------------
+# Only the flat netlist is simulated, so the count of cells by unit is skipped
+# unless SYNTH_UNITS asks for it
+GATESIM_BUILDS ?= $(BUILDS)
+
 .PHONY: gatesim
-gatesim:
-	@bash $(call SYNTH_CMD,base,$(TPZ_ROOT)/rtl/tpz_base.f,$(TPZ_ROOT)/syn/constraints.sdc,$(BUILD)/gatesim/synth)
-	@bash $(call GATESIM_CMD,$(BUILD)/gatesim/synth/tpz_top_base.v,$(BUILD)/gatesim)
+gatesim: $(addprefix gatesim-,$(GATESIM_BUILDS))
+
+gatesim-%:
+	@SYNTH_UNITS=$${SYNTH_UNITS:-0} bash $(call SYNTH_CMD,$*,$(TPZ_ROOT)/rtl/tpz_$*.f,$(TPZ_ROOT)/syn/constraints.sdc,$(BUILD)/gatesim/$*/synth)
+	@bash $(call GATESIM_CMD,$*,$(BUILD)/gatesim/$*/synth/tpz_top_$*.v,$(BUILD)/gatesim/$*)
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
