@@ -80,7 +80,7 @@ stages hold four items each.
 
 The list writer keeps each tile's list as a chain of 64-byte chunks and the
 list's state in the tile table (section 2.9). The state of every tile with an
-index below 4,096 is held on chip in the tail store for the whole pass, so
+index below 8,192 is held on chip in the tail store for the whole pass, so
 such a tile never reads or writes its table entry while the pass bins. Tiles
 with a larger index share a tail cache of 128 lines that evicts and refills
 through the table. The parts are listed in the table below with their sizes.
@@ -89,53 +89,118 @@ through the table. The parts are listed in the table below with their sizes.
 Part                       Size and function
 =========================  ====================================================
 input skid buffer          2 entries
-line RAM                   4,224 lines of list state and tail beat, 1R1W:
-                           lines 0 to 4,095 are the tail store, indexed by
-                           the tile index, and lines 4,096 to 4,223 the
-                           tail cache
-store flags                two bits per store line (taken, filled) and one
-                           summary bit per group of 64 lines
-tail cache                 128 lines, fully associative on context and tile
+tail store                 8,192 lines, indexed by the tile index, in 32
+                           banks of one-port RAM and a head array
+write buffer               4 lines waiting for their bank
+store flags                three bits per store line (taken, filled, and
+                           started by a primitive that has not committed)
+                           and one summary bit per group of 64 lines
+tail cache                 128 lines, fully associative on context and tile,
+                           in a 1R1W RAM
 look-ahead queue           256 entries, in a RAM
 table reads in flight      64, each returned into the refill queue
 eviction filter            4096 bits, indexed by the tile index modulo 4096
 victim buffer              64 entries, at most one per tile
 append loop                4 stages, one entry per clock
 write tracking             256 writes awaiting response, with the context of
-                           each
+                           each and the line number of a fence flush's store
+                           line
 =========================  ====================================================
+
+Lines
+-----
+
+A line holds the fields listed in the table below (``lw_line_t``, 286
+bits). The last column gives where a store line keeps each field.
+
+=============  ======  ===============================================  ==========
+Field          Bits    Meaning                                          Store
+=============  ======  ===============================================  ==========
+empty          1       the list has no entry                            bank
+head           26      first chunk, a page number of 20 bits and 6      head array
+                       bits of chunk within the page
+tail           26      chunk being filled                               bank
+offset         6       next free byte of the tail chunk, 0 to 60        bank
+first_seq      24      sequence number of the first entry               bank
+last_seq       24      sequence number of the last entry                bank
+last_rec       35      record index of the last entry                   bank
+beat           128     bytes of the tail beat not yet written           bank
+mask           16      byte mask of those bytes                         not kept
+=============  ======  ===============================================  ==========
+
+Chunk indices are 26 bits wide, so the list writer addresses heaps of up to
+2^20 pages. A cache line keeps every field. A store line keeps 244 bits in
+its bank and the head in the head array. The head is written once, by the
+first entry of the list, and is read only by the tail flush, so the append
+loop never reads it. The mask of a store line is not kept, because it always
+covers the bytes below the offset within the beat (bytes 0 to
+``offset[3:0] - 1``). A mask differs from that only after a refill from the
+table, which a store line never has. The append loop checks this rule at
+every write of a store line.
 
 Tail store
 ----------
 
-A line holds the fields listed in the table below (``lw_line_t``, 286
-bits).
+The store is built from one-port SRAM macros behind the one-port RAM wrapper.
+Store line L sits in bank B at row R, where R is L divided by 32 and B is the
+low five bits of L exclusive-ORed with the five-bit fold of R (its bits taken
+five at a time and exclusive-ORed) rotated left by one bit. Tiles that follow
+each other in a row, in a column, on a diagonal or at a power-of-two stride
+therefore fall into different banks. Without the rotation, the diagonal of a
+frame 32 tiles wide (tiles 33k) would map to one bank. Each bank is 256 rows of 244 bits and is one 256x256 macro. The head array
+is one RAM of 8,192 rows of 26 bits, which the wrapper builds from four
+2048x39 macros. The tail cache is a 1R1W RAM of 128 lines of 286 bits (ten
+64x64 register files). The macros are counted in section 3.6.
 
-=============  ======  ========================================================
-Field          Bits    Meaning
-=============  ======  ========================================================
-empty          1       the list has no entry
-head           26      first chunk, a page number of 20 bits and 6 bits of
-                       chunk within the page
-tail           26      chunk being filled
-offset         6       next free byte of the tail chunk, 0 to 60
-first_seq      24      sequence number of the first entry
-last_seq       24      sequence number of the last entry
-last_rec       35      record index of the last entry
-beat           128     bytes of the tail beat not yet written
-mask           16      byte mask of those bytes
-=============  ======  ========================================================
+A bank takes one access per clock, a read or a write. Reads come first, and
+the write-back of S3 goes into a write buffer of four lines, from which one
+line per clock is written into a bank that is not read in that clock. The
+rules are as follows.
 
-Chunk indices are 26 bits wide, so the list writer addresses heaps of up to
-2^20 pages. The line RAM is 4,224 lines of 286 bits behind the 1R1W RAM
-wrapper, which places it as 66 rows of five 64x64 1R1W register-file macros
-(330 macros, 1.2 Mbit). Only the append loop and the walks of this section
-use it, with one read and one write in every clock, so no banking or write
-buffer is needed. Evictions read the 128 cache lines from an eviction copy
-of their own, which every write of a cache line also updates. The store
-depth is the list writer's ``STORE_LINES`` parameter, 4,096 in both builds.
-The unit layout of ``make pnr`` uses 512, because the full line RAM alone
-is 330 macros.
+- A read of a line that the buffer holds takes the buffered data and does
+  not use the bank. A read of a first entry (``FILL_EMPTY``) does not use
+  the bank either.
+- A write to a line that the buffer holds replaces the buffered data, so the
+  buffer holds a line at most once and its order does not matter.
+- A write to a line not in the buffer takes a free entry. With all four
+  entries holding other lines, the append loop stalls for that clock. The
+  loop then makes no read, so an entry is written into its bank in that
+  clock, and the write enters in the next. A write is never dropped.
+- Each clock the lowest buffer entry whose bank is not read in that clock,
+  and whose line is not being replaced in that clock, is written to its
+  bank.
+
+The read data of a bank appears in the clock after the read and is held in a
+register until the next read, because a later write into the same bank may
+change the macro's output. Data forwarded from the append loop (S2, S3 and
+S4) takes precedence over the buffer, and the buffer over the bank. The S4
+forward covers a read and a write-back of one line in one clock, as before,
+because the write enters the buffer only at the end of that clock. S4 holds
+the line of the last write-back and is loaded only in clocks in which the
+loop advances, so an entry held in S1 through stall clocks still takes the
+write-back made in the clock of its read.
+
+Scattered triangles bin at one per clock, because a write leaves the buffer
+in every clock in which any of its entries is outside the bank being read.
+The loop stalls only when four writes in a row find every buffered line in
+the bank being read. A stream of entries on distinct tiles that all map to
+one bank, with no tile repeated within four entries, makes every read and
+every write use that bank and bins at one entry in two clocks. Such a
+stream takes one tile out of every 32 consecutive tiles, at a position that
+changes from one group of 32 to the next, so it is not a row, a column or a
+diagonal of the frame. Entries on one line, or on a few lines of one bank,
+are served from the buffer and the loop forwards, so they keep the full
+rate.
+
+The head array is written at the write-back of a list's first entry and read
+only by the walks, which run while the loop is empty, so its single port
+never sees a read and a write in one clock. The walks read the banks through
+the same path as the loop, buffer compare included, so a walk never waits
+for the buffer to empty. The write buffer keeps draining while a walk runs.
+The walks are the tail flush, which reads every filled line with its head,
+and the lookup, which reads the oldest line. The table clear of section 5.8
+is made by the sequencer in memory and does not touch the store, whose flags
+are cleared in one clock at ``epoch_change``.
 
 A store line is taken by the first entry of its tile after an
 ``epoch_change`` and is filled by that entry's write-back. Every later entry
@@ -145,9 +210,20 @@ the frees of every flush, so the store always belongs to the binning context.
 A fence flush clears the taken flag of every line that is not filled,
 because the first entry of such a line was discarded. A store tile is never
 evicted, so within an epoch its table entry is written only by a tail flush,
-and a first entry needs no table read. The capacity of 4,096 tiles covers a
-2560x1600 frame in 32x32 tiles (4,000 tiles) and a 1920x1080 frame in 32x16
-tiles (4,080 tiles).
+and a first entry needs no table read. The capacity of 8,192 tiles covers a
+3840x2160 frame in 32x32 tiles (8,160 tiles) and a 1440x3200 frame in 32x32
+tiles (4,500 tiles). The store depth is the list writer's ``STORE_LINES``
+parameter, 8,192 in both builds and a power of two from 64 up.
+
+A buffered write is the write-back of an entry that has left the loop, so
+it holds list state that the tail flush must write. A fence does not touch the buffer. The
+line is filled, so the fence keeps its flags, and the tail flush reads it
+through the buffer compare or from its bank once it has drained. An
+``epoch_change`` does not touch the buffer either. The old write drains into
+a line whose flags are now clear. A first entry of the new epoch on that
+line ignores the stored data (``FILL_EMPTY``), and its own write-back
+replaces the buffered data if that is still waiting, so the old write never
+lands after the new one. ``idle`` is reported only with the buffer empty.
 
 Look-ahead queue
 ----------------
@@ -191,12 +267,12 @@ The append loop has four stages. S0 reads the line, S1 forms the deltas and
 the entry bytes, S2 places the entry in the tail chunk and S3 writes the line
 back. The loop depth from read to write is therefore four clocks. The read in
 S0 misses the writes of the three entries ahead of it, so S1 takes the full
-state from S3 or from the line written in the clock before (S4), and the last
-sequence number and record from S2. S2 takes the full state from S3 again.
+state from S3 or from the line written back in the last clock in which the
+loop advanced (S4), and the last sequence number and record from S2. S2 takes the full state from S3 again.
 Two entries meet on one line only at S1 and S2, by equal line numbers, so an
 entry of any tile, store or cache, is appended in one clock, including the
-patterns A B A B and A B C A B C. The RAM reads the old line when a read and
-a write meet on one address, and S4 covers that clock.
+patterns A B A B and A B C A B C. A read misses a write-back of the same
+clock, in the cache RAM and in the store, and S4 covers that clock.
 
 A fence flush discards the entries in the queue and in the loop. The table
 reads issued for discarded entries are counted at the flush, and their
@@ -280,12 +356,12 @@ Tail flush and resident lookup
 A tail flush writes back every filled line of the context, table entry first
 and then the partial beat, and pulses ``tail_flush_done`` (``eop_done`` for a
 marker) when every write of the list writer, including earlier evictions,
-has its response. The walk reads the line RAM through the append loop's read
-port, which the loop does not use while a walk runs, and visits the 4,224
+has its response. The walk reads the lines through the append loop's read
+path, which the loop does not use while a walk runs, and visits the 8,320
 lines in order, store lines first. A line takes one clock and a filled line
 two, and a group of 64 lines none of which is filled is passed in one clock.
 A walk over a pass of T tiles in the store therefore takes at most
-66 + 2T + 64G clocks, where G is the number of groups that hold them.
+130 + 2T + 64G clocks, where G is the number of groups that hold them.
 
 Entries reach the write-back in sequence order, so the first line written
 after an ``epoch_change`` holds the smallest first sequence number of the
@@ -326,6 +402,19 @@ in flight. The scene abort_marker_flush_next_bound places an error on a
 write of a marker's walk over about 800 tiles while the next pass waits bound
 in the other context, which enters BIN during the walk and renders cleanly
 (``make test-long``, both builds).
+
+At a fence the walk also reports the flush progress and one group of 64
+store lines as it enters each group (section 5.5). A store line is flagged
+when an entry of a primitive that has not committed gives it its first
+entry, and every flag is cleared at a commit, because entries arrive in
+sequence order. The group's mask is the filled flags of its lines without
+these. The last write of each store line, the partial beat or else the table
+entry, carries the line's number in write tracking, and at its response the
+progress moves past the line. Once the walk has left the store and every
+such write has its response, the progress reaches the store size. After an
+error response it stops until the next request. The walk itself starts only
+when no chunk beat made before the request is still waiting for the write
+queues.
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.
@@ -424,14 +513,14 @@ follows a dropped line never chooses a line without the tile's state.
 Passes with more tiles
 ----------------------
 
-Tiles at index 4,096 and above are kept in the tail cache, and each of them
+Tiles at index 8,192 and above are kept in the tail cache, and each of them
 that misses writes its old line's table entry and partial beat and may read
 its own entry, as described above. The store tiles of such a pass keep their
 rate, so scattered single-tile triangles bin at a rate between that of the
 store and that of the cache, set by the share of triangles in tiles above
-the capacity. Frames that exceed the capacity include 1920x1080 in 16x16
-tiles (8,160 tiles) and 2400x1080 in 32x16 tiles (5,100 tiles). Section 3.6
-gives the design and measured figures.
+the capacity. Frames that exceed the capacity include 2560x1600 in 16x16
+tiles (16,000 tiles) and 3840x2160 in 32x16 tiles (16,200 tiles). Section
+3.6 gives the design and measured figures.
 
 3.5 Heap Manager
 ================
@@ -521,6 +610,9 @@ setup                           1 clock                             1.0
 walker                          1 clock                             1.0
 list writer, look-ahead queue   1 clock, no table read              1.0
 append loop                     1 clock                             1.0
+tail store banks                one read and one buffered write,    1.0
+                                in different banks or from the
+                                write buffer
 chunk writes, mesh order        about 0.13 beats (2-byte entries,   about 7
                                 60 bytes per 4-beat chunk)
 chunk writes, scattered order   about 0.57 beats (8-byte entries,   about 1.75
@@ -541,12 +633,12 @@ beats) and a partial beat, may complete one more beat, and reads a table
 entry (two beats) when its filter bit is set, which limits a stream of cache
 tiles to 0.25 to 0.33 triangles per clock. With a share f of scattered
 triangles in cache tiles, about 3f beats per triangle are added to the write
-channel, which gives about 0.57 triangles per clock for 8,160 tiles (f of
-one half). Such passes miss the 0.9 target, and the miss is on the
+channel, which gives about 0.7 triangles per clock for 10,240 tiles (f of
+one fifth). Such passes miss the 0.9 target, and the miss is on the
 known-issues list.
 
 A tail flush writes three beats for every filled line, so a fence in a pass
-of T store tiles puts 3T beats (12,288 at the capacity) on the write channel
+of T store tiles puts 3T beats (24,576 at the capacity) on the write channel
 before ``tail_flush_done``. The first partial-render tile is written ahead
 of them (section 3.4), but the scan of the other tiles starts after the last
 of them. The choice of that tile does not depend on T, because the lookup
@@ -554,12 +646,30 @@ answers from registers in at most 5 clocks (section 3.4).
 
 Passes are binned one after another. The next pass's input is taken only
 after the tail flush of the previous marker has been acknowledged (section
-5.1), which costs the walk of section 3.4 (at least 66 clocks, and two per
+5.1), which costs the walk of section 3.4 (at least 130 clocks, and two per
 tile written back), the flush beats (three per tile) and at least one write
 round trip of 200 cycles, and the binning pipeline then refills. A pass of
-T tiles therefore leaves a gap of about 66 + 3T + 200 clocks. The
+T tiles therefore leaves a gap of about 130 + 3T + 200 clocks. The
 acknowledgement is kept, because it is the point at which the pass's lists
 may be read by its render.
+
+The RAM of the tail store and the tail cache is listed in the table below,
+for the store of 8,192 lines and for the line RAM of 4,096 store lines and
+128 cache lines that it replaces. Footprints include the 2 um placement halo
+on each side, as the RAM wrappers count them.
+
+===============================  ===================  =====================
+Array                            Macros               Footprint (mm2)
+===============================  ===================  =====================
+line RAM, 4,224 x 286, 1R1W      330 64x64 1R1W       0.131
+store banks, 32 of 256 x 244     32 256x256 1RW       0.105
+head array, 8,192 x 26           4 2048x39 1RW        0.017
+cache lines, 128 x 286, 1R1W     10 64x64 1R1W        0.004
+new total                        46                   0.125
+===============================  ===================  =====================
+
+The store flags grow to 16,384 registers with the store, and the write
+buffer and the read-data registers add about 1,300.
 
 The measured rates are given in the table below, from ``make rates`` at a
 200-cycle memory latency, in triangles per clock. Each figure is the lower of
@@ -578,9 +688,32 @@ scattered, 2 rounds over 4,080 tiles           0.9          1.000        1.000
 scattered, 2 rounds over 5,120 tiles           0.9          0.714        0.714
 =============================================  ===========  ===========  ===========
 
-The pass of 5,120 tiles puts a fifth of its triangles in cache tiles and
-misses the target, as section 3.4 describes. Over the whole pass it bins at
-0.758 triangles per clock.
+These figures were measured with the earlier store of 4,096 lines, and
+``make rates`` has not been rerun on the store of 8,192 lines. With that
+store, the pass of 5,120 tiles put a fifth of its triangles in cache tiles
+and missed the target, as section 3.4 describes. Over the whole pass it
+binned at 0.758 triangles per clock.
+
+The list-writer unit test measures the list writer alone with the store of
+8,192 lines, from its entry input to the last commit, at a 200-cycle memory
+latency (``dv/run_unit.sh list_writer base event 1``). The figures are given
+in the table below, in entries per clock.
+
+=================================================  ===========
+Stream                                             Base
+=================================================  ===========
+scattered, 2 rounds over 8,160 tiles               0.999
+scattered, 2 rounds over 10,240 tiles              0.822
+one tile                                           0.986
+A B A B and A B C A B C in one bank                0.993, 0.995
+diagonal and anti-diagonal, 32 tiles wide          0.996
+read and write-back of one bank in one clock       0.991
+distinct tiles of one bank, 4 rounds over 256      0.574
+=================================================  ===========
+
+The pass of 10,240 tiles puts a fifth of its entries in cache tiles and
+misses the target. The rate scenes of ``make rates`` were not rerun with
+this store.
 
 Eight passes of 192 scattered triangles over 64 tiles, bound to the two
 contexts in turn, bin at 1.000 triangles per clock within each pass. The

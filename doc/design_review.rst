@@ -952,9 +952,13 @@ Those that failed are listed in the table below.
      - Fixed. The list writer takes the standby line as the chosen line
        only when the line is valid, holds T and is filled in the request's
        clock, and otherwise acts as ``first_wait`` alone (section 3.4).
-     - An assertion that the fallback never fires held in every run of the
-       list-writer unit test and the flush scenes. No test reaches the
-       fallback branch.
+     - The list-writer unit test (phase "standby line not filled") reads
+       the flag one clock after the fence, while the line is still
+       counted, asks for the tail flush with ``first_line``, reaches the
+       fallback and checks the tile's list at ``first_ready``. Read two
+       clocks after the fence, as the sequencer reads it, the flag is
+       clear. The assertion that the fallback never fires is now the cover
+       point ``c_lw_standby_fallback``.
    * - G-2
      - A pass whose last triangle has sequence number 2^24 - 1, which gaps
        allow. It commits, and its marker has not yet been presented, so the
@@ -988,7 +992,12 @@ Those that failed are listed in the table below.
      - Fixed in the text. Section 3.4 states that the list writer counts
        the table reads in flight at the flush, drops their responses and
        stays busy until they have returned.
-     - No directed test of a response that returns after the flush.
+     - The list-writer unit test (phase "table read after the flush")
+       re-touches an evicted tile with reads held for 4,000 cycles, fences
+       while its table read is in flight, checks that ``idle`` stays low
+       until the response, and issues a table read of the next epoch
+       behind it. The lists match the model. A copy of the list writer
+       that keeps the stale response fails it.
    * - G-4
      - Section 5.5 states that the first tile starts by cycle 25 on a first
        flush and by cycle 224 on a reload. Its own table of measured figures
@@ -1029,3 +1038,278 @@ Those that failed are listed in the table below.
        step 25 and a resident standby line written first at step 27. A
        copy of the sequencer that omits ``first_line`` for a standby tile
        fails at step 27.
+
+10 Review of the tail store on one-port banks
+=============================================
+
+The tail store of 8,192 lines in 32 one-port banks with a write buffer
+(sections 3.4 and 3.6) was reviewed from the requirements and the
+specification text, without the RTL. The cases worked were streams in one
+bank and in many, a tile repeated at distances 1 to 4 with the write buffer
+full, a fence and an epoch change with lines still buffered, a walk with
+lines buffered, an abort in a marker walk, and the mask rule of store lines.
+The bank rules were also run in a small cycle model of the loop, the buffer
+and its drain and stall rules as written. The footprints and the walk bound
+were recomputed, and they agree with section 3.6. The cases that failed are
+listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - T-1
+     - A frame 32 tiles wide (1024 pixels in 32x32 tiles), one triangle in
+       each tile of the main diagonal, in rounds. Tile (k, k) is line 33k,
+       in row k with low bits k, and its bank is k xor k, so every diagonal
+       tile is in bank 0 (the other diagonal in bank 31). Every read and
+       every write-back uses bank 0, the buffer never drains while the loop
+       reads, and each write-back stalls the loop for one clock. The
+       diagonal bins at 0.50 triangles per clock, against 0.9 in any order
+       of tiles.
+     - medium
+     - The row fold is rotated left by one bit before the exclusive-OR with
+       the low five bits, so the diagonal of a frame 32 tiles wide takes
+       every bank. A stream of distinct tiles in one bank still bins at one
+       entry in two clocks, and section 3.4 names the streams that do.
+     - The list-writer unit test bins the diagonal and the other diagonal
+       of a frame 32 tiles wide at 0.996 (Base), and one bank at 0.574 with
+       the stall checked. No rate scene takes a diagonal. The review's cycle
+       model of the rotated fold gives 0.998 on those diagonals, and 0.74 to
+       0.79 on one diagonal of frames 29, 31, 33 and 35 tiles wide.
+   * - T-2
+     - Tiles A, B and C of one bank, in the order A B C A, with the write
+       buffer full of four other lines. In clock t-1 the first A writes back
+       and the second A reads its line, which misses that write. In clock t
+       B finds the buffer full and the loop stalls. In clock t+1 the second A
+       is still in S1, but S4, the line written in the clock before, is
+       empty, because nothing was written in clock t. The second A appends
+       to the state before the first A, and the first A's entry is
+       overwritten.
+     - high
+     - Section 3.4 defines S4 as the line of the last write-back, loaded
+       only in clocks in which the loop advances, which the RTL already did.
+       An assertion holds S4 stable through every clock with no advance.
+     - The list-writer unit test puts 600 entries on one bank with the
+       buffer full and tiles repeated 1 to 4 entries later, and compares
+       every list with the model (both builds, and the 512-line store).
+
+11 Review of the partial render behind the tail flush
+=====================================================
+
+The partial render that visits tiles in increasing index as the tail flush
+writes them, with the flush progress and the filled masks of the list
+writer (sections 5.4, 5.5, 5.7 and 5.11 of the passes chapter, section 4.3 of
+the units chapter and sections 2.7 and 2.10 of the interface), was reviewed
+from the requirements and the specification text, without the RTL. The cases
+worked were two fences of one pass in one context, fences of both contexts,
+a flush with and without a chosen line, a chunk beat pending at the fence,
+an abort in FENCE and during the scan, an error in the walk, a marker flush,
+and sparse and dense frames. Nothing was run. A later change, in which a
+mask bit is set only for a filled line whose list starts below N, and the
+hold of the started-ahead tile's read point from FENCE into PARTIAL were
+not reviewed. The cases that failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - P-1
+     - Two fences of one pass in the Base build. Tile 0 has no list at the
+       first fence, so its mask bit is clear, and is eligible at the second.
+       The second fence comes while the first partial render still stores,
+       and the walk issues the 192 beats of a full group 0 at about half
+       rate. Progress passes tile 0 near cycle 217, before the walk leaves
+       group 0. The received-group count restarts only at the new group 0,
+       so it still shows group 0 received for the context, and the scan uses
+       the first fence's mask and passes tile 0 unread. Its primitives below
+       the second fence are never rendered, and its list pages are freed.
+     - high
+     - The list reader clears its received-group count and its held mask
+       word in the clock of the tail-flush request, which the RTL already
+       did. A group is sent when the walk enters it, before any write of its
+       lines, and never in the clock of the request (section 5.5).
+     - The list-reader unit test sends an earlier fence's groups of the same
+       context before each of its 15 flush scans, and a copy of the scan
+       without the clear fails it. No top-level scene, because the list
+       writer does not yet drive the flush progress.
+   * - P-2
+     - A fence with no chosen line (the oldest tile evicted and not
+       resident). A chunk beat of store tile 5 waits in the chunk queue at
+       the fence. The walk starts at once and issues line 5's table write,
+       and the alternating sources issue the chunk beat after it, with its
+       data held by a stalled write channel. Progress passes tile 5 at its
+       partial beat's response, and the scan reads tile 5's entry and then
+       its chunk before the chunk write is acknowledged, which AXI does not
+       order. The interface lists no outcome for a chunk written by the
+       list writer and read by a partial render.
+     - high
+     - The walk, and so the progress, starts only after every chunk beat
+       made before the tail flush has been issued. Section 2.10 of the
+       interface lists the chunk write and partial-render read.
+     - The assertion ``a_lw_walk_after_chunks`` checks that no chunk beat
+       is issued after the first walk write of a fence flush, and a
+       list-writer unit phase holds a chunk beat at a fence with no chosen
+       line and checks the progress against the write responses. No
+       top-level scene holds a chunk beat at such a fence.
+   * - P-3
+     - One filled line per group of 64 store lines, as in one tile column
+       of a 2048x2048 frame in 32x32 tiles. The walk takes 65 clocks per
+       filled line, so the k-th tile is ready near cycle 217 + 65k and
+       ``tail_flush_done`` comes near cycle 4,230, where the budget gives
+       217 + 3k and 403.
+     - low
+     - Section 5.5 bounds the ready time by the walk as well, about
+       217 + 3k with dense lines and 217 + 65k with one filled line per
+       group.
+     - Not measured.
+   * - P-4
+     - The suggested progress queue of the list writer is sized at 86
+       entries, from three writes per line. A filled line makes two writes,
+       or one without unwritten bytes, so 256 writes in flight are 128 to
+       256 lines, and a walk of lines without partial beats stalls on the
+       queue at 0.43 lines per clock against 0.5 allowed by the write
+       channel.
+     - low
+     - The interface of the flush progress gives one or two writes per
+       filled line and a queue of 256 entries, one per tracked write.
+     - Not applicable.
+
+12 Review of the list reader with eight list slots
+==================================================
+
+The list reader that follows eight lists at once in tile order, with a shared
+pool of 128 chunk buffers, the tail chunk read beside the chain, chunks
+copied out in tile order and a record ring of 128 entries (section 6.2 of the
+render chapter, the list reader's limits in sections 6.9 and 6.10, and its
+outstanding reads in section 2.6 of the interface), was reviewed from the
+requirements and the specification text, without the RTL. Nothing was run.
+The cases worked were lists of one, two and three chunks, a tail chunk with a
+tail offset of 0, the front tile taking the last free buffer with its tail
+not yet read, a tile reaching the front while the tiles ahead of it held 127
+buffers, a tile behind the front with a chain longer than the pool, a fence
+filter cut inside a chain chunk and inside the tail, the end of PARTIAL with
+lists read ahead, the first tile of a partial render, and a failed head,
+chain, tail and record read. The pool rule, the priority to the slot nearest
+the read-out pointer and the in-order return of chunk reads keep the front
+tile advancing in every pool case worked, because the front's tail read is
+issued before any later tile takes a buffer. The budgets were recomputed
+and agree with the text: 16 chunk reads (8 chain and 8 tail reads), 127
+buffers over seven tiles (about 18 each), 119 chunks for the one-quad scene,
+30 short entries per chunk and 128 ring entries over 200 clocks (0.64
+records per clock). The case that failed is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - LR-1
+     - Tile t has a list of head H, chunk C and tail T. The chain read of H
+       is issued in one clock and the tail read of T in the next, on the
+       same ID. In the first case H and C arrive and T returns ``SLVERR``.
+       The text gives an outcome for a failed chain chunk and for a fetched
+       tail, but none for a failed tail. If the slot waits for T before it
+       copies its tail, as section 6.2 orders, tile t never sends its
+       ``tile_end``, and the text does not say how the render that the
+       abort abandons ends without it. In the second case H returns
+       ``SLVERR`` while T is still in flight. The tile ends at once with no
+       entries and its slot is given back, and the eighth visited tile after
+       t, already waiting, takes the slot and issues its own reads. T then
+       returns for that slot, and the text does not say whether it is
+       dropped, linked as the tail of the new tile, or leaves a pool buffer
+       held into the next pass.
+     - medium
+     - open
+     - open. A list-reader unit case with an error on a tail read, and one
+       with an error on a head read while its tail read is outstanding and
+       tile t+8 waits, each followed by a clean pass whose lists fill the
+       pool and are checked against the model, would catch it.
+
+13 Review of the load and store changes for the back-end rate
+=============================================================
+
+The load and store changes for the back-end rate (the tile account of the
+back-end budget in section 6.9, resolve over several units and the clear of
+every slice of an attachment at once in section 6.7, the per-tile store
+records, the memory system order of section 6.8, the first tile of a partial
+render in step 5 of section 5.5 of the passes chapter, and the two new rows
+of section 2.10 of the interface) were reviewed from the requirements and the
+specification text, without the RTL. Nothing was run. The cases worked were a
+reload of the tile ahead whose store in the previous partial render still
+awaits its write responses, two partial renders back to back with the tile
+ahead stored and not stored in the first, a tile stored in the first of
+three partial renders and reloaded in the third, a tile ahead with its stored
+bit clear under a load action after the final render of the other context's
+pass, a ninth store job waiting for a record, a record of the other context
+with the same tile index, an abort in FENCE with the reload of the tile ahead
+held, a store and a load of neighbouring tiles (the pitch is a multiple of 64
+bytes, and every tile row segment is a whole number of beats at the shapes
+that can be chosen), and the clear rows, ``R`` and blend bounds of all seven
+rate scenes with the tile shape each would choose. The reload is held by the
+records in every case worked. A tile ahead with its stored bit clear cannot
+read a store in flight, because an overflowing context waits for every older
+pass to return its pages, and a pass frees its pages only after its stores
+are acknowledged (sections 5.3 and 5.6). The clear rows, ``R`` and the blend
+bounds of the table agree with the shapes. The cases that failed are listed
+in the table below. The change was withdrawn from this release after the
+review, because it lowered the Wide full-screen back-end rate from 90.2% to
+73.3% of peak, so the findings stand against the text of that change and
+not against the RTL of this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - LS-1
+     - The first partial render of a pass stores tile 40 last. Its slot is
+       freed when its rows have been read, and the render completes with the
+       last write responses of tile 40 outstanding. The second fence chooses
+       tile 40 again, with its stored bit set. By step 5 of section 5.5 the
+       render starts at once, the tile is given a slot, and the load and
+       store unit holds its reload until the record of tile 40 is released.
+       Section 5.1 says that a render starts only after every render-target
+       write of the render before it has been acknowledged, section 6.1 that
+       the next render starts only after the store responses are all in, and
+       the table of section 6.8 still names the render barrier as the order
+       of a tile store and the next render's reload. A checker written from
+       section 5.1 flags the correct start, and a design built to section
+       5.1 loses the earlier start.
+     - low
+     - open
+     - open. A top-level scene with two partial renders in which the tile
+       ahead of the second starts while a store of the first still awaits
+       its responses, checked against one stated start rule, would catch
+       it.
+   * - LS-2
+     - The account of section 6.9 makes a two-slot pass render-bound when
+       the drain, the resolve and store of one tile, the clear of the next
+       tile in the same slot and the 90 clocks to its first quad take no
+       more than ``R``. With the figures of the table for the Base 32x16
+       scene this is 80 + 1,243 + 133 + 90 = 1,546 clocks against an ``R``
+       of 1,536. The text says that the remaining loss is in the drain, but
+       by its own account this scene also loses about 10 clocks per tile in
+       the slot round trip. The loss is 0.6% of ``R``, small beside the
+       measured 77.8%.
+     - low
+     - open
+     - open. The per-tile slot round trip of the Base 32x16 rate scene,
+       measured beside ``R``, would show it.

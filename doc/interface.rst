@@ -225,7 +225,8 @@ served, which leaves heap traffic at least a quarter of the address slots.
 An ``SLVERR`` or ``DECERR`` response aborts the pass that owns the transfer
 (section 5). The block keeps at most 8 write bursts granted and waiting for
 their data in the fabric, 32 render-target reads outstanding in the Base build
-and 64 in the Wide build.
+and 64 in the Wide build. The list reader keeps at most 32 tile-table reads,
+16 chunk reads and 128 position record reads outstanding.
 
 2.7 Register map
 ================
@@ -313,6 +314,22 @@ legal (code 5), and ``IRQ_STATUS[2]`` is set. The oldest queued pass is bound
 to the next context in strict alternation (context 0, then 1, then 0) as soon
 as that context is free. Refusal codes and error codes use the values of
 ``err_code_e``.
+
+A context becomes free in the clock after the one in which its pass is
+reported done, which is the clock at whose end ``DONE_PASS`` and
+``IRQ_STATUS[0]`` change (clock R). A bind takes the oldest queued pass out
+of the queue in the first clock in which the queue is not empty, the next
+context in alternation is free and no other bind is under way. A bind is
+under way in its first clock and the three clocks that follow, and the pass
+reads as bound in ``STATE[16]`` from the clock after those four. With the
+binder idle the pass therefore leaves the queue in clock R+1, and
+``STATUS[2:0]`` shows the lower count from clock R+2, the first clock in
+which ``irq_o`` can be high for the pass done. A submission is checked
+against the queue in the first clock of its access phase (``PSEL`` and
+``PENABLE`` high, ``PREADY`` low). Its check sees the entry that a bind frees
+in that same clock, so with a full queue a submission whose access phase
+starts in clock R+1 or later is accepted, and one whose access phase starts
+in clock R or earlier is refused with code 4.
 
 The first error report is held in ``ERR_INFO`` and the address registers
 until software clears ``IRQ_STATUS[1]``. When two units report in the same
@@ -461,6 +478,9 @@ Case                                                 Outcome
 ===================================================  ================================================
 staging write in the same clock as SUBMIT            impossible on APB; a submission copies the
                                                      staging registers as they are in that clock
+SUBMIT to a full queue in the clock of a bind        accepted when the bind takes its pass out of
+                                                     the queue in the first clock of the
+                                                     submission's access phase (section 2.7)
 context register written while the context is bound  undefined; software writes a context only
                                                      while STATUS shows it unbound
 EPOCH written while the context is bound             undefined, as above
@@ -477,6 +497,10 @@ page request for a pass of the other context         granted from the same stack
 render targets overlapping each other or a region    undefined
 of section 2.9
 pass k store and pass k+1 load of one address        pass k+1 reads pass k's data (render barrier)
+tail-flush write and partial-render read of one      the read is issued only after the write's
+tile-table entry                                     response (passes chapter, section 5.5)
+list-writer chunk write and partial-render read of   the read is issued only after the write's
+one chunk                                            response (passes chapter, section 5.5)
 shader result with a tag not in flight, or twice     protocol violation, undefined
 reads and writes of different classes to one         order free, except the orders of the memory
 address                                              system section of the specification

@@ -159,7 +159,8 @@ The steps of a fence are as follows.
 2. The tail cache is flushed, including any entries of N, in the order of
    section 5.5.
 3. The partial render visits every tile whose first sequence number is below
-   N, and the fence filter drops entries at or above N.
+   N, each as soon as its own list is in memory and in the order of section
+   5.5, and the fence filter drops entries at or above N.
 4. Every rendered tile stores full samples of every attachment and sets its
    stored bit.
 5. When the list reader has read the last chunk and the last vertex record
@@ -249,17 +250,126 @@ steps are as follows.
    the tail flush has its response. Because every list-writer write uses one ID, one
    response count covers the earlier evictions and chunk writes of the tile
    (finding M1-3).
-8. The scan of the other tiles starts after ``tail_flush_done``, and it skips
-   the chosen tile (section 4.3).
+8. The scan of the other tiles starts once the list reader has taken the
+   chosen tile's command, and it skips the chosen tile (section 4.3). It
+   visits each tile when the tile is ready, as described below.
 
 The render sends the list reader two scan commands. The first has
 ``first_valid`` set and names the chosen tile with its x and y, and the list
 reader reads only that entry. The second has ``skip_valid`` set and scans the
-table. The choice is held until the tile starts or ``tail_flush_done``,
-whichever comes first, and ``tail_flush_done`` wins when both fall in one
-clock. A tile that has not started by ``tail_flush_done`` still had its line
+table, and it is sent in the clock after the first is taken. The choice is
+held until the tile starts or ``tail_flush_done``, whichever comes first, and
+``tail_flush_done`` wins when both fall in one clock. A tile that has not started by ``tail_flush_done`` still had its line
 flushed first, and the render then starts with one plain scan at the render
 barrier, which visits the tile once.
+
+Tile order and readiness
+------------------------
+
+After the chosen tile, a partial render visits its tiles in increasing tile
+index. The tail flush writes the store lines back in the same order, so the
+first tiles of the scan are rendered while later lines are still being
+written. A tile is ready, and its table entry may be read, at the points
+listed in the table below. The scan reads no entry before its tile is ready,
+and it waits at the first tile that is not.
+
+=====================================  ===================================================
+Tile                                   Ready when
+=====================================  ===================================================
+chosen tile                            ``first_ready`` (step 7 above)
+store tile, index below the flush      the flush progress has passed it, so its table
+progress of the list writer            entry and partial beat, and every list-writer
+                                       write issued before them, have their responses
+any other tile                         ``tail_flush_done``
+=====================================  ===================================================
+
+A render started ahead can read the last list of its scan before
+``tail_flush_done``, when every tile it visits is a store tile passed by the
+flush progress. The context keeps that point and leaves PARTIAL in the clock
+after it enters it, and it still frees nothing before the tail flush has
+ended.
+
+A tile above the store is ready only at ``tail_flush_done``, because its
+state is either in a cache line, which the walk writes after every store
+line, or in table writes queued before the flush. A store tile's list is
+never in the table before the walk, because a store tile is never evicted
+and the epoch advances after every flush (section 3.4). Every list-writer
+write uses one ID, so one index tells which store lines are in memory.
+
+The list writer also reports, for each group of 64 store lines that the walk
+passes, which of its lines hold a list that starts below N. A line starts
+below N exactly when its first sequence number is at or below that of the
+last committed primitive, because N is above every committed primitive and
+the first entry of any other line belongs to a primitive that has not
+committed. A store tile whose bit is clear has no entry below N, so the scan
+passes it without a table read. In one clock the scan moves to the next
+tile whose bit is set, but never past the end of the group or of the tile
+row, so the tile's x and y stay counts that only step forward. Such a tile's
+entry is read from the table, and the fence filter applies to its entries
+as for any other tile.
+
+Flush progress
+--------------
+
+The list writer reports the flush progress on the two ports listed in the
+table below. Both are outputs of the list writer with no ready signal, and
+the list reader takes a group in every clock. The types are in
+``tpz_bin_pkg``.
+
+===================  ====================  ======================================================
+Port                 Type                  Meaning
+===================  ====================  ======================================================
+``flush_group``      ``lw_flush_group_t``  valid for one clock per group of 64 store lines when the
+                                           walk of a fence's tail flush enters it, before any
+                                           write of its lines, in increasing group order from
+                                           group 0. ``filled[i]`` is set when line
+                                           ``64 * group + i`` is filled, written back by this
+                                           flush or as the chosen line, and its list starts
+                                           below N. A set bit for any other line costs only a
+                                           table read
+``flush_progress``   ``lw_flush_prog_t``   ``lines``: every store line below it has its table
+                                           entry and partial beat, and every list-writer write
+                                           issued before them, acknowledged. Zero from the
+                                           clock after the tail-flush request, then never
+                                           decreasing until the next request
+===================  ====================  ======================================================
+
+Each type carries the context of the flush in ``ctx``. The progress may
+advance in steps, but must pass a filled line within two clocks of the
+response to its last write. The list writer passes it in the clock after
+that response, and passes the empty lines above the last filled one two
+clocks after the last such response. Its first group arrives at least two
+clocks after the request. A marker's flush reports neither, because the
+final render reads every entry. An abort does not stop either report,
+because the walk always completes (section 3.4).
+
+The walk, and with it the progress, starts only after every chunk beat made
+before the tail flush has been issued. The append loop is empty during a
+tail flush, so no chunk beat is made later, and every chunk write of a tile
+then precedes its table write on the one write ID. A tile passed by the
+progress therefore has every chunk byte in memory, and its chunk reads cannot
+overtake a chunk write.
+
+The list reader keeps the filled masks of the latest fence flush in a
+register file of 128 words of 64 bits, which covers a store of 8,192 lines.
+It clears its count of received groups in the clock of the tail-flush
+request (``tail_flush``), counts the groups received after it, and uses a
+group's mask only when that group has been received for the context of the
+scan. A second fence of the same pass therefore never uses a mask of the
+first, even when its own group 0 arrives after its first tile is ready.
+
+Without the flush progress
+--------------------------
+
+A list writer that does not drive these ports holds ``flush_progress.lines``
+at zero and sends no group. The scan then treats every tile as ready only at
+``tail_flush_done`` and reads every entry, which is the slower order of
+earlier releases. A list writer whose store is smaller than 8,192 lines sends
+only its own groups, and tiles above its store wait for ``tail_flush_done``
+like any tile above the store. No mode needs to be set.
+
+Stored bitmap
+-------------
 
 Every partial render writes every word of the stored bitmap, in increasing
 word order as the scan passes each word. The first partial render of a pass
@@ -306,7 +416,23 @@ first vertex record read                               614      814
 first primitive at the rasterizer                               about 850
 rest of the tail, 3T beats                             11       11 + 3T
 ``tail_flush_done``                                             about 211 + 3T
+first filled store line after the chosen one, 3 beats  12       15
+its write responses, flush progress passes it          15       217
+its table entry read                                   218      418
+second tile granted a slot, first clear write issued   418      430
 =====================================================  =======  =======
+
+The k-th filled store line after the chosen one is passed by the flush
+progress one write round trip after the walk has issued its writes. The walk
+takes three write beats per filled line, one clock per line of a group that
+holds a filled line and one clock per empty group (section 3.4), so with
+dense lines the k-th line is passed at about cycle 217 + 3k, and with one
+filled line per group at about 217 + 65k. Its table read is issued then if
+one of the 32 table reads is free, and its start then waits only for a free
+slot. In both cases the tile waits for the walk up to its own line and not
+for the whole tail flush. Without the flush progress the second tile's table
+read is issued at ``tail_flush_done``, and its first clear write comes at
+about 425 + 3T with dense lines.
 
 The measured figures are given in the table below, in cycles after the
 fence pulse. They were measured by ``make rates``, which runs each scene with
@@ -476,12 +602,15 @@ FENCE is ended as follows. When its
 first scan command has not been sent, the command is withdrawn, and the
 tile's slot is freed after its load job with no hand-off to the list reader.
 When the command has been sent, the tile passes through the back end with no
-load and no store, as the tiles of an aborted partial render do. The table
-scan is never sent, and the render counts its scan as ended in that clock.
-It then completes when every slot is free and every stored-bit write has its
-response, with no last tile from the list reader, so the slots, the list
+load and no store, as the tiles of an aborted partial render do. The second
+command follows it as usual. A scan of an aborted render issues no table
+read once it waits at a tile that is not ready (section 5.5), so it ends with
+the reads already in flight, and the tiles that they find pass through in
+the same way. The render then completes when the scan has ended, every slot
+is free and every stored-bit write has its response, so the slots, the list
 reader and the ordering buffer are empty before the context releases its
-pages.
+pages. A scan that never waits, because every tile was ready, runs to the
+end of the table as in PARTIAL.
 
 A free that the manager has taken is never completed after a HEAP-class
 error, because freeing stops. The rebuild returns the pages that the free had
@@ -617,7 +746,10 @@ The properties checked are the following:
   next pass while one bins, an ABORTED response, a partial render with the
   free stack empty and a pending rebuild.
 
-The results are listed in the table below.
+The results are listed in the table below. They come from an earlier run of
+`make model`. In the run of this release the first message-model run was
+stopped by the five-minute limit on two cores of a host at a load of about
+70, so the message model was not rerun, and it is unchanged.
 
 =====================  ===========  ========  ===============================
 Run                    States       Time      Result
@@ -646,39 +778,50 @@ a time. Quads enter through the early depth pipeline, take a tag, return
 results in any order, retire one per clock through the per-position order
 table, and pass through the late depth and blend write pipelines. Every stage
 reads the state registered at the start of the clock, and a read in the clock
-of a write to the same entry returns the old value. The only stalls are those
-of the architecture's ordering rule: a quad retires when its result is in and
-no older quad at its position is waiting or has a depth or blend write in a
-pipeline, early depth holds a quad while an older quad at its position is in
-the early depth pipeline, and the early depth pipeline holds when no tag is
-free. There is no bypass. The pipeline depths assumed are listed in the table
-below. The rule holds for any depth because it waits for the write itself,
-and the RTL must count a write as pending up to and including its write clock.
+of a write to the same entry returns the old value. A quad retires when its
+result is in and no older quad at its position is waiting or has a depth or
+blend write in a pipeline, and the early depth pipeline holds as a whole when
+its last row finds no free tag.
+
+Early depth is a read-modify-write pipeline with a forward, as in the RTL
+(Render Path, section 6.4). Quads at one position follow each other in
+consecutive clocks. A row reads the depth row when it is in the read stage,
+and at the compare it takes the newest row ahead of it at its position, from
+the stages after the compare first and then from the row written in the
+previous clock, or else the row it read. The model records the quad that
+wrote each depth row and requires the compare to see the newest older quad at
+its position. The pipeline depths assumed are listed in the table below. The
+early depth pipeline is shorter than the RTL's five stages, with a forward
+window of two rows in place of four, because the full depth took the run past
+five minutes. The window is always the rows between a read and its compare,
+so the rule that is checked is the same.
 
 ========================  ==================  ===============
 Pipeline                  Read                Write
 ========================  ==================  ===============
-early depth, 2 stages     stage 0             stage 1
+early depth, 3 stages     stage 0, forwarded  stage 2
+                          at the compare in
+                          stage 1
 late depth, 2 stages      clock of retire     stage 1
 blend, 3 stages           clock of retire     stage 2
 ========================  ==================  ===============
 
-The RTL differs from the model in one stall. Its early depth stage does not
-hold a quad behind an older quad at the same position. The read-modify-write
-pipeline instead gives each read the newest row in flight at its address
-(Render Path, section 6.4), which is the value that the held read would have
-returned after the older write. The model was not rerun with this forward in
-place of the hold, so the forward is checked by the depth unit test and the
-top-level scenes only.
+The retire rule holds for any depth because it waits for the write itself,
+and the RTL must count a write as pending up to and including its write
+clock.
 
 The sizes are 2 positions, 3 tags, 6 quads and 2 slots of 3 quads, in early
 and late depth mode. The properties are retire order per position, no
-destination or depth read before every older write at its position, a slot
+destination or late depth read before every older write at its position, an
+early depth compare that sees the newest older quad at its position, a slot
 reported drained only when none of its writes is pending, agreement of the
 order table with the tags, no deadlock, and liveness. The run explored
-526,184 states in 26 s with no error and every cover hit. The model
+946,228 states in 154 s with no error and every cover hit, on two cores of a
+host shared with other jobs, and the seven pipeline-model runs of `make
+model` took 95 s of processor time in all. The model
 leaves out coverage masks (two quads at one position always overlap), shader
-discards, more than one retire per clock, and the store itself.
+discards, more than one retire per clock, the store itself, and the early
+depth pipeline running on while the ordering buffer has no free tag.
 
 Findings and counterexamples
 ----------------------------
@@ -732,9 +875,17 @@ error. Every counterexample must become the directed test named in the table.
      - The read and the older write fall in one clock, and the read returns the old value.
      - dv/tests/cases/order_translucent_back_to_back: two quads at one position whose results return one clock apart, the newer exactly when the older reaches the blend write stage.
    * - M2-3
-     - Early depth does not hold a quad behind an older one at its position (order_early_depth_no_hold).
-     - Back-to-back quads at one position, and the newer reads depth before the older has written it.
+     - The early depth compare takes no forward (order_early_depth_no_forward).
+     - Back-to-back quads at one position, and the newer compares against the depth row read before the older has written it.
      - dv/tests/cases/order_early_depth_back_to_back: opaque triangles covering one quad, presented back to back in early depth mode. Depth and color match the model.
+   * - M2-5
+     - The forward takes the oldest row ahead instead of the newest (order_early_depth_oldest_forward).
+     - Three quads at one position in consecutive clocks. The third compares against the first quad's row, while the second quad's row is one stage ahead.
+     - dv/tests/cases/order_early_depth_back_to_back, whose 60 triangles cover one quad in consecutive clocks.
+   * - M2-6
+     - The forward leaves out the row written in the previous clock (order_early_depth_no_written_forward).
+     - Two quads at one position one clock apart. The older writes in the clock of the newer's read, which returns the old row.
+     - dv/tests/cases/order_early_depth_back_to_back.
    * - M2-4
      - The slot count drops at retire instead of at the blend write (order_drain_at_retire).
      - The slot is reported drained while its last blend write is still in the pipeline.
@@ -749,8 +900,9 @@ overflow while the marker is the oldest entry (section 5.3), the ABORTED
 status and the marker-first release of an aborted pass (sections 5.2 and
 5.7), a BOUND pass aborting on a HEAP error (section 5.7), the next pass's
 input taken after the previous marker's flush (section 5.1), per-tile flush
-ordering at the fence (section 5.5), and the write stage counting as pending
-in the clock of its write.
+ordering at the fence (section 5.5), the write stage counting as pending
+in the clock of its write, and an early depth forward that covers every row
+between a read and its compare, newest first (Render Path, section 6.4).
 
 5.11 Limits of this release
 ===========================
@@ -764,3 +916,32 @@ The measured limits of this release are listed below.
   PARTIAL ends at the list reader's last read, the next fence of a pass with
   little heap often comes while the previous partial render is still
   storing.
+- The cycles from the fence pulse to the load job of the second and of the
+  tenth partial-render tile are listed in the table below for Base, with the
+  flush progress held at zero as in the previous release and with the list
+  writer's flush progress (flush monitor, ``bash dv/rates/run.sh --flush
+  --build base``).
+
+  ==========================  =======  ===============  ===============  ===============  ===============
+  Scene                       Flushes  Second tile,     Second tile      Tenth tile,      Tenth tile
+                                       held at zero                      held at zero
+  ==========================  =======  ===============  ===============  ===============  ===============
+  flush_start                 1 to 6   927 to 1,361     647 to 1,275     3,177 to 3,825   2,904 to 3,831
+  overflow_heap_half          1, 2     735, 743         739, 742         7,229, 7,639     6,714, 7,011
+  flush_start_store_at_fence  1        39,883           13,212           42,062           15,359
+  ==========================  =======  ===============  ===============  ===============  ===============
+
+  The figures with the flush progress of flush_start and overflow_heap_half
+  are of this release's RTL. Those of flush_start_store_at_fence were
+  measured with the flush progress before the load and store unit of the
+  previous release was restored, and were not run again.
+  The frame of flush_start_store_at_fence (5,120 tiles) now lies within the
+  store, so its first tile takes the resident path and the scene fails its
+  check of the standby path, as for the other flush-start scenes sized for
+  the earlier store. The third flush of flush_start finds the previous
+  partial render still running, and its second tile follows that render's
+  end.
+- A filled store tile still costs one table read, a memory round trip, after
+  the flush progress has passed it. Tiles above the store are read one entry
+  each after ``tail_flush_done``, with 32 table reads in flight, which is
+  about 0.16 entries per clock at a 200-cycle latency.

@@ -15,6 +15,11 @@ a third waits for its last shader results and a fourth is stored. The
 arithmetic of every stage is given in chapter 7, and the hand-off rules
 between the units in section 4.3.
 
+A two-entry register slice is placed between the rasterizer and the depth
+unit and between the depth unit and blend. The ready of each of these units
+therefore stops at the slice in front of it. Each slice adds one clock from
+one unit to the next and still passes one beat per clock.
+
 6.1 Tiles, Slots and the Tile Buffer
 ====================================
 
@@ -64,20 +69,59 @@ is visited in a final render whatever its entry holds, and in a partial
 render only when the entry's epoch is current and its first sequence number
 is below ``fence_seq``. Up to 32 visited tiles wait for their slot grant.
 
-Four lists are fetched in parallel, each with two chunk buffers, so a tile's
-lists are read ahead of its ``go``. A chunk is read as one 64-byte burst, and
-its link is known only when it arrives, so each list advances by one chunk
-per memory round trip. The decoder takes entries one per clock, stops a chunk
-at a 0x00 pad byte, at the payload end or at the tail offset, and in a
-partial render drops entries at or above ``fence_seq``. Each remaining entry
-starts a 32-byte position record read, with 64 records in flight. Chunk
-reads and record reads each use one ID, so they return in issue order. Each
-primitive leaves as a ``raster_prim_t`` with its slot, followed by one
-``tile_end`` per tile.
+Eight lists are fetched at once, in the tile order of the scan, so the lists
+of the next tiles are read while the current tile is decoded. A visited tile
+takes the next of eight list slots in turn and gives it back when its last
+chunk leaves for the decoder. A chunk is read as one 64-byte burst, and its
+link is known only when it arrives, so each slot follows its chain with one
+read in flight and advances by one chunk per memory round trip. The table
+entry also names the tail chunk, so a list of more than one chunk reads its
+tail at once, beside the chain, and the chain stops at the chunk whose link
+names the tail. A list of two chunks therefore takes one round trip. The
+chunk format allows no other read ahead, because chunks are carved from the
+list page in binning order and the link of every other chunk is known only
+from the chunk before it.
+
+The slots share a pool of 128 chunk buffers in a RAM of 512 rows of 128
+bits. A read is issued only into a free buffer. The chain read of the slot
+at the read-out pointer may take the last free buffer, and every other read
+leaves one, so the front tile always advances while the tiles behind it and
+the fetched tails hold the rest of the pool. Among the slots that can read,
+the one nearest the read-out pointer wins, and its chain goes before its
+tail. Chunk reads use one ID, so they return in issue order, and each
+arrived chain chunk is linked behind the earlier chunks of its slot.
+
+Chunks leave the pool in tile order. The chunks of the slot at the read-out
+pointer are copied in chain order, its tail last, one row per clock, into a
+fill register, which passes the chunk to the decoder when the decoder's
+chunk is done. It takes at most one chunk every six clocks, and a tile
+without a list passes as an empty chunk. The decoder takes entries one per
+clock, stops a chunk at a 0x00 pad byte, at the payload end or at the tail
+offset, and in a partial render drops entries at or above ``fence_seq``.
+Each remaining entry takes one of the 128 entries of the record ring, which
+it holds until its primitive leaves, and starts a 32-byte position record
+read. Up to 16 reads wait for the port, and record reads use one ID, so they
+return in issue order. Each primitive leaves as a ``raster_prim_t`` with its
+slot, followed by one ``tile_end`` per tile.
+
+The list reader's storage is listed in the table below.
+
+=========================  ====================================================
+Part                       Size and function
+=========================  ====================================================
+list slots                 8, each with the tile's list, its chain read, its
+                           tail read and its arrived chunks
+chunk pool                 128 chunk buffers, 512 x 128 bits, 1R1W
+chunk reads in flight      up to 16, one chain and one tail read per slot
+fill and decode registers  one chunk each
+record ring                128 entries with their records, 1R1W
+record reads waiting       16, in front of the port
+=========================  ====================================================
 
 A failed read is reported on ``err_o`` and aborts the pass (section 5.7). A
 primitive whose record read failed is dropped, and its tile still ends
-normally.
+normally. A failed chain chunk ends its tile after the entries of the chunks
+before it, and a tail already fetched for that list is dropped.
 
 6.3 Rasterizer
 ==============
@@ -128,9 +172,26 @@ sample of every lane of a quad group. A quad group therefore takes one clock
 per sample. The read-modify-write pipeline has five stages (R0 read, R1 wait,
 R2 compare, R3 stencil operation and the new row, R4 write). Every tested row
 is written, with the lanes that keep their value masked off, and a read takes
-the newest of the four rows ahead of it at the same address, the row in R3 as
-it is formed. Quads at the same position can therefore follow each other in
-consecutive clocks.
+the newest of the four rows ahead of it at the same address. The row in R3 is
+not compared as a whole while it is formed. R2 compares its depth against
+the new depth of R3 and against the word R3 started from, and its stencil
+against each of the three stencil results R3 can write, and the pass bits of
+R3 select the outcome. Quads at the same position can therefore follow each
+other in consecutive clocks.
+
+The rates in the table below were measured by the depth unit test (``bash
+dv/run_unit.sh depth BUILD event 1``) on 300 early quads of one sample with
+the depth and stencil tests and writes on and no backpressure. They count
+the clocks from the first accepted quad to the last.
+
+=========================  ========================  ========================
+Traffic                    Base (quads in clocks)    Wide (quads in clocks)
+=========================  ========================  ========================
+one row, back to back      300 in 300                300 in 300
+two rows in turn           299 in 299                300 in 300
+=========================  ========================  ========================
+
+One random quad of the Base run had no covered sample and was not sent.
 
 Per-tile depth bounds
 ---------------------
@@ -432,9 +493,18 @@ target:
   75% of peak.
 - On the Base build a pass with a load action shares the read channel with
   the list and vertex reads.
-- A tile's list advances by one chunk per memory round trip, at most 30
-  short entries per 200 cycles, so a tile with many small primitives is
-  bounded by the list reader.
+- Every primitive reads a 32-byte position record, two beats of the 128-bit
+  heap read channel in either build, so the list reader delivers at most 0.5
+  primitives per clock, and less on the Base build while render-target reads
+  share the channel. The 128 entries of the record ring cover a 200-cycle
+  latency at about 0.6 records per clock.
+- A list advances by one chunk per memory round trip, at most 30 short
+  entries per 200 cycles. The eight slots read eight lists at once, and the
+  pool keeps about 18 chunks for each of the seven tiles behind the front,
+  so a tile reaches the front with its list read ahead when its list is
+  shorter than that and its turn comes at least its chain length in round
+  trips after its slot was taken. The first tile of a render, and a tile of
+  longer lists, is bounded by its own chain.
 
 The figures above are design figures. The rates that ``make rates`` measured
 on this pass are listed in the table below, in percent of peak pixels per
@@ -485,13 +555,27 @@ clear of one tile overlap only the render of the other (section 6.1), and
 the passes with the fewest blend clocks per pixel fall furthest below the
 bound. Where the remaining clocks go was not analysed further.
 
-A scene of 4,096 triangles of one quad each, two in every quad of a 128x64
-frame, renders at 0.126 (Base) and 0.127 (Wide) triangles per clock
-(``make rates``). Each 32x32 tile holds 512 entries, about 17 chunks, and a
-list advances by one chunk per memory round trip, so the list bounds this
-scene. The same pattern over a 256x128 frame rendered at 0.119 triangles per
-clock with 32 records in flight in vertex fetch, and at 0.123 with 64 and with
-128.
+Small primitives were measured by ``make rates`` on two scenes, each with
+the memory at a 200-cycle latency and the shader at 50 clocks. The first
+holds 4,096 triangles of one quad each, two in every quad of a 128x64 frame,
+so each of its eight 32x32 tiles holds 512 entries in about 17 chunks. The
+second holds 1,024 triangles of 8 pixels, two in every 8x2 block of a 128x64
+frame, so each of its eight tiles holds 128 entries. The design
+goal for such scenes is a rate set by the rasterizer's cost per primitive.
+It is not a target of the specification. The measured rates are listed in
+the table below, in triangles per clock.
+
+=========================  ======  ======
+Scene                      Base    Wide
+=========================  ======  ======
+one-quad triangles         0.248   0.298
+8-pixel triangles          0.119   0.183
+=========================  ======  ======
+
+The first tile of the one-quad scene is bounded by its own chain, 17 round
+trips of about 210 clocks, because its list cannot be read ahead of the
+render. The lists of the seven tiles behind it, 119 chunks, fit the pool, so
+they are read while the first tile renders.
 
 6.10 Limits of This Release
 ===========================
@@ -499,13 +583,16 @@ clock with 32 records in flight in vertex fetch, and at 0.123 with 64 and with
 The RTL of this release follows this chapter. The limits of this release
 that were found by measurement or by its design figures are listed below.
 
-- A tile of many small primitives is bounded by its list, which advances by
-  one chunk per memory round trip. One-quad triangles render at 0.126
-  (Base) and 0.127 (Wide) triangles per clock (``make rates``).
+- A list advances by one chunk per memory round trip, and the chunk format
+  names no chunk ahead of its link other than the tail. The first tile of a
+  render, and a tile whose list is longer than the pool keeps for it, is
+  bounded by its chain (section 6.9). One-quad triangles render at 0.248
+  (Base) and 0.298 (Wide) triangles per clock, and 8-pixel triangles at 0.119
+  and 0.183 (``make rates``).
 - Full-screen passes in tiles smaller than 32x32 reach 29.6% to 92.3% of
   their blend bound (section 6.9, ``make rates``).
-- The scan passes over tile-table entries at up to 32 per memory round trip,
-  about 0.15 per clock at a 200-cycle latency, so a partial render that
-  visits few tiles of a 1920x1080 frame in 32x32 tiles spends about 13,000
-  clocks in the scan. This figure is derived from the queue sizes and has
-  not been measured.
+- The scan passes over tile-table entries of tiles above the tail store at
+  up to 32 per memory round trip, about 0.15 per clock at a 200-cycle
+  latency. Store tiles are taken as the flush progress passes them, and a
+  partial render that visits ten tiles of a 1920x1080 frame in 32x32 tiles
+  reached its last tile 10,285 cycles after the fence (``make rates``).

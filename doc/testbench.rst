@@ -64,7 +64,7 @@ mem_out.txt     testbench   ``addr word32`` for every word overlapping a region,
                             or ``addr word32 count`` for a page of equal words
 apb_log.txt     testbench   ``addr data`` for every logged read
 tb_status.txt   testbench   ``PASS`` or ``FAIL reason``, then ``cycles N``
-shade_log.txt   self-test   shader results, section 9.9
+shade_log.txt   self-test   shader results, section 9.11
 axi_error.txt   testbench   the failed burst (direction, ID, address, beats,
                             response), the cycle of its response and, after a
                             HEAP-class error, every later heap write
@@ -104,6 +104,10 @@ Plusarg             Default    Function
 +SHADE_DISCARD=1    0          shader discards enabled
 +GEOM_AHEAD=n       2          vertex pages the geometry stage may hold ahead, section 9.5
 +GEOM_GAP=p         10         ``tri_valid_i`` withheld and ``page_rsp_ready_i`` low
++HOLD_CLASS=c       none       traffic class of the burst whose response is aimed, section 9.10
++HOLD_NTH=k         1          the k-th burst of class ``c``, counted as for ``+ERR_NTH``
++AIM_BEAT=n         none       the n-th beat taken on the triangle input, markers included
++AIM_DELAY=d        0          clocks from that beat to the held response
 ==================  =========  =================================================================
 
 9.4 Reset and the Software Program
@@ -125,6 +129,8 @@ W addr data             APB write with all strobes set
 R addr expect mask      APB read, logged, which fails when ``(data & mask) != (expect & mask)``
 POLL addr value mask    APB reads 8 clocks apart until ``(data & mask) == value``, the last logged
 WAIT_IRQ                wait until ``irq_o`` is high
+WAIT_RESP c k           wait until the design has taken the response of k bursts of class c
+                        (decimal), counted from the start of the test
 IDLE n                  wait n clocks
 RESET n                 ``rst_ni`` asserted in mid-clock for n rising edges and released as above
 RESET_ACCESS n          a read of ``STATUS`` started, and ``RESET n`` in the clock after its first
@@ -259,8 +265,35 @@ twentieth error. The regions of ``dump.txt`` are then written to
 ``mem_out.txt`` and the status to ``tb_status.txt``. A failed test finishes
 with ``$fatal``, so the simulator exits non-zero.
 
-9.9 Running
-===========
+9.10 Aimed Responses
+====================
+
+A scene that must place one event in a chosen clock times it from an event
+at the ports rather than from the software program. The memory model holds
+the response of burst ``+HOLD_NTH`` of class ``+HOLD_CLASS``. The geometry
+model presents beat ``+AIM_BEAT`` only once that burst awaits its response,
+and the memory model sends the response exactly ``+AIM_DELAY`` clocks after
+the triangle input takes the beat. A response that cannot be sent in that
+clock (its latency has not passed, or the response channel is busy or held
+by the design) fails the test, so a scene that misses the clock it was
+written for fails rather than testing another case. Scenes that use it set
+``+MEM_BP=0`` and ``+GEOM_GAP=0``. The generator takes the burst, the pass
+and triangle of the beat and the delay of each build from the scene's
+``aim`` entry and counts the beat from the start of ``geom.txt``.
+
+fence_marker_after_wait holds the last render-target store of pass 0 and
+aims it from the first triangle of pass 1, so the older pass completes a
+fixed number of clocks before the last triangle of pass 1 commits. The delay
+still spans that pass's walk and list writes, and a change of their timing
+moves the clock it needs. The scene then fails its fence cover and must be
+aimed again.
+
+An event of the software program is timed in the same way with
+``WAIT_RESP``, which returns in the clock after the design takes the chosen
+response, so that the idle clocks that follow count from it.
+
+9.11 Running
+============
 
 ``dv/run_scene.sh SCENE`` runs one scene, given as ``dv/tests/cases/NAME.json``,
 as a folder of stimulus files, or by name. The options ``--build base|wide``,
@@ -303,7 +336,7 @@ fault_tag    one quad reuses a tag in flight                            tag erro
 The four ``fault_*`` runs apply deliberate stimulus faults in the self-test
 drivers, never in the design, to show that the model checks can fail.
 
-9.10 Limitations
+9.12 Limitations
 ================
 
 The testbench does not check the following, and the items are open:

@@ -124,9 +124,15 @@ coordinates ``first_x`` and ``first_y``, ``skip_valid`` and ``skip_tile``. A com
 partial render starts ahead of the scan, and the sequencer sends it only after
 that tile's flush writes have their responses. The list reader then reads only
 that entry and sends one ``tile_found_t`` with ``last`` clear. The next
-command of the render has ``skip_valid`` set, is sent only after
-``tail_flush_done``, and the list reader sends no ``tile_found_t`` for
-``skip_tile``.
+command of the render has ``skip_valid`` set and follows the first at once.
+The list reader sends no ``tile_found_t`` for ``skip_tile``, and it reads a
+tile's entry only when the tile is ready, as given by the list writer's flush
+progress and ``tail_flush_done`` (passes chapter, section 5.5). The
+sequencer shows ``tail_flush_done`` to the list reader as ``scan_open``,
+which is high during a final render and a plain partial scan, and for a
+render started with a tile ahead from the clock after ``tail_flush_done``.
+The list writer's ``flush_group`` and ``flush_progress`` go to the list
+reader directly.
 
 Rasterizer, depth and ordering buffer
 -------------------------------------

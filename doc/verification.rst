@@ -93,7 +93,18 @@ error.
    queue_race       seven passes: six submitted at once, then the seventh
                     ``idle`` clocks later (a count, or one per build), which
                     must be ``refused`` (default) and is submitted again, or
-                    accepted
+                    accepted. With ``after`` (a ``class`` and ``nth``) the
+                    seventh descriptor is staged first, and the idle clocks
+                    count from the design's taking of that burst's response
+   aim              a response sent in a chosen clock (testbench section
+                    9.10): the ``class`` and ``nth`` burst whose response is
+                    held, the ``pass`` and ``triangle`` (an index, negative
+                    from the end) whose beat times it, and the ``delay`` in
+                    clocks (a count, or one per build)
+   fence_cover      fence cases the fence log must show, each of ``any``,
+                    ``first``, ``last``, ``after_last``, ``multi_tile``,
+                    ``both_contexts`` and ``repeat``, or ``CASE@P`` for the
+                    case in pass P alone
    no_rt_traffic    ``true`` when the model moves no render-target byte in
                     the whole scene, which the checker otherwise refuses
    reset            a reset in mid-traffic: ``after_pass``, ``wait``
@@ -377,6 +388,27 @@ The feature scenes are listed in the table below.
    depth_modes          the same discarding triangles in early and late mode
    msaa_resolve         4x samples at programmed positions, box resolve
    full_hd              1920x1080, depth and blending, 1002 triangles
+   backend_*            one scene per tile shape and build (Base 32x32 to
+                        16x8, Wide 32x32 to 8x8), 2x to 8x, with a cleared
+                        target, a loaded and blended one and a cleared one
+                        that is resolved, over a frame two and a half tiles
+                        wide, from ``dv/tests/make_backend.py``
+   cleared_tile_*       a tile under clear load actions stored untouched,
+                        touched by one small triangle, and fully covered,
+                        with a masked target and D24S8, in both builds
+   low_mark_off_exit    a fence above the last triangle, so that only the
+                        marker is replayed and the pass leaves BIN with
+                        ``low_mark_off`` set, then a pass in the same context
+                        whose sequence numbers are below that fence point and
+                        which the low watermark must fence (passes sections
+                        5.3 and 5.4). With the flag left set its stack runs
+                        empty and it aborts as too small
+   flush_tiles_*        one single-tile triangle in each of 256, 4,096, 8,160
+                        and 10,240 tiles, and in ten tiles of a 1920x1080
+                        frame, then triangles in the first tile whose vertex
+                        pages cross the low watermark, so the first partial
+                        render visits every touched tile. Images and
+                        render-target bytes against the model
    range_*              the parameter range: every tile shape that each build
                         can reach, 1 to 8 samples, 0 to 8 targets, every
                         colour and depth format, 1x1, 16384x16384 and frames
@@ -433,14 +465,114 @@ check. ``dv/tests/ci.list`` holds the tests of ``make test``,
 ``dv/tests/long.list`` the longer scenes of ``make test-long`` and
 ``dv/tests/known.list`` the failing tests of the known-issues list.
 
+Partial-render tile starts
+--------------------------
+
+The ``flush_tiles_*`` scenes bin one single-tile triangle in each touched
+tile and then triangles in the first tile whose vertex pages cross the low
+watermark, so the first partial render visits every touched tile. ``make
+rates`` runs them with the flush monitor bound into the core, and reports
+for each partial render its tile count and the cycles from the fence pulse
+to the acceptance of the load jobs of its second, tenth and last tile. A job
+is accepted a few clocks before its tile's first clear write (5 in the first
+tiles below). With the list writer's flush progress a store tile is taken
+once the progress passes it, and every later tile stores 4 KB, which bounds
+the rest. The runs are listed in the table below, and the rates script fails
+a scene whose first partial render does not visit every touched tile. The
+rows of 256 tiles and of the 1920x1080 frame were run on this release's RTL.
+The others were run on the previous release's RTL, with its store of 4,096
+tiles and no flush progress, and were not run again.
+
+.. table:: Partial-render tile starts (``make rates``)
+
+   =================  =====  ======  =====  ======  ======  =========
+   Scene              Build  Tiles   First  Second  Tenth   Last
+   =================  =====  ======  =====  ======  ======  =========
+   flush_tiles_256    Base   256     23     651     7,394   72,830
+   flush_tiles_256    Wide   256     23     651     7,072   54,398
+   flush_tiles_4096   Base   4,096   24     12,981  15,184  1,102,060
+   flush_tiles_8160   Base   8,160   21     13,359  20,484  2,188,384
+   flush_tiles_8160   Wide   8,160   21     13,103  20,097  1,574,849
+   flush_tiles_10240  Wide   10,240  21     13,103  19,650  1,972,533
+   flush_tiles_1080p  Base   10      24     675     10,285  10,285
+   flush_tiles_1080p  Wide   10      24     675     10,126  10,126
+   =================  =====  ======  =====  ======  ======  =========
+
+The first column is the job of the first tile, whose first clear write
+followed 5 clocks later in each run, within the 300-cycle target with the
+back end idle. In flush_tiles_1080p the ten tiles are spread over the 2,040
+tiles of the frame, and the scan reaches the last of them 10,285 cycles
+after the fence (14,563 on the previous release), against the 13,000 clocks
+that the render chapter derives for a scan of the table (section 6.10). In the passes of 8,160 and 10,240 tiles the first tile was the
+standby tile, chosen at the fence. The image and render-target byte checks
+passed in every run of the table except flush_tiles_10240, whose final render
+and check had not completed when the table was written. flush_tiles_4096 in the Wide build and
+flush_tiles_10240 in the Base build were not run for this table.
+
+Rate scenes of this release
+---------------------------
+
+``make rates`` also runs the scenes below, in both builds. The figures were
+measured on this release's RTL with the command given.
+
+.. table:: Rate scenes added (``make rates``)
+
+   ========================  =====  =================================================
+   Scene                     Build  Result
+   ========================  =====  =================================================
+   rate_bin_scattered_8160   Wide   0.510 triangles per clock (16,320 in 32,031
+                                    clocks), 0.489 over the last quarter, against
+                                    the target of 0.9
+   rate_bin_scattered_8160   Base   0.510 triangles per clock, the same binning
+                                    window as Wide, against the target of 0.9
+   rate_bin_scattered_10240  Wide   0.463 triangles per clock (20,480 in 44,210
+                                    clocks), 0.454 over the last quarter, recorded
+   rate_bin_scattered_10240  Base   0.463 triangles per clock, the same binning
+                                    window as Wide, recorded
+   rate_eight_pixel          Base   0.119 triangles per clock (1,024 in 8,594 clocks)
+   rate_eight_pixel          Wide   0.125 triangles per clock (1,024 in 8,217 clocks)
+   rate_one_quad             Wide   0.126 triangles per clock (4,096 in 32,605 clocks)
+   ========================  =====  =================================================
+
+The binning scenes over 8,160 and 10,240 tiles clear their target and store
+nothing, because their final render reads one chunk per tile per memory
+round trip and a stored render of that many tiles adds 33 MB or more of
+writes. Triangles of 8 pixels render at the rate of one-quad triangles,
+which the list bounds (render section 6.10).
+
 Clock-timed scenes
 ------------------
 
-Three scenes place one event in a chosen clock. queue_full_at_bind and
+Six scenes place one event in a chosen clock: two pairs, fence_marker_after_wait
+and abort_fence_heap_grant. queue_full_at_bind and
 queue_room_at_bind submit the seventh pass one clock apart, and
 bounds_counter_clear and bounds_counter_clear_early write ``CTRL[1]`` one
 clock apart. The outcomes of each pair differ, so a move of either clock
 fails one scene of its pair.
+
+The queue pair is timed from an event at the ports. The seventh descriptor
+is staged while the queue is full, the program waits for the design to take
+the response of pass 0's last render-target store (``WAIT_RESP``, testbench
+section 9.4), and ``SUBMIT`` follows after 1 idle clock (Base) or none (Wide)
+in queue_full_at_bind and one clock later in queue_room_at_bind. Memory
+backpressure and geometry gaps are off, so the clocks from that response to
+the done report of pass 0 are fixed. The interface chapter (section 2.7)
+states the outcome. With four passes queued, a submission whose access phase
+starts in the clock a pass is reported done is refused with code 4, and one
+that starts in the clock after it is accepted. A pass that is reported done
+one clock earlier or later than the statement makes one of the two scenes
+fail. The counter-clear pair is still timed by idle clocks from the last
+submission, because no event at the ports falls a fixed number of clocks
+before the last rejected quad.
+
+fence_marker_after_wait is timed by an aimed response (testbench section
+9.10). The last render-target store of pass 0 answers 201 clocks after the
+first triangle of pass 1 is taken, so pass 0 completes, and the wait of pass
+1 ends, in the last clock before the last triangle of pass 1 commits. The
+fence log must then show a fence of pass 1 above that triangle
+(``after_last``). On this release's RTL the fence at 201 clocks takes N at the
+last triangle, and at 202 clocks pass 1 takes no fence, in both builds, so
+the scene is in ``dv/tests/known.list``.
 
 abort_fence_heap_grant has no such twin, because no clock near its own gives
 a different outcome at the ports. Its HEAP-class error is set to arrive in
@@ -502,20 +634,21 @@ SymbiYosys on the units that hold them, at 4 tiles, 8 primitives and 6
 pages. Each unit is wrapped in a harness (``formal/*/tpz_*_formal.sv``)
 that drives its inputs freely within the rules of its interfaces and keeps
 the shadow state that the properties need. ``make formal`` runs every proof
-task in parallel, each under a wall-clock limit of 1,800 s, and then runs the
-same properties in simulation (section 8.9.4). A failed, timed-out or
+task in parallel, each under a wall-clock limit of 3,600 s, and then runs the
+same properties in simulation (section 8.9.4). The limit allows for the ten
+tasks sharing the cores with the other targets of ``make ci``, which run
+beside them. A failed, timed-out or
 undecided task fails the target, and so does a failed simulation run.
 
-The limit is more than twice the longest wall time seen on a loaded
-machine, so that a machine with fewer free cores still decides every task.
 The figures in this section were measured on the RTL of this release with
-``formal/run.sh``, which ``make formal`` calls, on a machine shared with
-other jobs at a load of 30 to 40, running at most two tasks at a time.
-Under that load the exactly-once proof (``pass:once_bmc``) took 377 s of
-wall time and 385 s of processor time, the no-heap-wait proof
-(``pass:wait_bmc``) 603 s and 440 s, and the heap proof 474 s and 226 s.
-The processor time is therefore given for each task. The time of all eight
-tasks started together, as ``make formal`` starts them, and the time on 8 free cores have not been measured.
+``make formal``, which started all ten tasks together on two, and later four,
+cores of a host shared with other jobs at a load of 50 to 90, with the limit
+raised to 7,200 s for that run. Every task passed, and the whole target took
+3,930 s of wall time and 3,176 s of processor time. On that host most tasks
+took longer than 1,800 s of wall time, so the wall times say little about a
+machine with free cores. The processor time is therefore given for each task,
+and the longest was 602 s (the heap proof). ``make ci`` runs the target beside
+the other five.
 
 8.9.1 Properties
 ----------------
@@ -539,14 +672,16 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    Property        Kind                  Result  CPU s  Unit and size
    ==============  ====================  ======  =====  =====================================
-   page ownership  unbounded, induction  PASS    226    heap manager, 6 pages, two contexts,
+   page ownership  unbounded, induction  PASS    602    heap manager, 6 pages, two contexts,
                    of depth 2                           a 64-word memory with one bus error
-   exactly once    bounded, 31 steps     PASS    385    pass sequencer, 2x2 tiles, up to 8
+   page ownership  unbounded, induction  PASS    201    as above, with a fill watermark of
+   with spills     of depth 2                           one page, so that the stack spills
+   exactly once    bounded, 31 steps     PASS    447    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
                                                         error
-   retire order    unbounded, induction  PASS    395    ordering buffer, 4 tags, 2 positions,
+   retire order    unbounded, induction  PASS    455    ordering buffer, 4 tags, 2 positions,
                    of depth 4                           one quad a clock
-   no heap wait    bounded, 28 steps     PASS    440    two pass sequencers, as above
+   no heap wait    bounded, 28 steps     PASS    480    two pass sequencers, as above
    ==============  ====================  ======  =====  =====================================
 
 Retire order is proved by k-induction (``smtbmc`` with yices) in the
@@ -619,7 +754,40 @@ in the induction step, and so does a copy whose stack hands out the page
 below the top. The bounded task (20 steps) is kept in ``heap.sby`` and is
 no longer run by ``make formal``.
 
-Exactly once and no heap wait stay bounded.
+At 6 pages the free stack of the ``prove`` task never spills a line. Its
+lines hold four pages, the least that fills one 128-bit beat of a stack
+fill, and its cache holds two lines, the least the cache indexing allows. A
+line is spilled when more than the fill watermark plus one line of pages lie
+above the last line in memory, and the default watermark of a quarter of the
+cache makes that 7 pages. The ``prove_spill`` and ``cover_spill`` tasks
+therefore set the heap's ``FILL_BELOW`` parameter to one page, so that 6
+free pages spill line 0, a grant from that line makes the spill stale, and a
+fill reads the line back. The design keeps its default of a quarter of the
+cache. The invariants above hold in both configurations, with the following
+ones added for the spill, each proved and never assumed:
+
+- at most one spill is in flight, only while no stack line is in memory,
+  and the stack writes in the bus unit's tracker are exactly the spills in
+  flight, each at the address of line 0;
+- while the spill is clean the free count covers line 0, and the spill
+  carries the cached line, in the write register of the bus unit or, once
+  the memory has accepted it without error, in memory.
+
+Induction passes at depth 2 in the ``prove_spill`` task as well, in 574 s
+of wall time and 183 s of processor time on a host at a load of about 50,
+and its cover task reaches a spill kept, a stale spill dropped after the free
+of an aborted context holding pages, and a line filled again (section
+8.9.3). The same task run against a copy of the RTL with a deliberate test
+bug (a spill response that returns without error keeps the line even when
+the spill is stale) ends with no proof, because the invariant that the lines
+in memory lie below the free count fails in the induction step.
+
+Exactly once and no heap wait stay bounded. ``make formal`` does not prove
+exactly-once rendering through a partial render followed by the final render
+of the same pass, nor through two flushes of one pass, and the no-heap-wait
+proof does not reach a partial render that would stall on the heap. No
+invariants have been written for the sequencer harness, and no bounded task
+of ``make formal`` reaches those events (section 8.9.5).
 
 The exactly-once proof of ``make formal`` stops at step 31, before either
 end-of-render check can be reached (section 8.9.3). The same proof is run
@@ -686,7 +854,9 @@ tail flush with ``first_wait`` the stand-in pulses ``first_ready`` at a time
 of the solver's choice, writes the chosen line back at that pulse if there
 is one, and ends the tail flush in the clock of that pulse or later. The
 list reader visits only the named tile on a first command and passes
-over the named tile on a skip command. The twin proof keeps a lookup that
+over the named tile on a skip command. The stand-in reports no flush
+progress, so the tiles of a skip command wait for ``scan_open``, and the
+scan ends there when ``scan_stop`` comes first. The twin proof keeps a lookup that
 answers with no line one clock after ``res_start``, so in it no tile is
 started ahead.
 
@@ -718,6 +888,12 @@ with the depth searched.
    heap   14    an aborted context holding pages is freed
    heap   16    an aborted context is freed, then the heap cleared
    heap   18    heap ready again after a bookkeeping error
+   heap   13    spill: a stack line spilled
+   heap   15    spill: a clean spill kept, the line now in memory
+   heap   18    spill: a stale spill dropped, after the free of an aborted
+                context holding pages
+   heap   16    spill: a line filled again after a kept spill
+   heap   14    spill: an aborted context holding pages is freed
    order  18    a quad retires whose result returned before the older quad
                 at its position wrote back (out-of-order return)
    pass   26    a final-render tile handed over
@@ -732,7 +908,9 @@ with the depth searched.
                 the two copies have differed
    =====  ====  ==========================================================
 
-The pass rows were measured by ``formal/run.sh`` on the harness of this
+The spill rows come from the ``cover_spill`` task, which reached every
+cover by step 19 in 251 s of wall time and 71 s of processor time. The pass
+rows were measured by ``formal/run.sh`` on the harness of this
 release, with 534 s and 383 s of wall and processor time for the cover
 task of the exactly-once proof and 333 s and 201 s for that of the twin
 proof. Both twin tasks were run on the harness before the stand-in of
@@ -810,9 +988,12 @@ every tile found by a final render is rendered and stored before RELEASE. A
 partial render must make no free request, keep the page port closed, and
 start and end within five clocks once the back end is idle, whatever the
 heap does. A run passes when the simulator reports no error and every
-checker has seen at least one event of each kind it counts. The sequencer
-check also counts the tiles started ahead of the scan, which the unit
-testbench reaches 10 times in each build. The induction invariants of the retire-order
+checker has seen at least one event of each kind it counts or reaches. The
+heap check reaches the free of an aborted context that holds pages, which
+the heap testbench makes once with no bus error, and the retire-order check
+reaches quads whose result returned before an older quad at their position
+wrote back. The sequencer check also counts the tiles started ahead of the
+scan, which the unit testbench reaches 17 times in each build. The induction invariants of the retire-order
 and page-ownership proofs are stated on the 4-tag and 6-page harnesses and
 are not run in simulation.
 
@@ -821,14 +1002,16 @@ The runs are listed in the table below, as measured by ``formal/sim.sh``.
 .. table:: Simulation runs
 
    ===========  =====  ===================================================================  ======
-   Testbench    Build  Checked                                                              Result
+   Testbench    Build  Checked and reached                                                  Result
    ===========  =====  ===================================================================  ======
-   tb_heap      base   6653 grants, 6446 returns, 86 free requests                          PASS
-   tb_heap      wide   6653 grants, 6446 returns, 86 free requests                          PASS
-   tb_order     base   16225 retire beats                                                   PASS
-   tb_order     wide   22626 retire beats                                                   PASS
-   tb_pass_seq  base   44 fences, 54 partial scans, 44 partial ends, 10 started ahead       PASS
-   tb_pass_seq  wide   44 fences, 54 partial scans, 44 partial ends, 10 started ahead       PASS
+   tb_heap      base   6645 grants, 6446 returns, 87 free requests, 1 free of an aborted    PASS
+                       context holding pages
+   tb_heap      wide   6645 grants, 6446 returns, 87 free requests, 1 free of an aborted    PASS
+                       context holding pages
+   tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
+   tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
+   tb_pass_seq  base   55 fences, 70 partial scans, 53 partial ends, 17 started ahead       PASS
+   tb_pass_seq  wide   55 fences, 70 partial scans, 53 partial ends, 17 started ahead       PASS
    ===========  =====  ===================================================================  ======
 
 Each checker was run once against a copy of the RTL with a deliberate test
@@ -852,10 +1035,10 @@ The proofs leave the following out:
 
 - Exactly once and no heap wait are proved to a bounded depth only. No
   invariants have been written for the sequencer harness.
-- At 6 pages the free stack never spills a line, because a spill needs
-  more than 6 pages above the last line in memory. Neither heap proof
-  reaches the spill path or the dropping of a stale spill. The fill path
-  and the line written at initialization are covered.
+- The spill path and the dropping of a stale spill are proved only with a
+  fill watermark of one page instead of the default quarter of the cache,
+  because at the default a spill needs 7 pages. Only line 0 can spill at
+  6 pages, so a second spill in flight is not reached.
 - Within the depth of 31 of ``make formal`` the end-of-render checks of
   exactly-once rendering are not reached, so there they hold vacuously and
   only the per-tile check is proved. Only the 37-step task
@@ -885,8 +1068,6 @@ The proofs leave the following out:
   of four) and allows one bus error in a run.
 - The ordering proof has one colour target, so one beat a quad, and the
   Base build's one quad a clock, at 4 tags and 2 positions.
-- The heap testbench never frees an aborted context that holds pages, so the
-  abort case of page ownership is proved but not exercised in simulation.
 
 8.10 Coverage
 =============
@@ -902,6 +1083,10 @@ RTL, build by build. Each line of the list names the builds a test runs in.
 Only points in ``rtl/`` count, summed over every instance of a module, and
 the testbench is not measured. The target is 90% of lines and 90% of
 branches after exclusions, in each build.
+
+``make ci`` runs coverage beside the tests, the mutants and the proofs, with a
+job per core. The two top-level testbench builds each take a quarter of the
+jobs and are the longest single steps of ``make ci``.
 
 ``dv/coverage/run.sh --build base`` (or ``wide``) measures one build, and
 ``--report`` merges and reports the data that earlier runs left in
@@ -1102,14 +1287,14 @@ checked against the model like every other scene.
                                    oldest
    fence_marker_after_wait  both   a fence with the marker oldest after a wait
                                    for the older pass. Pass 1 overflows before
-                                   pass 0 has returned its pages, and its
-                                   submission is set in each build so that the
-                                   wait ends in a fence in the clock its last
-                                   triangle commits. The fence log must hold a fence
-                                   above that triangle (``after_last``). The
-                                   submission was set on the RTL before the last
-                                   timing changes, and on this release's RTL the
-                                   scene fences below the triangle, so it is in
+                                   pass 0 has returned its pages, and the last
+                                   store response of pass 0 is aimed from the
+                                   first triangle of pass 1 so that the wait
+                                   ends in a fence in the clock its last
+                                   triangle commits. The fence log must hold a
+                                   fence above that triangle (``after_last``).
+                                   On this release's RTL no clock gives it
+                                   (section 8.6), so it is in
                                    ``dv/tests/known.list``
    =======================  =====  ==============================================
 
@@ -1133,7 +1318,8 @@ table below, each with the reason.
                                fence_marker_after_wait reached the clock after a
                                wait in both builds on the RTL before the last
                                timing changes, as a bound probe of the fence
-                               showed, and fails on this release's RTL.
+                               showed. Aimed to the clock, it finds no such
+                               clock on this release's RTL.
    ``cp_heap_too_small``       cover_heap_too_small failed in the runs above,
                                because the pass never finished, and a failing
                                test adds no data. It passes now, and coverage
