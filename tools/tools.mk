@@ -17,7 +17,7 @@ SYNTH_CMD = $(TPZ_ROOT)/tools/synth.sh $(1) $(2) $(3) $(4)
 PNR_CMD     = $(TPZ_ROOT)/tools/pnr.sh $(1) $(2)
 
 # Equivalence of a routed unit with its RTL: UNIT OUTDIR (of PNR_CMD)
-EQCHECK_CMD = $(TPZ_ROOT)/tools/eqcheck.sh $(1) $(2)
+EQUIV_CMD = $(TPZ_ROOT)/tools/eqcheck.sh $(1) $(2)
 
 # Reset check and one scene on a synthesized build: BUILD NETLIST OUTDIR
 GATESIM_CMD = $(TPZ_ROOT)/tools/gatesim.sh $(1) $(2) $(3)
