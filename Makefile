@@ -143,7 +143,7 @@ pnr-%:
 	@status=0; \
 	python3 $(TPZ_ROOT)/syn/pnr/check_reports.py $* $(PNR_OUT)/$*/flow \
 	  --summary $(PNR_OUT)/$*/signoff.txt || status=1; \
-	if PNR_PARAMS="$(PNR_PARAMS_$*)" bash $(call EQCHECK_CMD,$*,$(PNR_OUT)/$*); then \
+	if PNR_PARAMS="$(PNR_PARAMS_$*)" bash $(call EQUIV_CMD,$*,$(PNR_OUT)/$*); then \
 	  echo "$* routed netlist equivalent to its RTL" >> $(PNR_OUT)/$*/signoff.txt; \
 	else \
 	  echo "$* routed netlist not proved equivalent" >> $(PNR_OUT)/$*/signoff.txt; status=1; \
