@@ -8,6 +8,7 @@ module tb_list_reader;
   import tpz_pkg::*;
   import tpz_bin_pkg::lw_flush_group_t;
   import tpz_bin_pkg::lw_flush_prog_t;
+  import tpz_lr_pkg::LR_POOL;
   import tb_lr_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -425,6 +426,10 @@ module tb_list_reader;
   int go_delay_max = 30;
   bit err_before_tail = 0;
 
+  // A chunk error aimed at one chunk of one tile, when aim_tile is set
+  int aim_tile = -1;
+  int aim_ord = 0;
+
   // Chunk reads in flight, told from table reads by their 64-byte length
   int chunk_reads = 0;
   int chunk_reads_peak = 0;
@@ -564,6 +569,64 @@ module tb_list_reader;
     end
   end
 
+
+  // ---------------------------------------------------------------------------
+  // Tail response against the end of its tile
+  // ---------------------------------------------------------------------------
+  // Clocks of the aimed list's events, seen inside the chain unit: the head
+  // and tail responses, the decoder finishing the head chunk, the tile end
+  // and the release of the slot. The smallest free count of the pool is kept
+  // as well.
+  longint          tb_cycle = 0;
+  bit              race_watch = 0;
+  longint unsigned race_head_addr;
+  longint unsigned race_tail_addr;
+  longint          race_head;
+  longint          race_tail;
+  longint          race_decoded;
+  longint          race_end;
+  longint          race_release;
+  int              pool_low = LR_POOL;
+
+  function automatic void race_clear();
+    race_head    = -1;
+    race_tail    = -1;
+    race_decoded = -1;
+    race_end     = -1;
+    race_release = -1;
+  endfunction
+
+  always @(posedge clk) begin
+    tb_cycle++;
+    if (rst_n && u_dut.u_chain.init_q == (LR_POOL)) begin
+      if (int'(u_dut.u_chain.free_count) < pool_low) begin
+        pool_low = int'(u_dut.u_chain.free_count);
+      end
+    end
+    if (rst_n && race_watch) begin
+      if (u_dut.u_chain.rsp_done && !u_dut.u_chain.order_tail
+          && longint'(u_dut.u_chain.fetch_addr_q[u_dut.u_chain.order_list]) == race_head_addr) begin
+        race_head = tb_cycle;
+      end
+      if (u_dut.u_chain.rsp_done && u_dut.u_chain.order_tail
+          && longint'(u_dut.u_chain.tail_addr_q[u_dut.u_chain.order_list]) == race_tail_addr) begin
+        race_tail = tb_cycle;
+      end
+      if (u_dut.u_chain.release_buf && u_dut.u_chain.dec_meta_q.head
+          && u_dut.u_chain.dec_meta_q.tile_x == '0 && u_dut.u_chain.dec_meta_q.tile_y == '0) begin
+        race_decoded = tb_cycle;
+      end
+      if (u_dut.u_chain.emit_end && u_dut.u_chain.dec_meta_q.tile_x == '0
+          && u_dut.u_chain.dec_meta_q.tile_y == '0) begin
+        race_end = tb_cycle;
+      end
+      if (u_dut.u_chain.load_release && u_dut.u_chain.load_info.tile_x == '0
+          && u_dut.u_chain.load_info.tile_y == '0) begin
+        race_release = tb_cycle;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Scan runner
   // ---------------------------------------------------------------------------
@@ -586,7 +649,10 @@ module tb_list_reader;
         exp_err_cls             = int'(CLS_LIST_READ);
       end
       ERR_CHUNK_INJ: begin
-        for (int t = 0; t < tiles_x * tiles_y; t++) begin
+        if (aim_tile >= 0) begin
+          err_tile = aim_tile;
+        end
+        for (int t = 0; t < tiles_x * tiles_y && aim_tile < 0; t++) begin
           if (tile_match[t] && (!err_before_tail || tile_chunk_addr[t].size() > 1)
               && (err_tile < 0 || $urandom_range(1) == 0)) begin
             err_tile = t;
@@ -594,6 +660,9 @@ module tb_list_reader;
         end
         if (err_tile >= 0) begin
           err_ord = $urandom_range(tile_chunk_addr[err_tile].size() - (err_before_tail ? 2 : 1));
+          if (aim_tile >= 0) begin
+            err_ord = aim_ord;
+          end
           u_list_port.err_addr_en = 1;
           u_list_port.err_addr    = tile_chunk_addr[err_tile][err_ord];
           exp_err_cls             = int'(CLS_LIST_READ);
@@ -650,8 +719,103 @@ module tb_list_reader;
     check(seen_errors == exp_errors, $sformatf(
           "%0d error reports, expected %0d", seen_errors, exp_errors));
     check(!prim_valid && !found_valid, "output valid after the scan");
+    check(int'(u_dut.u_chain.free_count) == LR_POOL, $sformatf(
+          "%0d of %0d chunk buffers free after the scan", u_dut.u_chain.free_count, LR_POOL));
     u_list_port.err_addr_en = 0;
     u_vtx_port.err_index_en = 0;
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Tail races
+  // ---------------------------------------------------------------------------
+  // Tile 0 holds a list of a head and a tail chunk, and 15 tiles follow, so
+  // the ninth tile waits for its slot. Either the tail read fails, or the
+  // head read fails while the tail read is held. The tail response is aimed,
+  // by its delay after the head response, at every clock from before to after
+  // the clock in which the decoder finishes the head chunk, which is where
+  // the tile ends on a failed head. A clean scan whose lists fill the pool
+  // follows.
+  task automatic run_tail_race(bit head_fails);
+    int offsets;
+    int delay;
+    int settle;
+    int seen[int];
+    offsets = 0;
+    do begin
+      build_scene(0, 50, 8, 2);
+    end while (!(tile_match[0] && tile_chunk_addr[0].size() == 2));
+    u_list_port.min_lat      = 40;
+    u_list_port.max_lat      = 40;
+    u_vtx_port.min_lat       = 40;
+    u_vtx_port.max_lat       = 40;
+    u_list_port.ar_ready_pct = 100;
+    u_vtx_port.ar_ready_pct  = 100;
+    u_list_port.r_bubble_pct = 0;
+    u_vtx_port.r_bubble_pct  = 0;
+    prim_ready_pct           = 100;
+    found_ready_pct          = 100;
+    go_delay_max             = 0;
+    race_head_addr           = tile_chunk_addr[0][0];
+    race_tail_addr           = tile_chunk_addr[0][1];
+    u_list_port.hold_en      = 1;
+    u_list_port.hold_addr    = race_tail_addr;
+    u_list_port.ref_addr     = race_head_addr;
+    aim_tile                 = 0;
+    aim_ord                  = head_fails ? 0 : 1;
+    race_watch               = 1;
+
+    // The tail answers long after the head chunk has been decoded
+    u_list_port.hold_delay = 300;
+    u_list_port.ref_cycle  = -1;
+    race_clear();
+    run_scan(1'b0, 0, ERR_CHUNK_INJ);
+    check(race_head >= 0 && race_tail >= 0 && race_decoded >= 0 && race_end >= 0, $sformatf(
+          "race events not seen: head %0d tail %0d decoded %0d end %0d", race_head, race_tail,
+          race_decoded, race_end));
+    settle = int'(race_decoded - race_head);
+
+    // Tail response from before to after the decoder finishes the head
+    for (delay = (settle > 12) ? settle - 12 : 0; delay <= settle + 2; delay++) begin
+      u_list_port.hold_delay = delay;
+      u_list_port.ref_cycle  = -1;
+      race_clear();
+      run_scan(1'b0, 0, ERR_CHUNK_INJ);
+      check(race_head >= 0 && race_tail >= 0 && race_decoded >= 0 && race_end >= 0, $sformatf(
+            "race events not seen at delay %0d", delay));
+      seen[int'(race_tail - race_decoded)] = 1;
+      if (head_fails) begin
+        // The tile ends on the failed head whatever the tail does
+        check(race_end == race_decoded, $sformatf(
+              "failed head: tile end at %0d, head finished at %0d", race_end, race_decoded));
+      end else begin
+        // The tile ends on the failed tail, after the head's entries
+        check(race_end > race_tail && race_end > race_decoded, $sformatf(
+              "failed tail: tile end at %0d, tail at %0d, head finished at %0d", race_end,
+              race_tail, race_decoded));
+      end
+      check(race_release > race_tail, $sformatf(
+            "slot of tile 0 released at %0d, before its tail response at %0d", race_release,
+            race_tail));
+      offsets++;
+    end
+    $display("tb_list_reader: tail race, head fails %0d, %0d delays, settle %0d", head_fails,
+             offsets, settle);
+    check(seen.exists(-1) && seen.exists(0) && seen.exists(1), $sformatf(
+          "tail responses did not meet the clocks around the head's end (head fails %0d)",
+          head_fails));
+    u_list_port.hold_en = 0;
+    aim_tile            = -1;
+    race_watch          = 0;
+
+    // Clean scan whose lists fill the pool
+    build_scene(1, 700, 8, 2);
+    pool_low = LR_POOL;
+    run_scan(1'b0, 0, ERR_NONE_INJ);
+    check(pool_low <= 1, $sformatf("pool not filled, %0d buffers free at least", pool_low));
+    u_list_port.r_bubble_pct = 20;
+    u_vtx_port.r_bubble_pct  = 20;
+    go_delay_max             = 30;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1001,6 +1165,11 @@ module tb_list_reader;
       run_scan(1'b0, 0, ERR_NONE_INJ);
     end
     check(before_tail >= 4, $sformatf("%0d of 6 scenes had an error ahead of a tail", before_tail));
+
+    // A failed tail read, and a tail read that returns after its tile ended
+    // on a failed head, each at the clocks around the end of the head chunk
+    run_tail_race(1'b0);
+    run_tail_race(1'b1);
 
     // Lists in flight. With every tile holding a list of several chunks and no
     // backpressure, eight chains and their tails are read at once, more than

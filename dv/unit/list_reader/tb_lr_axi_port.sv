@@ -37,6 +37,14 @@ module tb_lr_axi_port
   int              rule_errors = 0;
   longint unsigned last_err_addr = 0;
 
+  // A held burst is answered hold_delay clocks after the last beat of the
+  // burst at ref_addr is taken, and never earlier
+  bit              hold_en = 0;
+  longint unsigned hold_addr = 0;
+  longint unsigned ref_addr = 0;
+  int              hold_delay = 0;
+  longint          ref_cycle = -1;
+
   burst_t          pend              [$];
   longint          cycle = 0;
   int              cur;
@@ -48,6 +56,13 @@ module tb_lr_axi_port
       end
     end
     return 1;
+  endfunction
+
+  function automatic bit released(int k);
+    if (!hold_en || pend[k].addr != hold_addr) begin
+      return 1;
+    end
+    return (ref_cycle >= 0) && (cycle >= ref_cycle + longint'(hold_delay));
   endfunction
 
   function automatic void present(int k);
@@ -108,6 +123,9 @@ module tb_lr_axi_port
       // Data channel
       if (rsp_o.r_valid && req_i.r_ready) begin
         if (pend[cur].beat == pend[cur].len) begin
+          if (hold_en && pend[cur].addr == ref_addr) begin
+            ref_cycle = cycle;
+          end
           pend.delete(cur);
         end else begin
           pend[cur].beat++;
@@ -119,7 +137,7 @@ module tb_lr_axi_port
         int choices[$];
         choices.delete();
         for (int k = 0; k < pend.size(); k++) begin
-          if (pend[k].due <= cycle && is_head_of_id(k)) begin
+          if (pend[k].due <= cycle && is_head_of_id(k) && released(k)) begin
             choices.push_back(k);
           end
         end
