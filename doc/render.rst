@@ -118,10 +118,36 @@ record ring                128 entries with their records, 1R1W
 record reads waiting       16, in front of the port
 =========================  ====================================================
 
-A failed read is reported on ``err_o`` and aborts the pass (section 5.7). A
-primitive whose record read failed is dropped, and its tile still ends
-normally. A failed chain chunk ends its tile after the entries of the chunks
-before it, and a tail already fetched for that list is dropped.
+A failed read is reported on ``err_o`` with its address and class and aborts
+the pass (section 5.7). The list reader itself carries on. Every visited tile
+still sends its ``tile_end``, every list slot is given back, and every chunk
+buffer and ring entry is free once the list reader is idle, so the abandoned
+render ends as section 5.7 describes. The outcome of each kind of failed read
+is listed in the table below.
+
+=========================  ====================================================
+Failed read                Outcome
+=========================  ====================================================
+tile-table entry           the entry counts as not matching, so the tile is
+                           visited without a list in a final render and not
+                           visited in a partial render
+chain chunk                the tile ends after the entries of the chunks
+                           before the failed one
+tail chunk                 the tile ends after the entries of every chain
+                           chunk
+position record            the primitive is dropped and its tile ends normally
+=========================  ====================================================
+
+A tail read is never abandoned. When the chain of a list fails, the slot
+still issues its tail read if it has not done so, and it is given back only
+after the tail has arrived and been copied out and dropped in the tail's
+usual place. The tile's ``tile_end`` does not wait for the tail and can leave
+before the tail read returns. The next visited tile takes the slot only after
+the tail, so a tail that returns late is never linked to another tile and its
+buffer is freed by the normal read-out. A failed tail takes its usual place
+behind the chain chunks, and the decoder ends the tile at the start of that
+chunk. When the chain and the tail of one list both fail, both are reported,
+and ``ERR_INFO`` keeps the first (section 2.7 of the interface).
 
 6.3 Rasterizer
 ==============
@@ -558,7 +584,7 @@ bound. Where the remaining clocks go was not analysed further.
 Small primitives were measured by ``make rates`` on two scenes, each with
 the memory at a 200-cycle latency and the shader at 50 clocks. The first
 holds 4,096 triangles of one quad each, two in every quad of a 128x64 frame,
-so each of its eight 32x32 tiles holds 512 entries in about 17 chunks. The
+so each of its eight 32x32 tiles holds 512 entries in about 19 chunks. The
 second holds 1,024 triangles of 8 pixels, two in every 8x2 block of a 128x64
 frame, so each of its eight tiles holds 128 entries. The design
 goal for such scenes is a rate set by the rasterizer's cost per primitive.
@@ -572,10 +598,57 @@ one-quad triangles         0.248   0.298
 8-pixel triangles          0.119   0.183
 =========================  ======  ======
 
-The first tile of the one-quad scene is bounded by its own chain, 17 round
-trips of about 210 clocks, because its list cannot be read ahead of the
-render. The lists of the seven tiles behind it, 119 chunks, fit the pool, so
-they are read while the first tile renders.
+Where the clocks of these scenes go was found from a trace of the list
+reader's and the rasterizer's handshakes, taken on the same scenes and
+settings. The window runs from the first primitive that leaves the list
+reader to the last ``tile_end``, which is about 500 clocks shorter than the
+window of ``make rates`` because it leaves out the shading, blend and store
+of the last tile. A triangle on a tile border is binned into both tiles, so
+the one-quad scene holds 4,419 entries and the 8-pixel scene 1,251. The
+account is listed in the table below.
+
+=====================  ======  ============  ============  ==================
+Scene                  Build   First tile,   Later tiles,  Later tiles,
+                               clocks        clocks        clocks per entry
+=====================  ======  ============  ============  ==================
+one-quad triangles     Base    3,676         12,360        3.16
+one-quad triangles     Wide    3,674         9,727         2.49
+8-pixel triangles      Base    729           7,110         6.33
+8-pixel triangles      Wide    732           4,404         3.92
+=====================  ======  ============  ============  ==================
+
+The seven later tiles are bounded by the rasterizer's walk. The walk had a
+primitive in every clock of them except 2 (Base) and 20 (Wide) clocks at the
+start of the second tile, the list reader's output waited on
+the rasterizer's ready for 8,383 of the 12,360 clocks (one-quad, Base), and
+setup was held only because the plane queue waited behind the walk. The walk
+costs the blocks of a primitive's box that its edges do not exclude, plus a
+clock for each row without any (section 6.3), and the figures above are that
+cost for these triangles. The walk's own output was never held in either
+scene, so depth, blend and the ordering buffer take no part in the bound.
+The position record reads take two beats of the heap read channel per
+entry, 0.63 beats per clock at the one-quad rate of the later tiles. The
+ring head waited for a record in only 66 (Base) and 135 (Wide) clocks, all at
+the start of the second tile, whose chain completed 168 clocks after it
+reached the front. Every later tile had its whole list in the pool when it
+reached the front.
+
+The first tile is bounded by its own chain. In the one-quad scene its list
+is 19 chunk reads, the head and the tail in the first round trip and 17
+chain chunks after it, at about 210 clocks per round trip, so its 512
+entries take 3,676 clocks against about 1,620 at the walk's cost. That is
+23% of the window in the Base build and 27% in the Wide build. In the
+8-pixel scene the first tile reads 5 chunks and is bounded by the walk in
+the Base build, and its chain costs about 230 clocks in the Wide build. The
+first tile's list cannot be read earlier inside the list reader. Its table
+entry is complete only when binning of the pass has ended, the scan starts
+with the render, and every chain chunk's address is known only from the
+chunk before it. Following more lists at once or reading records earlier
+changes nothing for the first tile, and the later tiles are already read
+ahead. No list-reader change was therefore made for these scenes. Removing
+the first tile's excess from the window would give about 0.28 (Base) and
+0.36 (Wide) one-quad triangles per clock, an estimate from this account that
+was not measured.
 
 6.10 Limits of This Release
 ===========================
@@ -588,7 +661,11 @@ that were found by measurement or by its design figures are listed below.
   render, and a tile whose list is longer than the pool keeps for it, is
   bounded by its chain (section 6.9). One-quad triangles render at 0.248
   (Base) and 0.298 (Wide) triangles per clock, and 8-pixel triangles at 0.119
-  and 0.183 (``make rates``).
+  and 0.183 (``make rates``). Every tile after the first is bounded by the
+  rasterizer's walk, at 3.16 (Base) and 2.49 (Wide) clocks per one-quad
+  entry, and the first tile's chain takes 23% (Base) and 27% (Wide) of the
+  one-quad window. The list reader cannot shorten that chain without a
+  change of the chunk format.
 - Full-screen passes in tiles smaller than 32x32 reach 29.6% to 92.3% of
   their blend bound (section 6.9, ``make rates``).
 - The scan passes over tile-table entries of tiles above the tail store at
