@@ -630,8 +630,8 @@ The position record reads take two beats of the heap read channel per
 entry, 0.63 beats per clock at the one-quad rate of the later tiles. The
 ring head waited for a record in only 66 (Base) and 135 (Wide) clocks, all at
 the start of the second tile, whose chain completed 168 clocks after it
-reached the front. Every later tile had its whole list in the pool when it
-reached the front.
+reached the front. Every tile from the third on had its whole list in the
+pool when it reached the front.
 
 The first tile is bounded by its own chain. In the one-quad scene its list
 is 19 chunk reads, the head and the tail in the first round trip and 17
