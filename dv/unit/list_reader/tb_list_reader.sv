@@ -954,6 +954,7 @@ module tb_list_reader;
       // Groups as the walk passes them
       begin
         if (use_masks) begin
+          int gap;
           repeat ($urandom_range(30, 1)) @(posedge clk);
           for (int g = 0; g * 64 < tiles; g++) begin
             flush_group.valid <= 1'b1;
@@ -964,8 +965,14 @@ module tb_list_reader;
             end
             @(posedge clk);
             groups_sent = g + 1;
-            flush_group.valid <= 1'b0;
-            repeat ($urandom_range(3)) @(posedge clk);
+            // Valid is lowered only for a gap. With a lowering and a raising
+            // of the bit in one time step, the unit never saw the second
+            // group when the testbench ran in the timing mode of Verilator.
+            gap = $urandom_range(3);
+            if (gap > 0 || (g + 1) * 64 >= tiles) begin
+              flush_group.valid <= 1'b0;
+            end
+            repeat (gap) @(posedge clk);
           end
         end
       end
