@@ -635,18 +635,18 @@ pool when it reached the front.
 
 The first tile is bounded by its own chain. In the one-quad scene its list
 is 19 chunk reads, the head and the tail in the first round trip and 17
-chain chunks after it, at about 210 clocks per round trip, so its 512
-entries take 3,676 clocks against about 1,620 at the walk's cost. That is
-23% of the window in the Base build and 27% in the Wide build. In the
-8-pixel scene the first tile reads 5 chunks and is bounded by the walk in
-the Base build, and its chain costs about 230 clocks in the Wide build. The
+chain chunks after it, at about 210 clocks per round trip. The walk waited
+for its entries for 2,051 (Base) and 2,401 (Wide) of its 3,676 clocks, which
+is 13% and 18% of the window. In the 8-pixel scene the first tile reads 5
+chunks, and the walk waited for it for 113 (Base) and 320 (Wide) clocks. The
 first tile's list cannot be read earlier inside the list reader. Its table
 entry is complete only when binning of the pass has ended, the scan starts
 with the render, and every chain chunk's address is known only from the
 chunk before it. Following more lists at once or reading records earlier
 changes nothing for the first tile, and the later tiles are already read
 ahead. No list-reader change was therefore made for these scenes. Removing
-the first tile's excess from the window would give about 0.28 (Base) and
+the clocks in which the walk waited for the first tile from the window would
+give about 0.28 (Base) and
 0.36 (Wide) one-quad triangles per clock, an estimate from this account that
 was not measured.
 
@@ -663,9 +663,9 @@ that were found by measurement or by its design figures are listed below.
   (Base) and 0.298 (Wide) triangles per clock, and 8-pixel triangles at 0.119
   and 0.183 (``make rates``). Every tile after the first is bounded by the
   rasterizer's walk, at 3.16 (Base) and 2.49 (Wide) clocks per one-quad
-  entry, and the first tile's chain takes 23% (Base) and 27% (Wide) of the
-  one-quad window. The list reader cannot shorten that chain without a
-  change of the chunk format.
+  entry. The walk waits for the first tile's chain for 13% (Base) and 18%
+  (Wide) of the one-quad window, and the list reader cannot shorten that
+  chain without a change of the chunk format.
 - Full-screen passes in tiles smaller than 32x32 reach 29.6% to 92.3% of
   their blend bound (section 6.9, ``make rates``).
 - The scan passes over tile-table entries of tiles above the tail store at
