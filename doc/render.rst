@@ -620,7 +620,7 @@ one-quad triangles     Wide    3,674         9,727         2.49
 The seven later tiles are bounded by the rasterizer's walk. The walk had a
 primitive in every clock of them except 2 (Base) and 20 (Wide) clocks at the
 start of the second tile, the list reader's output waited on
-the rasterizer's ready for 8,383 of the 12,360 clocks (one-quad, Base), and
+the rasterizer's ready for 8,357 of the 12,360 clocks (one-quad, Base), and
 setup was held only because the plane queue waited behind the walk. The walk
 costs the blocks of a primitive's box that its edges do not exclude, plus a
 clock for each row without any (section 6.3), and the figures above are that
