@@ -629,7 +629,7 @@ scene, so depth, blend and the ordering buffer take no part in the bound.
 The position record reads take two beats of the heap read channel per
 entry, 0.63 beats per clock at the one-quad rate of the later tiles. The
 ring head waited for a record in only 66 (Base) and 135 (Wide) clocks, all at
-the start of the second tile, whose chain completed 168 clocks after it
+the start of the second tile, whose chain completed about 170 clocks after it
 reached the front. Every tile from the third on had its whole list in the
 pool when it reached the front.
 
