@@ -351,7 +351,10 @@ The checks made for a scene are listed in the table below.
                                        transfer open or waiting when
                                        ``rst_ni`` fell, and every port named
                                        in ``first`` presented a transfer in
-                                       the first clock out of reset
+                                       the first clock out of reset.
+                                       ``every_read`` and ``every_write``
+                                       need a transfer open on each manager
+                                       port of the build
    heap rebuild                        the first free-stack write after a
                                        HEAP-class error follows the marker of
                                        every aborted pass, and no record is

@@ -35,6 +35,11 @@ module tb_reset_monitor
 );
 
   localparam int unsigned PORTS = 2;
+`ifdef TPZ_WIDE
+  localparam int unsigned MANAGERS = 2;
+`else
+  localparam int unsigned MANAGERS = 1;
+`endif
 
   int     log_fd = 0;
   bit     powered = 1'b0;
@@ -49,9 +54,11 @@ module tb_reset_monitor
   // ---------------------------------------------------------------------------
   // Log
   // ---------------------------------------------------------------------------
-  // reset_log.txt: RESET cycle apb tri page shader axi_read axi_write, the
-  // ports with a transfer open or waiting when rst_ni fell, and FIRST cycle
-  // apb tri page shader, the inputs presented in the first clock out of reset
+  // reset_log.txt: RESET cycle apb tri page shader axi_read axi_write
+  // every_read every_write, the ports with a transfer open or waiting when
+  // rst_ni fell, and FIRST cycle apb tri page shader, the inputs presented in
+  // the first clock out of reset. every_read and every_write need a transfer
+  // open on each manager port of the build.
   function automatic void log_line(string line);
     if (log_fd == 0) begin
       log_fd = $fopen(join_path(tb_config::scene_dir, "reset_log.txt"), "w");
@@ -64,12 +71,6 @@ module tb_reset_monitor
     $fflush(log_fd);
   endfunction
 
-  function automatic longint sum(longint counts[PORTS]);
-    longint total = 0;
-    foreach (counts[i]) total += counts[i];
-    return total;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Open transfers
   // ---------------------------------------------------------------------------
@@ -78,19 +79,33 @@ module tb_reset_monitor
     bit page_busy;
     bit read_busy;
     bit write_busy;
-    page_busy  = page_req_valid_i || page_open > 0;
-    read_busy  = sum(reads_open) > 0;
-    write_busy = sum(writes_open) > 0;
+    bit every_read;
+    bit every_write;
+    page_busy   = page_req_valid_i || page_open > 0;
+    read_busy   = 1'b0;
+    write_busy  = 1'b0;
+    every_read  = 1'b1;
+    every_write = 1'b1;
+
+    // Any manager port, and every manager port of the build
+    for (int port = 0; port < MANAGERS; port++) begin
+      read_busy   |= reads_open[port] > 0;
+      write_busy  |= writes_open[port] > 0;
+      every_read  &= reads_open[port] > 0;
+      every_write &= writes_open[port] > 0;
+    end
     if (powered) begin
       log_line($sformatf(
-               "RESET %0d %0d %0d %0d %0d %0d %0d",
+               "RESET %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                cycle,
                apb_waiting,
                tri_valid_i,
                page_busy,
                quads_open > 0,
                read_busy,
-               write_busy
+               write_busy,
+               every_read,
+               every_write
                ));
     end
   end

@@ -607,7 +607,7 @@ def too_small_verdict(p, pages, vertex_cap):
     return "open", None
 
 
-RESET_PORTS = ("apb", "tri", "page", "shader", "axi_read", "axi_write")
+RESET_PORTS = ("apb", "tri", "page", "shader", "axi_read", "axi_write", "every_read", "every_write")
 FIRST_PORTS = ("apb", "tri", "page", "shader")
 
 
