@@ -440,14 +440,16 @@ the flush monitor bound into the core, in both builds, on the list writer's
 tail store. The first access is the first clear write or reload read of the
 first partial-render tile. In the scenes within the tail store every first
 tile was a resident line. flush_start_evicted and flush_start_store_at_fence
-bin a frame of 5,120 tiles and start with triangles above the store only, so
+bin a frame of 80 by 115 tiles (9,200 tiles, with the store in rows 0 to
+102) and start with triangles above the store only, so
 the oldest line has been evicted at the fence. Their first tile was the
 standby tile, chosen at the fence with no lookup. In flush_start_store_at_fence the fence falls
 inside one triangle over every store tile, so every filled store line starts
-at N. On the RTL before the resident flag, the same scene walked the lines
-and started its first tile 8,217 cycles after the fence.
+at N. On the RTL before the resident flag, the same scene at its earlier
+size of 5,120 tiles walked the lines and started its first tile 8,217 cycles
+after the fence.
 
-Two scenes bin a frame of 64 by 78 tiles, whose store lines are rows 0 to 63.
+Two scenes bin a frame of 64 by 142 tiles, whose store lines are rows 0 to 127.
 In flush_start_standby_resident one triangle over the whole frame evicts
 the older cache lines, records the last of them as the standby tile, takes
 it back into the tail cache and is fenced, so every filled store line starts
@@ -456,8 +458,12 @@ first from its line. In flush_start_oldest_evicted the first triangle
 evicts its own lines before it commits, so no tile is recorded, and the
 fence falls inside a triangle over half of the store. Its first tile was the
 oldest tile of the epoch, shown by the lookup with no line holding it. On
-the RTL before the oldest-tile register, the two scenes started their first
-tile 8,213 and 2,106 cycles after the fence (Base).
+the RTL before the oldest-tile register, the two scenes, then in a frame of
+64 by 78 tiles, started their first tile 8,213 and 2,106 cycles after the
+fence (Base). The four scenes were enlarged when the store grew to 8,192
+tiles, and their rows of the table below were measured on the enlarged
+scenes with ``dv/rates/run.sh --flush``. Each took its first tile by the
+path named above, and its image and render-target bytes matched the model.
 
 ==============================  =======  ======  ============  ============
 Scene                           Flushes  Load    Base          Wide

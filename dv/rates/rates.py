@@ -55,19 +55,20 @@ FLUSH_NOTES = {
     "overflow_wide_triangle": "fence inside a 512-tile sliver",
     "flush_start_standby_reload": "later fence inside a second sliver",
     "flush_start_drain":      "back end busy at the fence",
-    "flush_start_evicted":    "5,120 tiles, oldest line evicted",
-    "flush_start_store_at_fence": "5,120 tiles, oldest line evicted, store lines start at N",
-    "flush_start_standby_resident": "4,992 tiles, standby tile back in the tail cache",
-    "flush_start_oldest_evicted": "4,992 tiles, no standby tile, oldest line evicted",
+    "flush_start_evicted":    "9,200 tiles, oldest line evicted",
+    "flush_start_store_at_fence": "9,200 tiles, oldest line evicted, store lines start at N",
+    "flush_start_standby_resident": "9,088 tiles, standby tile back in the tail cache",
+    "flush_start_oldest_evicted": "9,088 tiles, no standby tile, oldest line evicted",
     "flush_tiles_256":        "256 store tiles with entries",
     "flush_tiles_4096":       "4,096 store tiles with entries",
     "flush_tiles_8160":       "8,160 store tiles with entries",
     "flush_tiles_10240":      "10,240 tiles with entries, above the store",
     "flush_tiles_1080p":      "1920x1080 frame, ten tiles with entries",
+    "flush_tiles_above_store": "8,640 tiles, 185 with entries, 160 of them above the store",
 }
 # Scenes whose first flush must render every touched tile
 FLUSH_TILES = {"flush_tiles_256": 256, "flush_tiles_4096": 4096, "flush_tiles_8160": 8160,
-               "flush_tiles_10240": 10240, "flush_tiles_1080p": 10}
+               "flush_tiles_10240": 10240, "flush_tiles_1080p": 10, "flush_tiles_above_store": 185}
 # Scenes built so that the first flush takes its first tile by one path
 FLUSH_FIRST_PATH = {
     "flush_start_evicted": "standby",
