@@ -108,6 +108,7 @@ Plusarg             Default    Function
 +HOLD_NTH=k         1          the k-th burst of class ``c``, counted as for ``+ERR_NTH``
 +AIM_BEAT=n         none       the n-th beat taken on the triangle input, markers included
 +AIM_DELAY=d        0          clocks from that beat to the held response
++HOLD_QUADS=n       0          quads that must be issued while the response is held
 ==================  =========  =================================================================
 
 9.4 Reset and the Software Program
@@ -281,12 +282,27 @@ written for fails rather than testing another case. Scenes that use it set
 and triangle of the beat and the delay of each build from the scene's
 ``aim`` entry and counts the beat from the start of ``geom.txt``.
 
+With ``+HOLD_QUADS`` the memory model also counts the quads issued to the
+shader cores from the clock the held burst awaits its response to the clock
+it is answered, and fails the test when they are fewer. The generator takes
+the count from the ``quads`` field of the ``aim`` entry.
+
 fence_marker_after_wait holds the last render-target store of pass 0 and
 aims it from the first triangle of pass 1, so the older pass completes a
 fixed number of clocks before the last triangle of pass 1 commits. The delay
 still spans that pass's walk and list writes, and a change of their timing
 moves the clock it needs. The scene then fails its fence cover and must be
 aimed again.
+
+render_start_store_pending holds the last store burst of the first of two
+partial renders and asks for at least one quad while it waits, so the second
+render must start and shade while a store of the first awaits its response.
+A reload of the held tile in the second render must read the stored bytes,
+because the memory model writes a burst into the image only when it answers
+it. The scene runs in the Wide build only. With the single port of the Base build
+and no reordering, the held response also holds every later write response
+of that port, those of the stored bits included, so the second render could
+not start whatever its start rule.
 
 An event of the software program is timed in the same way with
 ``WAIT_RESP``, which returns in the clock after the design takes the chosen

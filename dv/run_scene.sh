@@ -185,7 +185,7 @@ fi
 mapfile -t plusargs < <(grep -v '^[[:space:]]*\(#\|$\)' "$out/plusargs.txt" | tr -d '\r')
 known=(MEM_LAT MEM_BP MEM_REORDER MEM_INTERLEAVE MEM_FILL SHADER_MIN SHADER_MAX SHADER_ORDER
   SHADER_BP SHADE_ALPHA SHADE_DISCARD ERR_CLASS ERR_NTH ERR_RESP GEOM_AHEAD GEOM_GAP
-  HOLD_CLASS HOLD_NTH AIM_BEAT AIM_DELAY WATCHDOG SEED)
+  HOLD_CLASS HOLD_NTH HOLD_QUADS AIM_BEAT AIM_DELAY WATCHDOG SEED)
 for arg in "${plusargs[@]}"; do
   key=${arg#+}
   key=${key%%=*}

@@ -491,6 +491,8 @@ def generate(scene_path, build, out):
         aim = scene.aim
         plusargs.update({"HOLD_CLASS": aim.traffic_class, "HOLD_NTH": aim.nth, "AIM_BEAT": aim.beat,
                          "AIM_DELAY": aim.delay})
+        if aim.quads:
+            plusargs["HOLD_QUADS"] = aim.quads
     write_lines(os.path.join(out, "plusargs.txt"), ["+%s=%s" % (k, v) for k, v in plusargs.items()])
 
     shutil.copyfile(scene_path, os.path.join(out, "scene.json"))

@@ -34,6 +34,7 @@ class tb_config;
   static int unsigned hold_nth       = 1;
   static int unsigned aim_beat       = 0;
   static int unsigned aim_delay      = 0;
+  static int unsigned hold_quads     = 0;
 
   static bit          loaded         = 1'b0;
 
@@ -80,6 +81,7 @@ class tb_config;
     if ($value$plusargs("HOLD_NTH=%d", value)) hold_nth = value;
     if ($value$plusargs("AIM_BEAT=%d", value)) aim_beat = value;
     if ($value$plusargs("AIM_DELAY=%d", value)) aim_delay = value;
+    if ($value$plusargs("HOLD_QUADS=%d", value)) hold_quads = value;
 
     // Range checks
     if (mem_bp > 100 || shader_bp > 100 || geom_gap > 100)
@@ -91,6 +93,7 @@ class tb_config;
       tb_error("ERR_RESP must be 2 or 3 and ERR_NTH at least 1");
     if (hold_class >= 0 && (hold_class > 6 || hold_nth < 1 || aim_beat < 1))
       tb_error("HOLD_CLASS needs a class of 0 to 6, HOLD_NTH and AIM_BEAT of at least 1");
+    if (hold_quads > 0 && hold_class < 0) tb_error("HOLD_QUADS needs HOLD_CLASS");
   endfunction
 
   static function void print();
@@ -106,6 +109,8 @@ class tb_config;
     if (hold_class >= 0)
       $display("tb_config: response of burst %0d of class %0d held to %0d clocks after beat %0d",
                hold_nth, hold_class, aim_delay, aim_beat);
+    if (hold_quads > 0)
+      $display("tb_config: at least %0d quads issued while the response is held", hold_quads);
   endfunction
 
 endclass

@@ -19,6 +19,11 @@ package tb_pkg;
   bit aim_armed = 1'b0;
   longint aim_cycle = -1;
 
+  // Quads issued to the shader cores while the held burst awaits its
+  // response, and whether it has been answered
+  longint held_quads = 0;
+  bit aim_released = 1'b0;
+
   function automatic void tb_error(string message);
     if (error_count == 0) first_error = message;
     error_count++;

@@ -165,6 +165,7 @@ module tb_shader
           pending.push_back(job);
           last_issue = cycle;
           stat_quads++;
+          if (aim_armed && !aim_released) held_quads++;
         end
       end
 

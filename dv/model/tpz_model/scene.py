@@ -523,7 +523,7 @@ class Aim:
     """
 
     def __init__(self, spec, passes, build):
-        _known(spec, ("class", "nth", "pass", "triangle", "delay"), "aim")
+        _known(spec, ("class", "nth", "pass", "triangle", "delay", "quads"), "aim")
         self.traffic_class = _pick(TRAFFIC_CLASSES, spec["class"], "traffic class")
         self.nth = int(spec["nth"])
         pass_id = int(spec["pass"])
@@ -540,6 +540,8 @@ class Aim:
         self.delay = int(delay[build] if isinstance(delay, dict) else delay)
         if self.delay < 0:
             raise SceneError("aim: negative delay")
+        # Quads that must be issued while the response is held
+        self.quads = int(spec.get("quads", 0))
 
 
 class CounterClear:
