@@ -569,13 +569,15 @@ submission, because no event at the ports falls a fixed number of clocks
 before the last rejected quad.
 
 fence_marker_after_wait is timed by an aimed response (testbench section
-9.10). The last render-target store of pass 0 answers 201 clocks after the
+9.10). The last render-target store of pass 0 answers 202 clocks after the
 first triangle of pass 1 is taken, so pass 0 completes, and the wait of pass
-1 ends, in the last clock before the last triangle of pass 1 commits. The
-fence log must then show a fence of pass 1 above that triangle
-(``after_last``). On this release's RTL the fence at 201 clocks takes N at the
-last triangle, and at 202 clocks pass 1 takes no fence, in both builds, so
-the scene is in ``dv/tests/known.list``.
+1 ends in a fence, just before the last triangle of pass 1 commits. The
+triangle commits before N is taken, and the fence log must then show a fence
+of pass 1 above that triangle (``after_last``). On this release's RTL, in
+the event simulator with the scene's seed, the response at 201 clocks gives
+a fence with N at the last triangle, and the response at 202 clocks gives
+the fence above it in both builds, so the scene passes at 202 and fails
+when that clock moves.
 
 abort_fence_heap_grant has no such twin, because no clock near its own gives
 a different outcome at the ports. Its HEAP-class error is set to arrive in
@@ -1296,9 +1298,8 @@ checked against the model like every other scene.
                                    ends in a fence in the clock its last
                                    triangle commits. The fence log must hold a
                                    fence above that triangle (``after_last``).
-                                   On this release's RTL no clock gives it
-                                   (section 8.6), so it is in
-                                   ``dv/tests/known.list``
+                                   It passes with the response 202 clocks
+                                   after that first triangle (section 8.6)
    =======================  =====  ==============================================
 
 The list-write bus error is reached by error_list_write, which now passes
@@ -1321,8 +1322,10 @@ table below, each with the reason.
                                fence_marker_after_wait reached the clock after a
                                wait in both builds on the RTL before the last
                                timing changes, as a bound probe of the fence
-                               showed. Aimed to the clock, it finds no such
-                               clock on this release's RTL.
+                               showed. Aimed 202 clocks after the first
+                               triangle of pass 1, it reaches the fence in
+                               both builds, and coverage has not been run
+                               again since.
    ``cp_heap_too_small``       cover_heap_too_small failed in the runs above,
                                because the pass never finished, and a failing
                                test adds no data. It passes now, and coverage
