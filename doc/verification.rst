@@ -508,9 +508,25 @@ tiles of the frame, and the scan reaches the last of them 10,285 cycles
 after the fence (14,563 on the previous release), against the 13,000 clocks
 that the render chapter derives for a scan of the table (section 6.10). In the passes of 8,160 and 10,240 tiles the first tile was the
 standby tile, chosen at the fence. The image and render-target byte checks
-passed in every run of the table except flush_tiles_10240, whose final render
-and check had not completed when the table was written. flush_tiles_4096 in the Wide build and
-flush_tiles_10240 in the Base build were not run for this table.
+passed in every run of the table. flush_tiles_10240 was run again on this
+release's RTL as ``make test-long`` runs it, without the flush monitor, and
+its image and byte checks passed in both builds (5,514,734 clocks in the
+Base build and 3,420,191 in the Wide build). flush_tiles_4096 in the Wide
+build and flush_tiles_10240 in the Base build were not run for this table.
+
+flush_tiles_above_store, in ``make test`` in both builds, keeps a pass above
+the store short. Its frame of 8,640 tiles has 24 store tiles and 160 cache
+tiles touched, the cache tiles twice so that the second round refills
+evicted lists, and the fence falls after all of them. The target is
+neither loaded nor stored by the pass's own actions, so only the partial
+render's stores and the final render's reloads move bytes, and those and the
+tile count are compared with the model. Its image is not compared. Run once
+with the flush monitor, its first partial render visited all 185 touched
+tiles in both builds, starting with the standby tile, whose load job was
+accepted 21 cycles after the fence. The scene has no clear write or reload
+read to time the flush start by, so it is not among the flush-start scenes
+of ``make rates``, and a cleared target would make its final render take
+more than 2 million clocks in the Base build.
 
 Rate scenes of this release
 ---------------------------
@@ -528,9 +544,9 @@ measured on this release's RTL with the command given.
                                     the target of 0.9
    rate_bin_scattered_8160   Base   0.510 triangles per clock, the same binning
                                     window as Wide, against the target of 0.9
-   rate_bin_scattered_10240  Wide   0.463 triangles per clock (20,480 in 44,210
-                                    clocks), 0.454 over the last quarter, recorded
-   rate_bin_scattered_10240  Base   0.463 triangles per clock, the same binning
+   rate_bin_scattered_10240  Wide   0.735 triangles per clock (20,480 in 27,851
+                                    clocks), 0.715 over the last quarter, recorded
+   rate_bin_scattered_10240  Base   0.735 triangles per clock, the same binning
                                     window as Wide, recorded
    rate_eight_pixel          Base   0.119 triangles per clock (1,024 in 8,594 clocks)
    rate_eight_pixel          Wide   0.125 triangles per clock (1,024 in 8,217 clocks)
@@ -540,7 +556,11 @@ measured on this release's RTL with the command given.
 The binning scenes over 8,160 and 10,240 tiles clear their target and store
 nothing, because their final render reads one chunk per tile per memory
 round trip and a stored render of that many tiles adds 33 MB or more of
-writes. Triangles of 8 pixels render at the rate of one-quad triangles,
+writes. Their images are therefore not compared, and they check only the
+tile count and that no render-target byte moves. The lists of a pass above
+the store are checked against the model by flush_tiles_10240 (image and
+bytes, ``make test-long``) and flush_tiles_above_store (bytes, ``make
+test``). Triangles of 8 pixels render at the rate of one-quad triangles,
 which the list bounds (render section 6.10).
 
 Clock-timed scenes

@@ -155,7 +155,11 @@ def tile_flush_scene(name, tiles_x, tiles_y, touched, height=None):
 # that the second round refills evicted lists, then the triangles in tile
 # (0, 0) that fence the pass. The target is neither loaded nor stored at the
 # end of the pass, so the final render only reloads the stored tiles, and the
-# render-target bytes are compared with the model instead of the image.
+# render-target bytes are compared with the model instead of the image. With
+# no clear there is no first access for the flush monitor to time, so the
+# scene is not one of the flush-start scenes of the rates script. A cleared
+# target would make the final render clear every tile, more than 2 million
+# clocks in the Base build.
 def above_store_scene(name, tiles_x, tiles_y, store_touched, cache_touched):
     total = tiles_x * tiles_y
     cache_total = total - STORE_TILES

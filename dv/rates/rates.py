@@ -64,11 +64,10 @@ FLUSH_NOTES = {
     "flush_tiles_8160":       "8,160 store tiles with entries",
     "flush_tiles_10240":      "10,240 tiles with entries, above the store",
     "flush_tiles_1080p":      "1920x1080 frame, ten tiles with entries",
-    "flush_tiles_above_store": "8,640 tiles, 185 with entries, 160 of them above the store",
 }
 # Scenes whose first flush must render every touched tile
 FLUSH_TILES = {"flush_tiles_256": 256, "flush_tiles_4096": 4096, "flush_tiles_8160": 8160,
-               "flush_tiles_10240": 10240, "flush_tiles_1080p": 10, "flush_tiles_above_store": 185}
+               "flush_tiles_10240": 10240, "flush_tiles_1080p": 10}
 # Scenes built so that the first flush takes its first tile by one path
 FLUSH_FIRST_PATH = {
     "flush_start_evicted": "standby",
