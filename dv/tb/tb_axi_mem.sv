@@ -138,8 +138,12 @@ module tb_axi_mem
                ));
     $display("[%0d] %s: %0d quads issued while the burst was held", cycle, NAME, held_quads);
     if (held_quads < longint'(tb_config::hold_quads))
-      tb_error($sformatf("%s: %0d quads issued while the burst was held, at least %0d expected",
-                         NAME, held_quads, tb_config::hold_quads));
+      tb_error($sformatf(
+               "%s: %0d quads issued while the burst was held, at least %0d expected",
+               NAME,
+               held_quads,
+               tb_config::hold_quads
+               ));
     aim_released = 1'b1;
     burst.held   = 1'b0;
     return 1'b1;

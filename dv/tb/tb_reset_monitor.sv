@@ -89,9 +89,9 @@ module tb_reset_monitor
 
     // Any manager port, and every manager port of the build
     for (int port = 0; port < MANAGERS; port++) begin
-      read_busy   |= reads_open[port] > 0;
-      write_busy  |= writes_open[port] > 0;
-      every_read  &= reads_open[port] > 0;
+      read_busy |= reads_open[port] > 0;
+      write_busy |= writes_open[port] > 0;
+      every_read &= reads_open[port] > 0;
       every_write &= writes_open[port] > 0;
     end
     if (powered) begin
