@@ -126,6 +126,11 @@ module tpz_heap
   logic                 free_busy;
   logic [    CTX_W-1:0] free_ctx;
   logic                 free_vertex_all;
+  logic                 log_push_valid;
+  logic                 log_push_ready;
+  logic [   PAGE_W-1:0] log_push_page;
+  logic [    LOG_W-1:0] log_push_log;
+  logic                 slice_idle;
   logic                 push_valid;
   logic                 push_ready;
   logic [   PAGE_W-1:0] push_page;
@@ -584,6 +589,47 @@ module tpz_heap
   assign resume_ok_o  = (free_count >= cfg_q.resume_mark);
 
   // ---------------------------------------------------------------------------
+  // Freed-page slice
+  // ---------------------------------------------------------------------------
+  // Pages read back from a log wait here before the stack, the page counts
+  // and the grant bypass take them, so the log's entry select ends at a
+  // register. A page in the slice is still held and still counted in its
+  // log's page count. Nothing leaves the slice while the heap is halted, and
+  // the rebuild empties it with the rest of the heap.
+  typedef struct packed {
+    logic [LOG_W-1:0]  log;
+    logic [PAGE_W-1:0] page;
+  } freed_page_t;
+
+  freed_page_t       slice_in;
+  freed_page_t       slice_out;
+  logic              slice_valid;
+  logic        [1:0] slice_count;
+
+  assign slice_in = '{log: log_push_log, page: log_push_page};
+
+  tpz_fifo #(
+      .WIDTH($bits(freed_page_t)),
+      .DEPTH(2)
+  ) u_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear),
+      .in_valid_i (log_push_valid),
+      .in_ready_o (log_push_ready),
+      .in_data_i  (slice_in),
+      .out_valid_o(slice_valid),
+      .out_ready_i(push_fire),
+      .out_data_o (slice_out),
+      .count_o    (slice_count)
+  );
+
+  assign push_valid = slice_valid && running;
+  assign push_page  = slice_out.page;
+  assign push_log   = slice_out.log;
+  assign slice_idle = (slice_count == '0);
+
+  // ---------------------------------------------------------------------------
   // Submodules
   // ---------------------------------------------------------------------------
   assign free_ready_o = running && !free_busy;
@@ -643,10 +689,11 @@ module tpz_heap
       .free_ctx_o       (free_ctx),
       .free_done_o      (free_done_o),
       .free_vertex_all_o(free_vertex_all),
-      .push_valid_o     (push_valid),
-      .push_ready_i     (push_ready),
-      .push_page_o      (push_page),
-      .push_log_o       (push_log),
+      .push_valid_o     (log_push_valid),
+      .push_ready_i     (log_push_ready),
+      .push_page_o      (log_push_page),
+      .push_log_o       (log_push_log),
+      .push_idle_i      (slice_idle),
       .wr_valid_o       (log_wr_valid),
       .wr_ready_i       (wr_ready[1]),
       .wr_addr_o        (log_wr_addr),
@@ -705,6 +752,9 @@ module tpz_heap
                 (WIN_W + 1)'(window_ahead[ctx]) <= (WIN_W + 1)'(cfg_q.vertex_cap) + 1'b1)
   end
   `TPZ_ASSERT(a_heap_rsp_page, pp_grant |-> rsp_page == stack_pop_page)
+  `TPZ_ASSERT(a_heap_slice_at_rest, !free_busy |-> slice_idle)
+  `TPZ_ASSERT(a_heap_slice_one_log,
+              slice_valid && free_busy |-> slice_out.log[LOG_W-1:1] == free_ctx)
   `TPZ_ASSERT(a_heap_lpage_answer, lpage_gnt_o |-> !lpage_fail_o)
   `TPZ_ASSERT(a_heap_no_free_done_error, (state_q inside {HS_ERROR, HS_FAULT}) |-> !free_done_o)
   `TPZ_ASSERT(

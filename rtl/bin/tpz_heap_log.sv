@@ -34,6 +34,7 @@ module tpz_heap_log
     input  logic                      push_ready_i,
     output logic      [   PAGE_W-1:0] push_page_o,
     output logic      [    LOG_W-1:0] push_log_o,
+    input  logic                      push_idle_i,
     // Line writes
     output logic                      wr_valid_o,
     input  logic                      wr_ready_i,
@@ -232,9 +233,12 @@ module tpz_heap_log
   assign rd_addr_o = rd_addr_q;
 
   // A halted engine never finishes, so a free cut short by a heap error is
-  // never reported done
-  assign finish_log = ((fs_q == FS_RUN) && !halt_i && log_finished)
-                   || ((fs_q == FS_DRAIN) && !halt_i && (inflight_q == '0) && !fifo_out_valid);
+  // never reported done. A log is also finished only once the freed-page
+  // slice after it is empty, so that free_done follows the last push onto the
+  // stack and the slice never holds pages of two logs.
+  assign finish_log = ((fs_q == FS_RUN) && !halt_i && push_idle_i && log_finished)
+                   || ((fs_q == FS_DRAIN) && !halt_i && push_idle_i && (inflight_q == '0)
+                       && !fifo_out_valid);
 
   tpz_fifo #(
       .WIDTH(HP_DATA_W),
