@@ -325,6 +325,7 @@ module tpz_heap_formal
       cover (ready && free_count == '0);
       cover (free_done);
       cover (error_seen_q && ready);
+      cover (u_heap.pp_grant && u_heap.push_fire);
       if (FILL_BELOW == 1) begin
         cover (u_heap.u_stack.spill_issue && u_heap.u_stack.wr_ready_i);
         cover (stack_resp && u_heap.u_stack.wr_resp_ok_i && u_heap.u_stack.clean_q != '0);
@@ -424,6 +425,10 @@ module tpz_heap_formal
   logic [           3:0]                          stack_writes;
   logic [           1:0]                          stack_reads;
   logic [           1:0]                          log_reads;
+  logic [           1:0]                          slice_count;
+  logic [           1:0][      PAGE_W-1:0]        slice_page;
+  logic [           1:0][           1:0]          slice_log;
+  logic [     PAGES-1:0]                          in_slice;
 
   // Write tracker slot i entries past the read pointer
   function automatic logic [3:0] write_slot(logic [3:0] ptr, logic [3:0] i);
@@ -480,6 +485,17 @@ module tpz_heap_formal
 
     held_total = '0;
     for (int p = 0; p < PAGES; p++) held_total = held_total + 4'(u_heap.u_fprops.held_q[p]);
+
+    // Freed pages in the slice between the log and the stack, oldest first
+    slice_count = u_heap.u_slice.count_q;
+    in_slice    = '0;
+    for (int i = 0; i < 2; i++) begin
+      slice_page[i] = u_heap.u_slice.mem_q[u_heap.u_slice.rd_ptr_q ^ 1'(i)][PAGE_W-1:0];
+      slice_log[i]  = u_heap.u_slice.mem_q[u_heap.u_slice.rd_ptr_q ^ 1'(i)][PAGE_W+:2];
+      for (int p = 0; p < PAGES; p++) begin
+        if (i < int'(slice_count) && slice_page[i] == PAGE_W'(p)) in_slice[p] = 1'b1;
+      end
+    end
 
     // Writes and reads in flight, oldest first
     lines_writing = '0;
@@ -553,6 +569,13 @@ module tpz_heap_formal
       end
       assert (u_heap.u_axi.r_bad_q == 1'b0);
 
+      // Freed-page slice pointers and head copy
+      assert (slice_count <= 2'd2);
+      assert (u_heap.u_slice.wr_ptr_q == (u_heap.u_slice.rd_ptr_q ^ slice_count[0]));
+      if (slice_count != '0) begin
+        assert (u_heap.u_slice.head_q == u_heap.u_slice.mem_q[u_heap.u_slice.rd_ptr_q]);
+      end
+
       // Log bases and the log read engine's own FIFO
       for (int log = 0; log < LOGS; log++) begin
         assert (u_heap.u_log.base_addr_q[log] == line_addr(log, '0));
@@ -577,6 +600,7 @@ module tpz_heap_formal
       assert (u_heap.u_log.base_line_q == '0);
       assert (u_heap.u_log.base_off_q == '0);
       assert (u_heap.u_log.u_beats.count_q == '0);
+      assert (slice_count == '0);
       assert (u_heap.u_axi.u_rd_track.count_q == '0);
       assert (!u_heap.u_axi.ar_busy_q);
       assert (u_heap.u_stack.spills_q == '0);
@@ -685,11 +709,11 @@ module tpz_heap_formal
         end
       end
 
-      // Every held page in one live slot of its own log, and every live slot
-      // holding a page of that log
-      assert (live_total == 6'(u_heap.u_fprops.held_count_q));
+      // Every held page in one live slot of its own log or in the slice, and
+      // every live slot holding a page of that log
+      assert (live_total + 6'(slice_count) == 6'(u_heap.u_fprops.held_count_q));
       for (int p = 0; p < PAGES; p++) begin
-        if (u_heap.u_fprops.held_q[p]) begin
+        if (u_heap.u_fprops.held_q[p] && !in_slice[p]) begin
           assert (ghost_line_q[p] < 2'(LOG_LINES));
           if (ghost_line_q[p] < 2'(LOG_LINES)) begin
           assert (log_live[u_heap.u_fprops.log_q[p]][ghost_line_q[p]][ghost_slot_q[p]]);
@@ -709,8 +733,25 @@ module tpz_heap_formal
               assert (u_heap.u_fprops.log_q[log_entry[log][line][slot]] == 2'(log));
               assert (ghost_line_q[log_entry[log][line][slot]] == 2'(line));
               assert (ghost_slot_q[log_entry[log][line][slot]] == 2'(slot));
+              assert (!in_slice[log_entry[log][line][slot]]);
               end
             end
+          end
+        end
+      end
+
+      // Slice entries, each a distinct held page of the log being freed. The
+      // slice empties before a log is finished, so it is empty while no log
+      // is being read.
+      if (!consuming) assert (slice_count == '0);
+      if (slice_count == 2'd2) assert (slice_page[0] != slice_page[1]);
+      for (int i = 0; i < 2; i++) begin
+        if (i < int'(slice_count)) begin
+          assert (slice_page[i] < PAGE_W'(PAGES));
+          assert (slice_log[i] == free_log);
+          if (slice_page[i] < PAGE_W'(PAGES)) begin
+            assert (u_heap.u_fprops.held_q[slice_page[i]]);
+            assert (u_heap.u_fprops.log_q[slice_page[i]] == slice_log[i]);
           end
         end
       end
