@@ -270,8 +270,18 @@ module tb_heap;
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
+  // Freed-page slice: clocks with both entries taken, clocks in which a page
+  // waits because the stack cache is full, and grants taken from the slice
+  int unsigned slice_full_clocks;
+  int unsigned slice_stack_full;
+  int unsigned slice_grants;
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (ready && u_dut.u_slice.count_q == 2'd2) slice_full_clocks++;
+      if (ready && u_dut.push_valid && !u_dut.stack_can_push && !u_dut.pop_fire) slice_stack_full++;
+      if (ready && u_dut.pop_fire && u_dut.push_fire) slice_grants++;
+
       // Grants and pushes, in the order the heap applies them
       if (u_dut.push_fire) begin
         int unsigned page;
@@ -949,6 +959,39 @@ module tb_heap;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
     check(free_count == pages, "no page lost at the end");
 
+    // A full stack cache behind held spills stops the freed-page slice. With
+    // every page held and the stack writes held, a free fills the 128-page
+    // cache, and the slice must keep its pages until the spills complete.
+    phase = "A full stack cache behind held spills stops the freed-page slice";
+    begin
+      int unsigned got;
+      int unsigned stuck_before;
+      take_list(0, pages, got);
+      check(got == pages && free_count == 0, $sformatf("every page held (%0d of %0d)", got, pages));
+      stuck_before     = slice_stack_full;
+      u_mem.hold_wr_lo = STACK_BASE;
+      u_mem.hold_wr_hi = STACK_BASE + 40'h10_0000;
+      u_mem.hold_wr    = 1'b1;
+      fork
+        do_free(0, FREE_LIST_ALL, 0);
+        begin
+          for (int unsigned t = 0; t < 4000 && slice_stack_full == stuck_before; t++) begin
+            @(posedge clk);
+          end
+          check(slice_stack_full != stuck_before, "freed page waits on a full stack cache");
+          check(!free_done && u_dut.free_busy, "free not done while the slice holds pages");
+          wait_cycles(rand_range(1, 200));
+          u_mem.hold_wr = 1'b0;
+        end
+      join
+      u_mem.hold_wr = 1'b0;
+      check(free_count == pages, "every page back after the slice waited on the stack");
+    end
+
+    $display("tb_heap: slice full %0d clocks, waiting on a full stack cache %0d, %0d grants from it",
+             slice_full_clocks, slice_stack_full, slice_grants);
+    check(slice_full_clocks != 0 && slice_stack_full != 0 && slice_grants != 0,
+          "freed pages held in a full slice, behind a full stack cache, and granted from it");
     $display("tb_heap: %0d grants, %0d frees, %0d cap checks, %0d memory errors injected", grants,
              frees_done, cap_checks, u_mem.errors_given);
     $display("tb_heap: bursts: %0d stack writes, %0d stack reads, %0d log writes, %0d log reads",
