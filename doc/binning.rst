@@ -537,6 +537,7 @@ stack fill and spill       fill below 32 cached pages, spill above 48,
                            up to 4 spills in flight
 log line buffers           two 64-byte lines per log
 log reads in flight        4 lines
+freed-page slice           2 pages, between the logs and the stack
 heap writes in flight      12, on one AXI ID
 vertex-page window         256 grants per context
 =========================  ====================================================
@@ -564,13 +565,48 @@ write of the request has its response. ``FREE_VERTEX_TO`` stops at the first
 log entry equal to the kept page. A list-page log is freed before the
 vertex-page log when a request frees both.
 
+Freed-page slice
+----------------
+
+Pages read back from a log pass a two-entry register slice on their way to
+the stack. The log hands the slice one page per clock while it has a free
+entry, and the slice offers its oldest page to the stack from the next
+clock on, so a freed page reaches the stack one clock after the log read it.
+Each entry holds the page and the index of its log. The slice is placed
+there because the log's entry select, the stack cache write, the stack
+count and the page counts would otherwise fall in one clock.
+
+A page in the slice is still held. It stays in its log's page count, and
+out of the free count, until the stack takes it, so ``HEAP_FREE``,
+``CTXn_PAGES``, ``overflow`` and ``resume_ok`` see it as held. The stack
+takes the oldest page of the slice when it has room or when a page is
+granted in the same clock, and in that case the request gets the page from
+the slice and the stack is left unchanged. A page is granted one clock after
+its log read it at the earliest. While the stack cache is full and its
+spills wait for their responses, the slice fills and the log waits behind
+it. The slice lies ahead of the stack, so no spill carries a page of the
+slice, and a fill meets it only once the stack has taken it.
+
+A log is finished only when the slice is empty. ``free_done`` therefore
+follows the last push of the request onto the stack, the second log of a
+context free is read only after every page of the first is on the stack,
+and the slice never holds pages of two logs. This adds one clock to every
+log of a free, and more when its last pages wait on a full stack cache.
+
+An abort changes nothing in the slice. A request of an aborted pass takes no
+page, so a page that moves through the slice in the clock of an abort goes
+to the stack or to another request as in any other clock, and the pages of
+the aborted context return with the context free that follows. While the
+heap is halted by an error, no page enters or leaves the slice, and the
+rebuild empties it with the logs.
+
 Accounting and watermarks
 -------------------------
 
 The manager keeps the free count and each context's count of list and vertex
 pages, which ``HEAP_FREE`` and ``CTXn_PAGES`` show. The free count plus the
 four page counts always equals ``HEAP_PAGES`` when no free and no transfer
-is in progress. ``overflow[ctx]`` is high while the free count is below
+is in progress, and a page in the freed-page slice counts as held. ``overflow[ctx]`` is high while the free count is below
 ``LOW_MARK`` and ``low_mark_off`` is low, or after an allocation for that
 context found the stack empty, until pages are next freed. The rules that
 use these signals are those of section 5.3. The manager takes ``HEAP_BASE``,
