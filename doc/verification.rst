@@ -647,7 +647,9 @@ raised to 7,200 s for that run. Every task passed, and the whole target took
 3,930 s of wall time and 3,176 s of processor time. On that host most tasks
 took longer than 1,800 s of wall time, so the wall times say little about a
 machine with free cores. The processor time is therefore given for each task,
-and the longest was 602 s (the heap proof). ``make ci`` runs the target beside
+and the longest was 602 s (the heap proof, before the freed-page slice of
+section 3.5 was added). The heap tasks were rerun after that change, as
+section 8.9.1 describes. ``make ci`` runs the target beside
 the other five.
 
 8.9.1 Properties
@@ -672,9 +674,9 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    Property        Kind                  Result  CPU s  Unit and size
    ==============  ====================  ======  =====  =====================================
-   page ownership  unbounded, induction  PASS    602    heap manager, 6 pages, two contexts,
+   page ownership  unbounded, induction  PASS    82     heap manager, 6 pages, two contexts,
                    of depth 2                           a 64-word memory with one bus error
-   page ownership  unbounded, induction  PASS    201    as above, with a fill watermark of
+   page ownership  unbounded, induction  PASS    89     as above, with a fill watermark of
    with spills     of depth 2                           one page, so that the stack spills
    exactly once    bounded, 31 steps     PASS    447    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
@@ -723,13 +725,17 @@ each is asserted and proved with the properties, never assumed:
   free count, and every position below the free count holds a free page
   whose ghost position it is. A position within a stack line in memory is
   read from the harness memory and every other one from the stack cache;
-- every held page lies in a live slot of its own log, and every live slot
-  holds a held page of that log whose ghost slot it is. A slot is live
+- every held page lies in a live slot of its own log or in the freed-page
+  slice, and every live slot holds a held page of that log whose ghost slot
+  it is. A slot is live
   between the log's base and head, and above the slot being consumed while
   a free runs on that log. A slot of the open line, or of a line whose
   write is not yet acknowledged, is read from the line buffer and every
   other one from the harness memory;
-- the free count and the live slots together count every page;
+- the free count, the live slots and the slice together count every page;
+- the slice holds distinct held pages of the log being freed, none of them
+  in a live slot, and is empty while no log is being read. Its pointers and
+  head copy agree with its count;
 - every log line write in flight belongs to a line buffer marked busy, at
   that line's address, carries the buffer's pages while it waits in the
   bus unit and, once the memory has accepted it without error, has
@@ -747,11 +753,21 @@ each is asserted and proved with the properties, never assumed:
 - while the heap is initialized, no page is held, the logs are empty, and
   the stack line and the two cached pages hold pages 5 to 0 once written.
 
-Induction passes at depth 2. The same task run against a copy of the RTL
-with the deliberate test bug of section 8.9.4 (a context free ends after
-the list log) ends with no proof, because the free-complete property fails
-in the induction step, and so does a copy whose stack hands out the page
-below the top. The bounded task (20 steps) is kept in ``heap.sby`` and is
+Induction passes at depth 2. The heap rows of the two tables in this
+section come from ``formal/run.sh`` with the four heap tasks alone, run
+together on the RTL with the freed-page slice on a host at a load of about
+20. The ``prove`` task took 344 s of wall time and 82 s of processor time,
+``prove_spill`` 353 s and 89 s, and ``cover`` 347 s and 82 s. The other
+tasks of ``make formal`` were not rerun.
+
+A copy of the RTL whose log finishes while the freed-page slice still holds
+pages ends with no proof, because the free-complete property fails in the
+induction step. Before the slice was added, the same task ended with no
+proof on a copy with the deliberate test bug of section 8.9.4 (a context
+free ends after the list log), where the free-complete property fails in
+the induction step, and on a copy whose stack hands out the page below the
+top. Those two copies were not rerun with the slice. The bounded task (20
+steps) is kept in ``heap.sby`` and is
 no longer run by ``make formal``.
 
 At 6 pages the free stack of the ``prove`` task never spills a line. Its
@@ -773,9 +789,13 @@ ones added for the spill, each proved and never assumed:
   carries the cached line, in the write register of the bus unit or, once
   the memory has accepted it without error, in memory.
 
-Induction passes at depth 2 in the ``prove_spill`` task as well, in 574 s
-of wall time and 183 s of processor time on a host at a load of about 50,
-and its cover task reaches a spill kept, a stale spill dropped after the free
+The first invariant also shows that a second spill cannot be in flight at 6
+pages. Line 1 would need 8 free pages above the memory lines, so the spill
+task cannot reach two spills at once, and a harness with more pages or
+shorter lines would be needed for that.
+
+Induction passes at depth 2 in the ``prove_spill`` task as well, and its
+cover task reaches a spill kept, a stale spill dropped after the free
 of an aborted context holding pages, and a line filled again (section
 8.9.3). The same task run against a copy of the RTL with a deliberate test
 bug (a spill response that returns without error keeps the line even when
@@ -885,15 +905,16 @@ with the depth searched.
    =====  ====  ==========================================================
    heap   16    heap ready with no free page (overflow)
    heap   10    a free completes
-   heap   14    an aborted context holding pages is freed
-   heap   16    an aborted context is freed, then the heap cleared
+   heap   11    a page granted straight from the freed-page slice
+   heap   15    an aborted context holding pages is freed
+   heap   17    an aborted context is freed, then the heap cleared
    heap   18    heap ready again after a bookkeeping error
-   heap   13    spill: a stack line spilled
-   heap   15    spill: a clean spill kept, the line now in memory
-   heap   18    spill: a stale spill dropped, after the free of an aborted
+   heap   14    spill: a stack line spilled
+   heap   16    spill: a clean spill kept, the line now in memory
+   heap   19    spill: a stale spill dropped, after the free of an aborted
                 context holding pages
-   heap   16    spill: a line filled again after a kept spill
-   heap   14    spill: an aborted context holding pages is freed
+   heap   17    spill: a line filled again after a kept spill
+   heap   15    spill: an aborted context holding pages is freed
    order  18    a quad retires whose result returned before the older quad
                 at its position wrote back (out-of-order return)
    pass   26    a final-render tile handed over
@@ -909,7 +930,7 @@ with the depth searched.
    =====  ====  ==========================================================
 
 The spill rows come from the ``cover_spill`` task, which reached every
-cover by step 19 in 251 s of wall time and 71 s of processor time. The pass
+cover by step 19 in 183 s of wall time and 34 s of processor time. The pass
 rows were measured by ``formal/run.sh`` on the harness of this
 release, with 534 s and 383 s of wall and processor time for the cover
 task of the exactly-once proof and 333 s and 201 s for that of the twin
@@ -998,15 +1019,18 @@ and page-ownership proofs are stated on the 4-tag and 6-page harnesses and
 are not run in simulation.
 
 The runs are listed in the table below, as measured by ``formal/sim.sh``.
+The tb_heap rows were measured again on the RTL with the freed-page slice
+and the directed slice phase of the heap testbench, and the other rows were
+not rerun.
 
 .. table:: Simulation runs
 
    ===========  =====  ===================================================================  ======
    Testbench    Build  Checked and reached                                                  Result
    ===========  =====  ===================================================================  ======
-   tb_heap      base   6645 grants, 6446 returns, 87 free requests, 1 free of an aborted    PASS
+   tb_heap      base   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
                        context holding pages
-   tb_heap      wide   6645 grants, 6446 returns, 87 free requests, 1 free of an aborted    PASS
+   tb_heap      wide   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
                        context holding pages
    tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
    tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
@@ -1039,6 +1063,11 @@ The proofs leave the following out:
   fill watermark of one page instead of the default quarter of the cache,
   because at the default a spill needs 7 pages. Only line 0 can spill at
   6 pages, so a second spill in flight is not reached.
+- At 6 pages the stack cache always has room, so the freed-page slice never
+  holds two pages and never waits on the stack in the proofs. Those states
+  are reached only by the heap unit testbench, whose last phase frees every
+  page with the stack writes held until a freed page waits on the full
+  stack cache.
 - Within the depth of 31 of ``make formal`` the end-of-render checks of
   exactly-once rendering are not reached, so there they hold vacuously and
   only the per-tile check is proved. Only the 37-step task
