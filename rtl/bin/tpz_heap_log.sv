@@ -113,8 +113,13 @@ module tpz_heap_log
     end
   end
 
+  // Next head line of every log, formed from registers ahead of the append
+  // select, because the log index of an append settles late in the grant
+  logic [NUM_LOGS-1:0][LPOS_W-1:0] head_next;
+
   for (genvar log = 0; log < NUM_LOGS; log++) begin : g_can_append
     assign can_append_o[log] = !busy_q[log][head_line_q[log][0]];
+    assign head_next[log]    = next_line(head_line_q[log], log_lines);
   end
 
   // ---------------------------------------------------------------------------
@@ -290,7 +295,7 @@ module tpz_heap_log
       if (head_off_q[append_log_i] == LINE_LOG'(LINE_PAGES - 1)) begin
         busy_d[append_log_i][head_line_q[append_log_i][0]] = 1'b1;
         wreq_d[append_log_i][head_line_q[append_log_i][0]] = 1'b1;
-        head_line_d[append_log_i] = next_line(head_line_q[append_log_i], log_lines);
+        head_line_d[append_log_i] = head_next[append_log_i];
         head_off_d[append_log_i] = '0;
       end else begin
         head_off_d[append_log_i] = head_off_q[append_log_i] + 1'b1;
