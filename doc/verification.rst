@@ -674,9 +674,9 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    Property        Kind                  Result  CPU s  Unit and size
    ==============  ====================  ======  =====  =====================================
-   page ownership  unbounded, induction  PASS    82     heap manager, 6 pages, two contexts,
+   page ownership  unbounded, induction  PASS    159    heap manager, 6 pages, two contexts,
                    of depth 2                           a 64-word memory with one bus error
-   page ownership  unbounded, induction  PASS    89     as above, with a fill watermark of
+   page ownership  unbounded, induction  PASS    84     as above, with a fill watermark of
    with spills     of depth 2                           one page, so that the stack spills
    exactly once    bounded, 31 steps     PASS    447    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
@@ -756,19 +756,18 @@ each is asserted and proved with the properties, never assumed:
 Induction passes at depth 2. The heap rows of the two tables in this
 section come from ``formal/run.sh`` with the four heap tasks alone, run
 together on the RTL with the freed-page slice on a host at a load of about
-20. The ``prove`` task took 344 s of wall time and 82 s of processor time,
-``prove_spill`` 353 s and 89 s, and ``cover`` 347 s and 82 s. The other
+45. The ``prove`` task took 758 s of wall time and 159 s of processor time,
+``prove_spill`` 429 s and 84 s, and ``cover`` 413 s and 80 s. The other
 tasks of ``make formal`` were not rerun.
 
-A copy of the RTL whose log finishes while the freed-page slice still holds
-pages ends with no proof, because the free-complete property fails in the
-induction step. Before the slice was added, the same task ended with no
-proof on a copy with the deliberate test bug of section 8.9.4 (a context
-free ends after the list log), where the free-complete property fails in
-the induction step, and on a copy whose stack hands out the page below the
-top. Those two copies were not rerun with the slice. The bounded task (20
-steps) is kept in ``heap.sby`` and is
-no longer run by ``make formal``.
+The same task ends with no proof on three copies of the RTL with the
+slice. In a copy with the deliberate test bug of section 8.9.4 (a context
+free ends after the list log) and in a copy whose log finishes while the
+slice still holds pages, the free-complete property fails in the induction
+step. In a copy whose stack hands out the page below the top, the
+property that a granted page lies in range fails there, with invariants of
+the free stack. The bounded task (20 steps) is kept in
+``heap.sby`` and is no longer run by ``make formal``.
 
 At 6 pages the free stack of the ``prove`` task never spills a line. Its
 lines hold four pages, the least that fills one 128-bit beat of a stack
@@ -930,7 +929,7 @@ with the depth searched.
    =====  ====  ==========================================================
 
 The spill rows come from the ``cover_spill`` task, which reached every
-cover by step 19 in 183 s of wall time and 34 s of processor time. The pass
+cover by step 19 in 224 s of wall time and 34 s of processor time. The pass
 rows were measured by ``formal/run.sh`` on the harness of this
 release, with 534 s and 383 s of wall and processor time for the cover
 task of the exactly-once proof and 333 s and 201 s for that of the twin
