@@ -34,6 +34,7 @@ module tpz_heap_log
     input  logic                      push_ready_i,
     output logic      [   PAGE_W-1:0] push_page_o,
     output logic      [    LOG_W-1:0] push_log_o,
+    input  logic                      push_idle_i,
     // Line writes
     output logic                      wr_valid_o,
     input  logic                      wr_ready_i,
@@ -112,8 +113,13 @@ module tpz_heap_log
     end
   end
 
+  // Next head line of every log, formed from registers ahead of the append
+  // select, because the log index of an append settles late in the grant
+  logic [NUM_LOGS-1:0][LPOS_W-1:0] head_next;
+
   for (genvar log = 0; log < NUM_LOGS; log++) begin : g_can_append
     assign can_append_o[log] = !busy_q[log][head_line_q[log][0]];
+    assign head_next[log]    = next_line(head_line_q[log], log_lines);
   end
 
   // ---------------------------------------------------------------------------
@@ -232,9 +238,12 @@ module tpz_heap_log
   assign rd_addr_o = rd_addr_q;
 
   // A halted engine never finishes, so a free cut short by a heap error is
-  // never reported done
-  assign finish_log = ((fs_q == FS_RUN) && !halt_i && log_finished)
-                   || ((fs_q == FS_DRAIN) && !halt_i && (inflight_q == '0) && !fifo_out_valid);
+  // never reported done. A log is also finished only once the freed-page
+  // slice after it is empty, so that free_done follows the last push onto the
+  // stack and the slice never holds pages of two logs.
+  assign finish_log = ((fs_q == FS_RUN) && !halt_i && push_idle_i && log_finished)
+                   || ((fs_q == FS_DRAIN) && !halt_i && push_idle_i && (inflight_q == '0)
+                       && !fifo_out_valid);
 
   tpz_fifo #(
       .WIDTH(HP_DATA_W),
@@ -286,7 +295,7 @@ module tpz_heap_log
       if (head_off_q[append_log_i] == LINE_LOG'(LINE_PAGES - 1)) begin
         busy_d[append_log_i][head_line_q[append_log_i][0]] = 1'b1;
         wreq_d[append_log_i][head_line_q[append_log_i][0]] = 1'b1;
-        head_line_d[append_log_i] = next_line(head_line_q[append_log_i], log_lines);
+        head_line_d[append_log_i] = head_next[append_log_i];
         head_off_d[append_log_i] = '0;
       end else begin
         head_off_d[append_log_i] = head_off_q[append_log_i] + 1'b1;
