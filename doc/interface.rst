@@ -496,7 +496,11 @@ two page requests                                    served in request order
 page request for a pass of the other context         granted from the same stack in request order
 render targets overlapping each other or a region    undefined
 of section 2.9
-pass k store and pass k+1 load of one address        pass k+1 reads pass k's data (render barrier)
+pass k store and pass k+1 load of one address        pass k+1 reads pass k's data, because its load
+                                                     waits for the store records of pass k
+                                                     (render chapter, section 6.7)
+partial-render store of a tile and a later render's  the reload reads the stored data, because it
+reload of it                                         waits for the tile's store record
 tail-flush write and partial-render read of one      the read is issued only after the write's
 tile-table entry                                     response (passes chapter, section 5.5)
 list-writer chunk write and partial-render read of   the read is issued only after the write's

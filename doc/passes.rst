@@ -52,10 +52,11 @@ due, has completed (section 5.8). The next beat on the input belongs to it.
 The input of pass k+1 is therefore taken only after the tail flush of pass
 k's marker has been acknowledged, and section 3.6 gives the cost of that gap.
 Passes are rendered strictly in submission order, and every render is a
-memory barrier. A render starts only after every render-target write of the
-render before it has been acknowledged. A pass is done when its final render
-has been stored and acknowledged and all its pages are back on the free
-stack.
+memory barrier. A render starts by the start rule of the memory system order
+section of the render chapter (section 6.8), which waits for the render
+before it to complete but not for its render-target write responses. A pass
+is done when its final render has been stored, every write response of its
+stores has returned and all its pages are back on the free stack.
 
 5.2 Page port and binding
 =========================
@@ -232,13 +233,13 @@ steps are as follows.
    writes their responses. The first flush of a pass reads no word, because no
    tile of the pass has been stored.
 5. The partial render starts with the chosen tile once its x and y and its
-   stored bit are known and the previous render has completed. The tile is
-   given a slot at once and its load job follows. A tile whose stored bit is
-   set is reloaded, so it also waits until no render-target write of the
-   load and store unit awaits its response. A tile whose stored bit is clear
-   does not wait for those responses, because none of them covers its pixels
-   (the older passes are done, and the previous partial render did not store
-   it).
+   stored bit are known and the start rule of section 6.8 of the render
+   chapter holds. The tile is given a slot at once and its load job follows.
+   A tile whose stored bit is set is reloaded, and its load job waits in the
+   load and store unit for the store record of the same tile, if the
+   previous partial render stored it and its write responses are still
+   outstanding. A tile whose stored bit is clear is cleared or loaded with
+   the pass's load action, as any untouched tile.
 6. The list writer writes the chosen tile's line back before every other
    line and after every eviction made before the tail flush (section 3.4),
    so an earlier eviction of the same tile never lands after it. A chosen
