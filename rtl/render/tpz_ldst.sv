@@ -213,7 +213,9 @@ module tpz_ldst
       .busy_o          (st_busy)
   );
 
-  tpz_ldst_resolve u_resolve (
+  tpz_ldst_resolve_set #(
+      .UNITS(RES_UNITS)
+  ) u_resolve (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .in_start_i     (res_start),

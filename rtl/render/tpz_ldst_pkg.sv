@@ -28,6 +28,9 @@ package tpz_ldst_pkg;
   localparam int unsigned EDGE_W = FRAME_W - 3;  // tile columns of an 8-pixel tile
 
   localparam int unsigned WR_OUT_MAX = RT_READS_MAX;
+  localparam int unsigned RES_UNITS = 4;  // resolve units taking groups in turn
+  localparam int unsigned STORE_RECORDS = 8;
+  localparam int unsigned MARK_W = 10;  // write bursts queued, modulo
   localparam int unsigned TGT_IDX_W = $clog2(MAX_TARGETS);
 
   // ---------------------------------------------------------------------------

@@ -22,12 +22,14 @@ module tpz_ldst_resolve
     input  logic       [       2:0] in_group_i,       // group inside its strip
     output logic                    in_ready_o,
     // Resolved rows into the transpose buffers
+    input  logic                    out_ready_i,
     input  logic                    claim_ok_i,
     output logic                    claim_o,
     output logic                    out_valid_o,
     output row_t                    out_row_o,
     output logic       [L_LOG2-1:0] out_index_o,
     output logic                    out_last_o,
+    output logic                    out_end_o,
     output logic                    idle_o
 );
 
@@ -450,6 +452,7 @@ module tpz_ldst_resolve
   row_t              out_row_q;
   logic [L_LOG2-1:0] out_index_q;
   logic              out_last_q;
+  logic              out_end_q;
   row_t              packed_row;
   logic              out_take;
 
@@ -470,8 +473,9 @@ module tpz_ldst_resolve
 
   assign out_index_o = out_index_q;
   assign out_last_o  = out_last_q;
-  assign claim_o     = out_valid_q && (out_index_o == '0) && claim_ok_i;
-  assign out_take    = out_valid_q && ((out_index_o != '0) || claim_ok_i);
+  assign out_end_o   = out_end_q;
+  assign claim_o     = out_valid_q && out_ready_i && (out_index_o == '0) && claim_ok_i;
+  assign out_take    = out_valid_q && out_ready_i && ((out_index_o != '0) || claim_ok_i);
   assign out_valid_o = out_take;
   assign out_row_o   = out_row_q;
   assign out_busy    = out_valid_q && !out_take;
@@ -494,6 +498,7 @@ module tpz_ldst_resolve
   always_ff @(posedge clk_i) begin
     if (issue && phase_q == P_OUT) begin
       out_row_q <= packed_row;
+      out_end_q <= (e_q == cfg_q.e_log2);
       out_index_q <= L_LOG2'(32'(out_row_index) & ((1 << cfg_q.block_log2) - 1));
       out_last_q  <= (32'(out_row_index) & ((1 << cfg_q.block_log2) - 1))
                   == (1 << cfg_q.block_log2) - 1;
