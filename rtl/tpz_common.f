@@ -65,6 +65,7 @@ ${TPZ_ROOT}/rtl/render/tpz_ldst_addr.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_load.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_resolve.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_resolve_set.sv
+${TPZ_ROOT}/rtl/render/tpz_ldst_records.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_store.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_tbwr.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_wout.sv

@@ -23,6 +23,7 @@ module tpz_ldst
     output logic                      st_done_o,
     output logic        [ SLOT_W-1:0] st_done_slot_o,
     output logic                      idle_o,
+    output logic                      jobs_idle_o,
     // Tile buffer
     output logic                      tb_rd_valid_o,
     output tb_rd_t                    tb_rd_o,
@@ -77,7 +78,9 @@ module tpz_ldst
   logic                              ld_busy;
   logic                              tbwr_busy;
 
-  assign ld_ready_o = ld_job_ready && active_q;
+  logic                              ld_hold;
+
+  assign ld_ready_o = ld_job_ready && active_q && !ld_hold;
 
   tpz_ldst_load u_load (
       .clk_i        (clk_i),
@@ -85,7 +88,7 @@ module tpz_ldst
       .desc_i       (desc_i),
       .part_i       (part_i),
       .clip_i       (clip_q),
-      .job_valid_i  (ld_valid_i && active_q),
+      .job_valid_i  (ld_valid_i && active_q && !ld_hold),
       .job_ready_o  (ld_job_ready),
       .job_i        (ld_job_i),
       .cmd_valid_o  (ld_cmd_valid),
@@ -138,38 +141,47 @@ module tpz_ldst
   // ---------------------------------------------------------------------------
   // Store and resolve
   // ---------------------------------------------------------------------------
-  logic                        st_job_ready;
-  logic                        res_start;
-  logic                        res_valid;
-  row_t                        res_row;
-  color_fmt_e                  res_fmt;
-  logic        [          1:0] res_s_log2;
-  logic                        res_e_log2;
-  logic        [          2:0] res_block_log2;
-  logic        [          2:0] res_group;
-  logic                        res_ready;
-  logic                        res_idle;
-  logic                        res_claim_ok;
-  logic                        res_claim;
-  logic                        res_out_valid;
-  row_t                        res_out_row;
-  logic        [   L_LOG2-1:0] res_out_index;
-  logic                        res_out_last;
-  logic                        wo_valid;
-  logic                        wo_ready;
-  wo_cmd_t                     wo_cmd;
-  logic                        st_strip_ready;
-  logic                        st_strip_done;
-  logic        [  SB_ADDR_W:0] st_strip_beats;
-  logic                        st_sb_rd_en;
-  logic        [SB_ADDR_W-1:0] st_sb_rd_addr;
-  logic        [RT_DATA_W-1:0] st_sb_rd_data;
-  logic                        b_ready;
-  err_report_t                 st_err;
-  logic                        st_busy;
-  logic                        wo_busy;
+  logic                           st_job_ready;
+  logic                           res_start;
+  logic                           res_valid;
+  row_t                           res_row;
+  color_fmt_e                     res_fmt;
+  logic        [             1:0] res_s_log2;
+  logic                           res_e_log2;
+  logic        [             2:0] res_block_log2;
+  logic        [             2:0] res_group;
+  logic                           res_ready;
+  logic                           res_idle;
+  logic                           res_claim_ok;
+  logic                           res_claim;
+  logic                           res_out_valid;
+  row_t                           res_out_row;
+  logic        [      L_LOG2-1:0] res_out_index;
+  logic                           res_out_last;
+  logic                           wo_valid;
+  logic                           wo_ready;
+  wo_cmd_t                        wo_cmd;
+  logic                           st_strip_ready;
+  logic                           st_strip_done;
+  logic        [     SB_ADDR_W:0] st_strip_beats;
+  logic                           st_sb_rd_en;
+  logic        [   SB_ADDR_W-1:0] st_sb_rd_addr;
+  logic        [   RT_DATA_W-1:0] st_sb_rd_data;
+  logic                           b_ready;
+  err_report_t                    st_err;
+  logic                           st_busy;
+  logic                           wo_busy;
 
-  assign st_ready_o = st_job_ready && active_q;
+  logic                           rec_room;
+  logic                           rec_empty;
+  logic                           burst_valid;
+  logic        [             2:0] burst_count;
+  logic                           rec_valid;
+  logic        [       CTX_W-1:0] rec_ctx;
+  logic        [TILE_COORD_W-1:0] rec_x;
+  logic        [TILE_COORD_W-1:0] rec_y;
+
+  assign st_ready_o = st_job_ready && active_q && rec_room;
 
   tpz_ldst_store u_store (
       .clk_i           (clk_i),
@@ -177,7 +189,7 @@ module tpz_ldst
       .desc_i          (desc_i),
       .part_i          (part_i),
       .clip_i          (clip_q),
-      .job_valid_i     (st_valid_i && active_q),
+      .job_valid_i     (st_valid_i && active_q && rec_room),
       .job_ready_o     (st_job_ready),
       .job_i           (st_job_i),
       .done_o          (st_done_o),
@@ -210,6 +222,12 @@ module tpz_ldst
       .sb_rd_en_i      (st_sb_rd_en),
       .sb_rd_addr_i    (st_sb_rd_addr),
       .sb_rd_data_o    (st_sb_rd_data),
+      .burst_valid_o   (burst_valid),
+      .burst_count_o   (burst_count),
+      .rec_valid_o     (rec_valid),
+      .rec_ctx_o       (rec_ctx),
+      .rec_x_o         (rec_x),
+      .rec_y_o         (rec_y),
       .busy_o          (st_busy)
   );
 
@@ -265,6 +283,39 @@ module tpz_ldst
   assign axi_req_o.b_ready = b_ready && active_q;
 
   // ---------------------------------------------------------------------------
+  // Store records
+  // ---------------------------------------------------------------------------
+  // A load that is not a reload reads memory when any attachment of its pass
+  // has the load action
+  logic ld_reads;
+
+  always_comb begin
+    ld_reads = (desc_i.ds.depth_load == LOAD_LOAD) || (desc_i.ds.stencil_load == LOAD_LOAD);
+    for (int t = 0; t < MAX_TARGETS; t++) begin
+      if (4'(t) < desc_i.num_targets && desc_i.rt[t].load == LOAD_LOAD) begin
+        ld_reads = 1'b1;
+      end
+    end
+  end
+
+  tpz_ldst_records u_records (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_valid_i(burst_valid),
+      .burst_count_i(burst_count),
+      .rec_valid_i  (rec_valid),
+      .rec_ctx_i    (rec_ctx),
+      .rec_x_i      (rec_x),
+      .rec_y_i      (rec_y),
+      .room_o       (rec_room),
+      .b_valid_i    (axi_rsp_i.b_valid && active_q),
+      .ld_job_i     (ld_job_i),
+      .ld_reads_i   (ld_reads),
+      .ld_hold_o    (ld_hold),
+      .empty_o      (rec_empty)
+  );
+
+  // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
   // A store error that meets a load error is reported one clock later. The
@@ -292,7 +343,8 @@ module tpz_ldst
     end
   end
 
-  assign idle_o = !ld_busy && !tbwr_busy && !st_busy && !wo_busy && res_idle;
+  assign jobs_idle_o = !ld_busy && !tbwr_busy && !st_busy && res_idle;
+  assign idle_o      = jobs_idle_o && !wo_busy && rec_empty;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -302,7 +354,8 @@ module tpz_ldst
   `TPZ_ASSERT_HANDSHAKE(a_ldst_aw, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `TPZ_ASSERT_HANDSHAKE(a_ldst_w, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `TPZ_ASSERT_HANDSHAKE(a_ldst_ar, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
-  `TPZ_ASSERT_KNOWN(a_ldst_idle_known, idle_o)
+  `TPZ_ASSERT_KNOWN(a_ldst_idle_known, {idle_o, jobs_idle_o})
+  `TPZ_ASSERT(a_ldst_idle_levels, idle_o |-> jobs_idle_o)
   `TPZ_ASSERT_KNOWN(a_ldst_ready_known, {ld_ready_o, st_ready_o})
   `TPZ_ASSERT_KNOWN(a_ldst_done_known, {ld_done_o, st_done_o})
 

@@ -7,49 +7,56 @@ module tpz_ldst_store
   import tpz_pkg::*;
   import tpz_ldst_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  pass_desc_t                 desc_i,
-    input  partition_t                 part_i,
-    input  tile_clip_t                 clip_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  pass_desc_t                    desc_i,
+    input  partition_t                    part_i,
+    input  tile_clip_t                    clip_i,
     // Jobs
-    input  logic                       job_valid_i,
-    output logic                       job_ready_o,
-    input  tile_job_t                  job_i,
-    output logic                       done_o,
-    output logic       [   SLOT_W-1:0] done_slot_o,
+    input  logic                          job_valid_i,
+    output logic                          job_ready_o,
+    input  tile_job_t                     job_i,
+    output logic                          done_o,
+    output logic       [      SLOT_W-1:0] done_slot_o,
     // Tile buffer
-    output logic                       tb_rd_valid_o,
-    output tb_rd_t                     tb_rd_o,
-    input  logic       [  SLICE_W-1:0] tb_rd_data_i,
+    output logic                          tb_rd_valid_o,
+    output tb_rd_t                        tb_rd_o,
+    input  logic       [     SLICE_W-1:0] tb_rd_data_i,
     // Resolve
-    output logic                       res_start_o,
-    output logic                       res_valid_o,
-    output row_t                       res_row_o,
-    output color_fmt_e                 res_fmt_o,
-    output logic       [          1:0] res_s_log2_o,
-    output logic                       res_e_log2_o,
-    output logic       [          2:0] res_block_log2_o,
-    output logic       [          2:0] res_group_o,
-    input  logic                       res_ready_i,
-    input  logic                       res_idle_i,
-    output logic                       res_claim_ok_o,
-    input  logic                       res_claim_i,
-    input  logic                       res_out_valid_i,
-    input  row_t                       res_out_row_i,
-    input  logic       [   L_LOG2-1:0] res_out_index_i,
-    input  logic                       res_out_last_i,
+    output logic                          res_start_o,
+    output logic                          res_valid_o,
+    output row_t                          res_row_o,
+    output color_fmt_e                    res_fmt_o,
+    output logic       [             1:0] res_s_log2_o,
+    output logic                          res_e_log2_o,
+    output logic       [             2:0] res_block_log2_o,
+    output logic       [             2:0] res_group_o,
+    input  logic                          res_ready_i,
+    input  logic                          res_idle_i,
+    output logic                          res_claim_ok_o,
+    input  logic                          res_claim_i,
+    input  logic                          res_out_valid_i,
+    input  row_t                          res_out_row_i,
+    input  logic       [      L_LOG2-1:0] res_out_index_i,
+    input  logic                          res_out_last_i,
     // Write-out
-    output logic                       wo_valid_o,
-    input  logic                       wo_ready_i,
-    output wo_cmd_t                    wo_o,
-    output logic                       strip_ready_o,
-    input  logic                       strip_done_i,
-    input  logic       [  SB_ADDR_W:0] strip_beats_i,
-    input  logic                       sb_rd_en_i,
-    input  logic       [SB_ADDR_W-1:0] sb_rd_addr_i,
-    output logic       [RT_DATA_W-1:0] sb_rd_data_o,
-    output logic                       busy_o
+    output logic                          wo_valid_o,
+    input  logic                          wo_ready_i,
+    output wo_cmd_t                       wo_o,
+    output logic                          strip_ready_o,
+    input  logic                          strip_done_i,
+    input  logic       [     SB_ADDR_W:0] strip_beats_i,
+    input  logic                          sb_rd_en_i,
+    input  logic       [   SB_ADDR_W-1:0] sb_rd_addr_i,
+    output logic       [   RT_DATA_W-1:0] sb_rd_data_o,
+    // Store records
+    output logic                          burst_valid_o,
+    output logic       [             2:0] burst_count_o,
+    output logic                          rec_valid_o,
+    output logic       [       CTX_W-1:0] rec_ctx_o,
+    output logic       [TILE_COORD_W-1:0] rec_x_o,
+    output logic       [TILE_COORD_W-1:0] rec_y_o,
+    output logic                          busy_o
 );
 
   localparam int unsigned WO_DEPTH = 8;
@@ -85,10 +92,12 @@ module tpz_ldst_store
   // Job walk
   // ---------------------------------------------------------------------------
   store_state_e state_d, state_q;
-  logic       [SLOT_W-1:0] slot_q;
-  logic       [ CTX_W-1:0] ctx_q;
-  logic                    partial_q;
-  tile_geom_t              geom_q;
+  logic       [      SLOT_W-1:0] slot_q;
+  logic       [       CTX_W-1:0] ctx_q;
+  logic       [TILE_COORD_W-1:0] tile_x_q;
+  logic       [TILE_COORD_W-1:0] tile_y_q;
+  logic                          partial_q;
+  tile_geom_t                    geom_q;
   logic [3:0] att_d, att_q;
   logic [            1:0] s_log2_q;
   logic                   e_log2_q;
@@ -340,6 +349,8 @@ module tpz_ldst_store
     if (accept) begin
       slot_q    <= job_i.slot;
       ctx_q     <= job_i.ctx;
+      tile_x_q  <= job_i.tile_x;
+      tile_y_q  <= job_i.tile_y;
       partial_q <= job_i.partial;
       geom_q    <= tile_place(clip_i, job_i);
     end
@@ -674,6 +685,18 @@ module tpz_ldst_store
   end
 
   assign strip_ready_o = (ready_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Store record
+  // ---------------------------------------------------------------------------
+  // Every row of a strip is one burst, or two where it crosses a 4 KB page
+  assign burst_valid_o = strip_push;
+  assign burst_count_o = 3'd1 + 3'(wo_in.row[0].split)
+                       + (wo_in.row1_valid ? 3'd1 + 3'(wo_in.row[1].split) : 3'd0);
+  assign rec_valid_o = (state_q == S_DONE);
+  assign rec_ctx_o = ctx_q;
+  assign rec_x_o = tile_x_q;
+  assign rec_y_o = tile_y_q;
   assign busy_o = (state_q != S_IDLE) || rd_pending || (xclaim_q != '0) || (xfull_q != '0)
                || (sb_alloc_q != sb_free_q);
 

@@ -12,6 +12,7 @@ ${TPZ_ROOT}/rtl/render/tpz_ldst_store.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_wout.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_resolve.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst_resolve_set.sv
+${TPZ_ROOT}/rtl/render/tpz_ldst_records.sv
 ${TPZ_ROOT}/rtl/render/tpz_ldst.sv
 ${TPZ_ROOT}/dv/unit/ldst/tb_ldst_ref.sv
 ${TPZ_ROOT}/dv/unit/ldst/tb_ldst.sv
