@@ -66,6 +66,7 @@ module tpz_pass_ctx
     input  logic                                         rebuild_done_i,
     // Render control
     input  logic                                         backend_idle_i,
+    input  logic                                         barrier_idle_i,
     input  logic                                         render_busy_i,
     input  logic                                         render_done_i,
     input  logic                                         render_reads_done_i,
@@ -263,8 +264,9 @@ module tpz_pass_ctx
     end
   end
 
-  // The previous render's stores and stored bits are acknowledged
-  assign barrier_ok = !render_busy_i && backend_idle_i;
+  // The previous render is complete and its stores have left the jobs. Their
+  // write responses are awaited by the store records of the loads.
+  assign barrier_ok = !render_busy_i && barrier_idle_i;
 
   always_comb begin
     state_d          = state_q;

@@ -487,11 +487,10 @@ module tpz_pass_first
   assign first_known = rs_valid_q ? rs_known_q : sb_known_q;
   assign first_bit = rs_valid_q ? rs_bit_q : sb_bit_q;
 
-  // A tile with its stored bit clear needs no render-target write response
-  // of the previous render, because none of them covers its pixels
+  // A reload waits for its own store record in the load and store unit
   assign first_go = first_chosen && first_known && !fence_flush_i && !aborted_i[first_ctx_q]
                  && !render_busy_i && pre_idle
-                 && lr_idle_i && order_idle_i && (!first_bit || ldst_idle_i);
+                 && lr_idle_i && order_idle_i && ldst_idle_i;
   assign first_lookup = (first_q != FT_IDLE) || fence_flush_i;
 
   // ---------------------------------------------------------------------------

@@ -100,6 +100,7 @@ module tpz_pass_seq
     input  logic                                          st_done_i,
     input  logic           [   SLOT_W-1:0]                st_done_slot_i,
     input  logic                                          ldst_idle_i,
+    input  logic                                          ldst_jobs_idle_i,
     // Ordering buffer
     input  logic                                          drained_i,
     input  logic           [   SLOT_W-1:0]                drained_slot_i,
@@ -231,6 +232,7 @@ module tpz_pass_seq
       .heap_fault_o       (heap_fault),
       .rebuild_done_i     (rebuild_done),
       .backend_idle_i     (ldst_idle_i && lr_idle_i && order_idle_i && pre_idle),
+      .barrier_idle_i     (ldst_jobs_idle_i && lr_idle_i && order_idle_i && pre_idle),
       .render_busy_i      (render_busy),
       .render_done_i      (render_done),
       .render_reads_done_i(render_reads_done),
@@ -283,7 +285,7 @@ module tpz_pass_seq
       .render_busy_i    (render_busy),
       .lr_idle_i        (lr_idle_i),
       .order_idle_i     (order_idle_i),
-      .ldst_idle_i      (ldst_idle_i),
+      .ldst_idle_i      (ldst_jobs_idle_i),
       .tail_flush_o     (tail_flush_o),
       .first_line_o     (first_line_o),
       .first_wait_o     (first_wait_o),
@@ -597,11 +599,10 @@ module tpz_pass_seq
   `TPZ_ASSERT(a_seq_first_not_at_flush_end, render_start && render_first |-> !tail_flush_done_i)
   `TPZ_ASSERT(a_seq_w_order, axi_req_o.w_valid |-> order_valid)
   `TPZ_ASSERT(a_seq_first_start, render_start && render_first |-> first_chosen)
-  // Bitmap reads follow the render barrier, and only a first tile with its
-  // stored bit clear may start ahead of render-target write responses
+  // Bitmap reads follow the render barrier. Render-target write responses
+  // are covered by the store records of the load and store unit.
   `TPZ_ASSERT(a_seq_start_barrier,
-              render_start |-> !render_busy && lr_idle_i && order_idle_i
-              && (ldst_idle_i || (render_first && !first_bit)))
+              render_start |-> !render_busy && lr_idle_i && order_idle_i && ldst_jobs_idle_i)
   `TPZ_ASSERT(a_seq_b_sub, axi_rsp_i.b_valid |-> bm_b_valid || clear_b_valid)
   `TPZ_ASSERT_HANDSHAKE(a_seq_aw_hs, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `TPZ_ASSERT_HANDSHAKE(a_seq_w_hs, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)

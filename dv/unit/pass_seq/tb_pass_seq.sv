@@ -130,6 +130,7 @@ module tb_pass_seq;
   logic                                       st_done;
   logic        [   SLOT_W-1:0]                st_done_slot;
   logic                                       ldst_idle;
+  logic                                       ldst_jobs_idle;
   logic                                       drained;
   logic        [   SLOT_W-1:0]                drained_slot;
   logic                                       order_idle;
@@ -230,6 +231,7 @@ module tb_pass_seq;
       .st_done_i          (st_done),
       .st_done_slot_i     (st_done_slot),
       .ldst_idle_i        (ldst_idle),
+      .ldst_jobs_idle_i   (ldst_jobs_idle),
       .drained_i          (drained),
       .drained_slot_i     (drained_slot),
       .order_idle_i       (order_idle),
@@ -1162,14 +1164,14 @@ module tb_pass_seq;
       check(p_done[q] || (!partial && (p_rendered[q] || p_abort_exp[q])), $sformatf(
             "pass %0d rendered before pass %0d", p, q));
     end
-    // A first tile with its stored bit clear may start before the previous
-    // render's stores have their responses
-    check(early || (ld_out == 0 && st_out == 0 && writes_out == 0 && ldst_idle), $sformatf(
-          "render started before the previous stores and stored bits were acknowledged (%0d %0d %0d %0d %0d %0d %0d)",
+    // A render starts once the previous render's jobs have left the load and
+    // store unit. Their write responses may still be outstanding.
+    check(early || (ld_out == 0 && st_out == 0 && ldst_jobs_idle), $sformatf(
+          "render started before the previous jobs left the load and store unit (%0d %0d %0d %0d %0d %0d %0d)",
           ld_out,
           st_out,
           writes_out,
-          ldst_idle,
+          ldst_jobs_idle,
           aw_addr_q.size(),
           b_id.size(),
           ar_addr_q.size()
@@ -1444,6 +1446,7 @@ module tb_pass_seq;
       ld_done   <= 1'b0;
       st_done   <= 1'b0;
       ldst_idle <= 1'b1;
+      ldst_jobs_idle <= 1'b1;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         slot_state[s] = 0;
       end
@@ -1541,6 +1544,8 @@ module tb_pass_seq;
       st_ready <= ($urandom_range(2) != 0);
       ldst_idle <= (ld_out == 0) && (st_out == 0) && (writes_out == 0) && !(ld_valid && ld_ready)
                 && !(st_valid && st_ready);
+      ldst_jobs_idle <= (ld_out == 0) && (st_out == 0) && !(ld_valid && ld_ready)
+                     && !(st_valid && st_ready);
     end
   end
 
