@@ -22,7 +22,8 @@ module tpz_ldst_records
     input  tile_job_t                    ld_job_i,
     input  logic                         ld_reads_i,
     output logic                         ld_hold_o,
-    output logic                         empty_o
+    output logic                         empty_o,
+    output logic      [     NUM_CTX-1:0] ctx_empty_o
 );
 
   localparam int unsigned REC_W = $clog2(STORE_RECORDS);
@@ -65,9 +66,14 @@ module tpz_ldst_records
   // Record queue
   // ---------------------------------------------------------------------------
   // Responses return in burst order on the one write ID, so only the oldest
-  // record can be complete
-  assign push   = rec_valid_i;
-  assign retire = valid_q[head_q] && (resp_q == rec_q[head_q].mark);
+  // record can be complete. A job with no burst shares the mark of the job
+  // before it, and the count can pass that mark before the record reaches
+  // the head, so the head leaves once the count is at or past its mark.
+  logic [MARK_W-1:0] past_mark;
+
+  assign push      = rec_valid_i;
+  assign past_mark = resp_q - rec_q[head_q].mark;
+  assign retire    = valid_q[head_q] && !past_mark[MARK_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +106,15 @@ module tpz_ldst_records
   assign room_o  = (count_q < (REC_W + 1)'(STORE_RECORDS));
   assign empty_o = (count_q == '0);
 
+  always_comb begin
+    ctx_empty_o = '1;
+    for (int r = 0; r < STORE_RECORDS; r++) begin
+      if (valid_q[r]) begin
+        ctx_empty_o[rec_q[r].ctx] = 1'b0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Load conflicts
   // ---------------------------------------------------------------------------
@@ -122,8 +137,7 @@ module tpz_ldst_records
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_rec_push_room, push |-> !(&valid_q))
   `TPZ_ASSERT(a_rec_count, 32'(count_q) == $countones(valid_q))
-  `TPZ_ASSERT(a_rec_mark_ahead,
-              valid_q[head_q] |-> MARK_W'(rec_q[head_q].mark - resp_q) < MARK_W'(512))
+  `TPZ_ASSERT(a_rec_out_window, MARK_W'(queued_q - resp_q) < MARK_W'(512))
   `TPZ_ASSERT(a_rec_resp_expected, b_valid_i |-> queued_q != resp_q)
   `TPZ_ASSERT_KNOWN(a_rec_hold_known, ld_hold_o)
 

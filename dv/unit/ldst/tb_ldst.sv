@@ -153,6 +153,7 @@ module tb_ldst;
   int        lat;
   int        ready_pct;
   int        rvalid_pct;
+  bit        b_hold;
   longint    err_rd_addr;  // burst address answered with an error
   longint    err_wr_addr;
   axi_resp_e err_resp;
@@ -301,10 +302,12 @@ module tb_ldst;
       end
 
       // Write response
+      // A response may follow the one before it in the next clock
       if (b_valid_q && axi_req.b_ready) begin
         void'(b_q.pop_front());
-        b_valid_q <= 1'b0;
-      end else if (!b_valid_q && b_q.size() > 0 && b_q[0].time_ready <= cycle && (rnd(
+        b_valid_q <= !b_hold && b_q.size() > 0 && b_q[0].time_ready <= cycle
+                  && (rnd(100) < rvalid_pct);
+      end else if (!b_valid_q && !b_hold && b_q.size() > 0 && b_q[0].time_ready <= cycle && (rnd(
               100
           )) < rvalid_pct) begin
         b_valid_q <= 1'b1;
@@ -961,6 +964,79 @@ module tb_ldst;
     void'(make_partition());
   endtask
 
+  // Three store jobs with their write responses held, the middle one with no
+  // burst. A reload of the first tile waits for its record, a reload of
+  // another tile does not, and every record leaves once the responses return
+  // back to back.
+  task automatic scenario_records();
+    tile_job_t job[3];
+    tile_job_t other;
+    tile_job_t again;
+    int done_count;
+    bit taken;
+    // Four rows per tile, so the held bursts stay below the write limit
+    rate_desc(LOAD_DONTCARE);
+    cfg_h = 4;
+    desc.height = FRAME_W'(cfg_h);
+    start_scenario();
+    rvalid_pct = 100;
+    b_hold = 1'b1;
+    st_active = 1'b1;
+    st_slot_lo = 0;
+    st_slot_hi = NUM_SLICES;
+    for (int k = 0; k < 3; k++) begin
+      job[k] = '0;
+      job[k].slot = SLOT_W'(k % 2);
+      job[k].tile_x = TILE_COORD_W'(k);
+      desc.rt[0].store = (k == 1) ? STORE_DONTCARE : STORE_STORE;
+      ref_store(job[k]);
+      done_count = st_dones;
+      @(negedge clk);
+      send_store(job[k]);
+      while (st_dones == done_count) @(negedge clk);
+    end
+    st_active = 1'b0;
+    desc.rt[0].store = STORE_STORE;
+    repeat (20) @(negedge clk);
+    check(idle === 1'b0, "records held while their write responses are held");
+
+    // A reload of a tile with no record is taken
+    other = '0;
+    other.slot = 2'd1;
+    other.tile_x = TILE_COORD_W'(5);
+    other.reload = 1'b1;
+    ref_load(other);
+    ld_active  = 1'b1;
+    ld_slot_lo = slot_first(1);
+    ld_slot_hi = ld_slot_lo + int'(part.slot_slices);
+    done_count = ld_dones;
+    send_load(other);
+    while (ld_dones == done_count) @(negedge clk);
+
+    // A reload of the first stored tile waits for its record
+    again = job[0];
+    again.slot = 2'd1;
+    again.reload = 1'b1;
+    ref_load(again);
+    done_count = ld_dones;
+    ld_valid = 1'b1;
+    ld_job = again;
+    taken = 1'b0;
+    for (int k = 0; k < 40; k++) begin
+      @(negedge clk);
+      taken |= ld_ready;
+    end
+    check(!taken && ld_dones == done_count, "reload held by the store record of its tile");
+    b_hold = 1'b0;
+    while (!ld_ready) @(negedge clk);
+    @(negedge clk);
+    ld_valid = 1'b0;
+    wait_idle();
+    ld_active = 1'b0;
+    rvalid_pct = 80;
+    finish_scenario("store records");
+  endtask
+
   task automatic scenario_rates();
     tile_job_t j;
     real rate;
@@ -1168,6 +1244,7 @@ module tb_ldst;
     lat = 20;
     ready_pct = 70;
     rvalid_pct = 80;
+    b_hold = 1'b0;
     err_rd_addr = -1;
     err_wr_addr = -1;
     err_resp = RESP_SLVERR;
@@ -1204,6 +1281,7 @@ module tb_ldst;
     lat = 20;
     ready_pct = 70;
     scenario_errors();
+    scenario_records();
     scenario_reset();
     scenario_rates();
 
