@@ -67,6 +67,7 @@ module tpz_pass_ctx
     // Render control
     input  logic                                         backend_idle_i,
     input  logic                                         barrier_idle_i,
+    input  logic        [   NUM_CTX-1:0]                 stores_idle_i,
     input  logic                                         render_busy_i,
     input  logic                                         render_done_i,
     input  logic                                         render_reads_done_i,
@@ -426,9 +427,13 @@ module tpz_pass_ctx
         end
 
         // A pass is done only when every store of its final render has
-        // been acknowledged, so the counters and memory are final.
+        // been acknowledged, so the counters and memory are final. While the
+        // other context renders, only this context's store records are
+        // awaited, because that render started after every job of this one.
         CS_DONE: begin
-          if ((head_ctx == CTX_W'(c)) && !(|release_now) && backend_idle_i) begin
+          if ((head_ctx == CTX_W'(c)) && !(|release_now)
+              && (backend_idle_i
+                  || (stores_idle_i[c] && render_busy_i && (render_ctx_i != CTX_W'(c))))) begin
             release_now[c] = 1'b1;
             state_d[c]     = CS_IDLE;
           end

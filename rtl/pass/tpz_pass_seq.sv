@@ -101,6 +101,7 @@ module tpz_pass_seq
     input  logic           [   SLOT_W-1:0]                st_done_slot_i,
     input  logic                                          ldst_idle_i,
     input  logic                                          ldst_jobs_idle_i,
+    input  logic           [  NUM_CTX-1:0]                ldst_ctx_idle_i,
     // Ordering buffer
     input  logic                                          drained_i,
     input  logic           [   SLOT_W-1:0]                drained_slot_i,
@@ -233,6 +234,7 @@ module tpz_pass_seq
       .rebuild_done_i     (rebuild_done),
       .backend_idle_i     (ldst_idle_i && lr_idle_i && order_idle_i && pre_idle),
       .barrier_idle_i     (ldst_jobs_idle_i && lr_idle_i && order_idle_i && pre_idle),
+      .stores_idle_i      (ldst_ctx_idle_i),
       .render_busy_i      (render_busy),
       .render_done_i      (render_done),
       .render_reads_done_i(render_reads_done),

@@ -24,6 +24,7 @@ module tpz_ldst
     output logic        [ SLOT_W-1:0] st_done_slot_o,
     output logic                      idle_o,
     output logic                      jobs_idle_o,
+    output logic        [NUM_CTX-1:0] ctx_idle_o,
     // Tile buffer
     output logic                      tb_rd_valid_o,
     output tb_rd_t                    tb_rd_o,
@@ -312,7 +313,8 @@ module tpz_ldst
       .ld_job_i     (ld_job_i),
       .ld_reads_i   (ld_reads),
       .ld_hold_o    (ld_hold),
-      .empty_o      (rec_empty)
+      .empty_o      (rec_empty),
+      .ctx_empty_o  (ctx_idle_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -200,6 +200,7 @@ module tpz_core
   logic [SLOT_W-1:0]                  st_done_slot;
   logic                               ldst_idle;
   logic                               ldst_jobs_idle;
+  logic [NUM_CTX-1:0]                 ldst_ctx_idle;
   logic [6:0]                         rt_rd_bytes;
   logic [6:0]                         rt_wr_bytes;
 
@@ -535,6 +536,7 @@ module tpz_core
     .st_done_slot_i      (st_done_slot),
     .ldst_idle_i         (ldst_idle),
     .ldst_jobs_idle_i    (ldst_jobs_idle),
+    .ldst_ctx_idle_i     (ldst_ctx_idle),
     .drained_i           (drained),
     .drained_slot_i      (drained_slot),
     .order_idle_i        (order_idle),
@@ -741,6 +743,7 @@ module tpz_core
     .st_done_slot_o (st_done_slot),
     .idle_o         (ldst_idle),
     .jobs_idle_o    (ldst_jobs_idle),
+    .ctx_idle_o     (ldst_ctx_idle),
     .tb_rd_valid_o  (ls_rd_valid),
     .tb_rd_o        (ls_rd),
     .tb_rd_data_i   (ls_rd_data),

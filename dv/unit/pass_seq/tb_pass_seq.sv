@@ -232,6 +232,7 @@ module tb_pass_seq;
       .st_done_slot_i     (st_done_slot),
       .ldst_idle_i        (ldst_idle),
       .ldst_jobs_idle_i   (ldst_jobs_idle),
+      .ldst_ctx_idle_i    ({NUM_CTX{ldst_idle}}),
       .drained_i          (drained),
       .drained_slot_i     (drained_slot),
       .order_idle_i       (order_idle),
