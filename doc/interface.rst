@@ -501,6 +501,8 @@ pass k store and pass k+1 load of one address        pass k+1 reads pass k's dat
                                                      (render chapter, section 6.7)
 partial-render store of a tile and a later render's  the reload reads the stored data, because it
 reload of it                                         waits for the tile's store record
+pass k store and pass k+1 store to one address       pass k+1's data is left, because the bursts are
+                                                     issued in order on one write ID
 tail-flush write and partial-render read of one      the read is issued only after the write's
 tile-table entry                                     response (passes chapter, section 5.5)
 list-writer chunk write and partial-render read of   the read is issued only after the write's

@@ -56,7 +56,9 @@ memory barrier. A render starts by the start rule of the memory system order
 section of the render chapter (section 6.8), which waits for the render
 before it to complete but not for its render-target write responses. A pass
 is done when its final render has been stored, every write response of its
-stores has returned and all its pages are back on the free stack.
+stores has returned (its store records have left, section 6.8 of the render
+chapter) and all its pages are back on the free stack. The stores of the
+render that follows it, of the other context, are not awaited.
 
 5.2 Page port and binding
 =========================
@@ -465,7 +467,7 @@ Scene                           Flushes  Load    Base          Wide
 ==============================  =======  ======  ============  ============
 flush_start                     1        clear   29            29
 overflow_heap_half              1, 2     both    33, 230       33, 230
-flush_start_bottom_row          1, 4     both    29, 222       29, 222
+flush_start_bottom_row          1        clear   29            29
 overflow_wide_triangle          1, 2     clear   33, 230       33, 230
 flush_start_standby_reload      1, 3     clear   33, 223       33, 225
 flush_start_standby_reload      5        reload  222           222
@@ -482,34 +484,36 @@ Every flush above found the back end idle at the fence. Flush 3 of
 flush_start_bottom_row and flush 2 of flush_start_standby_reload had no tile
 with entries below N, so no tile started. Flushes that found the back end
 busy are outside the target's condition and are listed in the table below,
-with the cycle at which the previous render completed and the cycle at which
-its last render-target write response returned.
+with the cycle at which the previous render completed. The last column gives
+the range of first accesses of the same flushes on the RTL before the store
+records, in which a render waited for every render-target write response.
+The fences of the two runs fall at different points of the previous render,
+so the ranges compare scenes and not single flushes.
 
-==========================  =======  =====  ===============  ================  =============
-Scene                       Flushes  Build  Render complete  Write responses   First access
-==========================  =======  =====  ===============  ================  =============
-flush_first_tile            2 to 6   Base   0 to 355         577 to 1,140      430 to 1,151
-flush_first_tile            2 to 6   Wide   0 to 77          421 to 730        468 to 741
-flush_start_drain           2 to 5   Base   70 to 868        399 to 1,190      410 to 1,413
-flush_start_drain           2 to 5   Wide   0 to 235         169 to 468        230 to 479
-flush_start                 2 to 6   Base   0 to 309         199 to 716        226 to 727
-flush_start                 2 to 6   Wide   0                39 to 132         226 to 230
-flush_start_bottom_row      2        both   0                182 to 202        226, 229
-flush_start_standby_reload  4        Base   38               473               484
-==========================  =======  =====  ===============  ================  =============
+==========================  =======  =====  ===============  =============  =============
+Scene                       Flushes  Build  Render complete  First access   Before
+==========================  =======  =====  ===============  =============  =============
+flush_first_tile            2 to 6   Base   0 to 401         466 to 895     522 to 1,340
+flush_first_tile            2 to 6   Wide   0                465 to 624     480 to 624
+flush_start_drain           2 to 5   Base   83 to 767        299 to 1,193   399 to 1,197
+flush_start_drain           2 to 5   Wide   0 to 92          230 to 309     230 to 292
+flush_start                 2 to 6   Base   0 to 574         226 to 790     226 to 993
+flush_start                 2 to 6   Wide   0 to 20          226 to 236     226 to 246
+flush_start_bottom_row      2, 4     Base   0, 2             226, 222       226, 222
+flush_start_bottom_row      2, 4     Wide   0, 9             226, 225       226, 225
+flush_start_standby_reload  4        Base   62               295            501
+==========================  =======  =====  ===============  =============  =============
 
-Most first tiles of these flushes are reloads, and a reload waits for the
-last write response of the previous partial render and not only for its own
-stored data, because the load and store unit reports no per-tile
-acknowledgement. A cleared first tile waits for the previous render to
-complete. flush_first_tile runs its memory at a 400-cycle latency with
-up to 200 cycles added at random, and the model returns the write responses
-of one ID in order. Its response wait beyond each burst's own latency,
-counted by the memory model, is 50 cycles on average and 192 at most for the
-render-target stores, which is the ordering of one ID and not queueing in the
-fabric. The later fences of this scene come soon after the frees of the
-previous flush, which now start at the list reader's last read, so the last
-stores are still in flight at the fence.
+A first tile now starts about 215 cycles after the previous render has
+completed, which is the read of its stored-bit word (step 4 above), and a
+reload may wait a little longer for the store record of its own tile. It no
+longer waits for the write responses of other tiles. The gain is largest
+where those responses came late, as in flush_first_tile, whose memory runs at
+a 400-cycle latency with up to 200 cycles added at random and returns the
+write responses of one ID in order. The later fences of flush_start and
+flush_start_drain come soon after the frees of the previous flush, which
+start at the list reader's last read, so the previous render often has not
+completed at the fence, and its completion then sets the first access.
 
 No step of the budget depends on the number of tiles or on which lines have
 been evicted. The budget gives the first clear write by cycle 25 on a first
@@ -542,7 +546,10 @@ therefore never taken its marker, and ``eop_done`` never arrives in BIN.
 5.7 Errors and abort
 ====================
 
-An SLVERR or DECERR aborts the pass that owns the transfer. The aborted
+An SLVERR or DECERR aborts the pass that owns the transfer. A render-target
+store burst is owned by the context of its store job, which can differ from
+the context now rendering, because a render starts before the write
+responses of the render before it. The aborted
 context does the following:
 
 - drops the replay buffer and its tail cache, and waits for list writes
@@ -912,8 +919,8 @@ The measured limits of this release are listed below.
 
 - On a later flush the first tile's stored bit is read when the previous
   render has completed. When the fence finds that render still running, the
-  first tile starts one memory round trip after its completion, or after the
-  last render-target write response when the tile is reloaded. Because
+  first tile starts one memory round trip after its completion, and a
+  reloaded tile also waits for the store record of its own tile. Because
   PARTIAL ends at the list reader's last read, the next fence of a pass with
   little heap often comes while the previous partial render is still
   storing.

@@ -437,9 +437,17 @@ queued its last strip for write-out, with the count of write bursts queued
 so far as its mark, so a job that writes no burst gets the mark of the job
 before it. The unit counts the write responses. Because every render-target
 write uses one ID, the responses return in burst order, and the oldest record
-is removed in the clock after the response count equals its mark. A record
-therefore leaves at the rate of the write responses but never waits for a
-later job.
+is removed in the clock after the response count has reached or passed its
+mark. The count can pass the mark of a job with no burst while an older
+record is still at the head, and the record then leaves in the next clock.
+A record therefore leaves at the rate of the write responses but never waits
+for a later job. The bursts in flight stay below 512, so a 10-bit count and
+mark compare without ambiguity.
+
+A write error of a store burst is reported with the context of that burst,
+which each strip carries from its job, and it aborts that context's pass
+(passes chapter, section 5.7). The pass is still held when the error
+arrives, because a pass is done only after its records have left.
 
 A load job that reads memory is held until no record conflicts with it. A
 reload conflicts with a record of its own context and tile. A load of the
@@ -453,6 +461,8 @@ store job is in the unit, no resolve is in progress and every strip of every
 store has left the staging RAM, so every store record has been written.
 ``idle`` is high when ``jobs_idle`` is high, every write burst has been sent
 and every write response has returned, so no store record is held.
+``ctx_idle`` has one bit per context, high when no store record of that
+context is held.
 
 6.8 Memory System Order
 =======================
@@ -484,6 +494,8 @@ pass k stores                   pass k+1 loads                    the load job w
                                                                   the other context (section 6.7)
 final render's stores           software, the next pass of the    the pass is done only when every record of
                                 same context                      its context has left
+pass k stores                   pass k+1 stores to one address    in issue order, on the one render-target
+                                                                  write ID
 ==============================  ================================  ==============================================
 
 A render starts at the render barrier, and one start rule holds for every
@@ -503,8 +515,17 @@ records that it conflicts with. The next render can therefore clear and
 render its tiles while the previous stores complete. Every bitmap read of a
 render, and the read of the stored bit of a tile started ahead, is issued
 after the render before it has completed, so it sees every stored bit of
-the renders before it. A pass is done only when the load and store unit is
-``idle``, so its images are complete when it is reported.
+the renders before it.
+
+A pass is done when its final render has completed, its pages have been
+freed and no store record of its context is held, so its images are complete
+when it is reported. When no render of the other context is running, the
+whole back end must also be idle (``idle`` of the load and store unit, the
+list reader and the ordering buffer). When the other context is rendering,
+only the records of the pass's own context are awaited, because that render
+started after every job of the pass had left the unit. A pass is therefore
+not held by the stores of the render that follows it (section 5.1 of the
+passes chapter).
 
 6.9 Back-end Budget
 ===================
@@ -574,8 +595,8 @@ clock.
 ==========================  ============  ============
 Shader latency              Base          Wide
 ==========================  ============  ============
-50 clocks (target 90%)      95.6          92.0
-100 clocks (recorded only)  95.6          88.8
+50 clocks (target 90%)      95.6          91.9
+100 clocks (recorded only)  95.6          88.3
 ==========================  ============  ============
 
 In the Wide build the store of a tile takes longer than its render, because
@@ -640,14 +661,34 @@ take 128 clocks and is not part of this release. The other scenes should
 reach their blend bound less the drain of the ordering buffer between tiles.
 The rates that ``make rates`` measured are listed in the table below.
 
+=======  =====  ============  ==========  =========
+Build    Tile   Bound px/clk  px/clk      Of bound
+=======  =====  ============  ==========  =========
+Base     32x16  0.333         0.241       72.2%
+Base     16x16  0.200         0.151       75.3%
+Base     16x8   0.125         0.097       77.6%
+Wide     32x16  0.400         0.311       77.8%
+Wide     16x16  0.200         0.148       74.0%
+Wide     16x8   0.125         0.110       87.9%
+Wide     8x8    0.062         0.055       88.2%
+=======  =====  ============  ==========  =========
+
+With one resolve unit the same scenes reached 29.6%, 48.9% and 56.3% (Base)
+and 49.0%, 68.4%, 84.1% and 92.6% (Wide) of their bound. The Base 32x16
+scene is within 5 points of its trip account. The other scenes fall 12 to 26
+points below their bound although their trips are shorter than ``R``, so the
+account misses a loss of about 150 to 400 clocks per tile that was not
+located. The Wide 8x8 scene lost 4.4 points with the four resolve units, and
+its cause was not located either. The unit testbench resolves a 32x32
+4-sample RGBA8 tile in 2,815 clocks (Base) and 1,531 clocks (Wide) from job
+to idle, against 10,482 and 5,358 with one unit.
+
 The 8x8 shape occurs only in the Wide build, because the Base build holds at
 most 144 bytes per pixel and an 8x8 tile is taken above 256. These passes
-consume one tile per 1,000 to 5,000 clocks, far below what the scan supplies,
+consume one tile per 1,100 to 2,200 clocks, far below what the scan supplies,
 and their rates did not change when the scan went from 16 to 32 table reads
 and vertex fetch from 32 to 64 record reads. With two slots the store and
-clear of one tile overlap only the render of the other (section 6.1), and
-the passes with the fewest blend clocks per pixel fall furthest below the
-bound. Where the remaining clocks go was not analysed further.
+clear of one tile overlap only the render of the other (section 6.1).
 
 Small primitives were measured by ``make rates`` on two scenes, each with
 the memory at a 200-cycle latency and the shader at 50 clocks. The first
@@ -683,8 +724,11 @@ that were found by measurement or by its design figures are listed below.
   bounded by its chain (section 6.9). One-quad triangles render at 0.248
   (Base) and 0.298 (Wide) triangles per clock, and 8-pixel triangles at 0.119
   and 0.183 (``make rates``).
-- Full-screen passes in tiles smaller than 32x32 reach 29.6% to 92.3% of
-  their blend bound (section 6.9, ``make rates``).
+- Full-screen passes in tiles smaller than 32x32 reach 72.2% to 88.2% of
+  their blend bound (section 6.9, ``make rates``). The Base 32x16 pass is
+  bound by its slot round trip, in which the clear writes one row per clock.
+  A clear of every slice of an attachment at once is not built. The loss of
+  the other shapes beyond their trip account was not located.
 - The scan passes over tile-table entries of tiles above the tail store at
   up to 32 per memory round trip, about 0.15 per clock at a 200-cycle
   latency. Store tiles are taken as the flush progress passes them, and a

@@ -199,14 +199,20 @@ actions, or from memory with full samples when ``reload`` is set, and
 job writes every attachment according to the store actions, or full samples
 when ``partial`` is set, and ``st_done`` is pulsed with the slot when every
 row has been read out of the tile buffer, so the slot may be reloaded.
-``idle`` is high when no job is active and no write response is
-outstanding. Only pixels inside the frame are read or written.
+``jobs_idle`` is high when no job is active and every strip of every store
+has left the staging RAM. ``idle`` is high when, in addition, no write burst
+is unsent and no store record is held, and ``ctx_idle[c]`` is high when no
+store record of context ``c`` is held (render chapter, section 6.7). Only
+pixels inside the frame are read or written.
 
 The pass descriptor and partition must be stable from the clock before a job
 is accepted until the job is done, because the tile shape and frame clip are
 taken from a copy registered one clock ahead. The sequencer meets this
-because ``render_ctx`` changes only when a render starts, and the first job
-of a render waits for a found tile from the list reader.
+because ``render_ctx`` changes only when a render starts, a render starts
+only on ``jobs_idle``, and the first job of a render waits for a found tile
+from the list reader. A strip carries its context and burst addresses when
+it leaves the staging RAM, so the write-out that continues after a render
+start reads nothing from the descriptor.
 
 4.4 Memory clients
 ==================
