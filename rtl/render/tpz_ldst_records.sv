@@ -7,26 +7,29 @@ module tpz_ldst_records
   import tpz_pkg::*;
   import tpz_ldst_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // Store side
-    input  logic                         burst_valid_i,
-    input  logic      [             2:0] burst_count_i,
-    input  logic                         rec_valid_i,
-    input  logic      [       CTX_W-1:0] rec_ctx_i,
-    input  logic      [TILE_COORD_W-1:0] rec_x_i,
-    input  logic      [TILE_COORD_W-1:0] rec_y_i,
-    output logic                         room_o,
-    input  logic                         b_valid_i,
+    input  logic                    burst_valid_i,
+    input  logic [             2:0] burst_count_i,
+    input  logic                    rec_valid_i,
+    input  logic [       CTX_W-1:0] rec_ctx_i,
+    input  logic [TILE_COORD_W-1:0] rec_x_i,
+    input  logic [TILE_COORD_W-1:0] rec_y_i,
+    output logic                    room_o,
+    input  logic                    b_valid_i,
     // Load side
-    input  tile_job_t                    ld_job_i,
-    input  logic                         ld_reads_i,
-    output logic                         ld_hold_o,
-    output logic                         empty_o,
-    output logic      [     NUM_CTX-1:0] ctx_empty_o
+    input  logic                    ld_reload_i,
+    input  logic [       CTX_W-1:0] ld_ctx_i,
+    input  logic [TILE_COORD_W-1:0] ld_x_i,
+    input  logic [TILE_COORD_W-1:0] ld_y_i,
+    input  logic                    ld_reads_i,
+    output logic                    ld_hold_o,
+    output logic                    empty_o,
+    output logic [     NUM_CTX-1:0] ctx_empty_o
 );
 
-  localparam int unsigned REC_W = $clog2(STORE_RECORDS);
+  localparam int unsigned RECORD_W = $clog2(STORE_RECORDS);
 
   typedef struct packed {
     logic [CTX_W-1:0]        ctx;
@@ -39,9 +42,9 @@ module tpz_ldst_records
   logic    [       MARK_W-1:0] resp_q;
   record_t [STORE_RECORDS-1:0] rec_q;
   logic    [STORE_RECORDS-1:0] valid_q;
-  logic    [        REC_W-1:0] head_q;
-  logic    [        REC_W-1:0] tail_q;
-  logic    [          REC_W:0] count_q;
+  logic    [     RECORD_W-1:0] head_q;
+  logic    [     RECORD_W-1:0] tail_q;
+  logic    [       RECORD_W:0] count_q;
   logic                        retire;
   logic                        push;
 
@@ -90,7 +93,7 @@ module tpz_ldst_records
         valid_q[head_q] <= 1'b0;
         head_q          <= head_q + 1'b1;
       end
-      count_q <= count_q + (REC_W + 1)'(push) - (REC_W + 1)'(retire);
+      count_q <= count_q + (RECORD_W + 1)'(push) - (RECORD_W + 1)'(retire);
     end
   end
 
@@ -103,7 +106,7 @@ module tpz_ldst_records
     end
   end
 
-  assign room_o  = (count_q < (REC_W + 1)'(STORE_RECORDS));
+  assign room_o  = (count_q < (RECORD_W + 1)'(STORE_RECORDS));
   assign empty_o = (count_q == '0);
 
   always_comb begin
@@ -122,11 +125,10 @@ module tpz_ldst_records
     ld_hold_o = 1'b0;
     for (int r = 0; r < STORE_RECORDS; r++) begin
       if (valid_q[r]) begin
-        if (ld_job_i.reload) begin
-          ld_hold_o |= (rec_q[r].ctx == ld_job_i.ctx) && (rec_q[r].x == ld_job_i.tile_x)
-                    && (rec_q[r].y == ld_job_i.tile_y);
+        if (ld_reload_i) begin
+          ld_hold_o |= (rec_q[r].ctx == ld_ctx_i) && (rec_q[r].x == ld_x_i) && (rec_q[r].y == ld_y_i);
         end else if (ld_reads_i) begin
-          ld_hold_o |= (rec_q[r].ctx != ld_job_i.ctx);
+          ld_hold_o |= (rec_q[r].ctx != ld_ctx_i);
         end
       end
     end
