@@ -678,8 +678,9 @@ and 49.0%, 68.4%, 84.1% and 92.6% (Wide) of their bound. The Base 32x16
 scene is within 5 points of its trip account. The other scenes fall 12 to 26
 points below their bound although their trips are shorter than ``R``, so the
 account misses a loss of about 150 to 400 clocks per tile that was not
-located. The Wide 8x8 scene lost 4.4 points with the four resolve units, and
-its cause was not located either. The unit testbench resolves a 32x32
+located. The Wide 8x8 scene lost 4.4 points with the four resolve units. The
+same RTL built with one resolve unit measured 92.6% on it, so the loss comes
+with the faster store, but its mechanism was not located either. The unit testbench resolves a 32x32
 4-sample RGBA8 tile in 2,815 clocks (Base) and 1,531 clocks (Wide) from job
 to idle, against 10,482 and 5,358 with one unit.
 
