@@ -174,7 +174,6 @@ module tpz_ldst
   logic                           wo_busy;
 
   logic                           rec_room;
-  logic                           rec_empty;
   logic                           burst_valid;
   logic        [             2:0] burst_count;
   logic                           rec_valid;
@@ -316,7 +315,6 @@ module tpz_ldst
       .ld_y_i       (ld_job_i.tile_y),
       .ld_reads_i   (ld_reads),
       .ld_hold_o    (ld_hold),
-      .empty_o      (rec_empty),
       .ctx_empty_o  (ctx_idle_o)
   );
 
@@ -349,7 +347,9 @@ module tpz_ldst
   end
 
   assign jobs_idle_o = !ld_busy && !tbwr_busy && !st_busy && res_idle;
-  assign idle_o      = jobs_idle_o && !wo_busy && rec_empty;
+  // A record leaves within a few clocks of its last response, so idle does
+  // not wait for the record queue and keeps the timing of the responses
+  assign idle_o      = jobs_idle_o && !wo_busy;
 
   // ---------------------------------------------------------------------------
   // Checks

@@ -25,7 +25,6 @@ module tpz_ldst_records
     input  logic [TILE_COORD_W-1:0] ld_y_i,
     input  logic                    ld_reads_i,
     output logic                    ld_hold_o,
-    output logic                    empty_o,
     output logic [     NUM_CTX-1:0] ctx_empty_o
 );
 
@@ -106,8 +105,7 @@ module tpz_ldst_records
     end
   end
 
-  assign room_o  = (count_q < (RECORD_W + 1)'(STORE_RECORDS));
-  assign empty_o = (count_q == '0);
+  assign room_o = (count_q < (RECORD_W + 1)'(STORE_RECORDS));
 
   always_comb begin
     ctx_empty_o = '1;
