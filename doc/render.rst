@@ -460,7 +460,10 @@ The unit reports two levels of idle. ``jobs_idle`` is high when no load or
 store job is in the unit, no resolve is in progress and every strip of every
 store has left the staging RAM, so every store record has been written.
 ``idle`` is high when ``jobs_idle`` is high, every write burst has been sent
-and every write response has returned, so no store record is held.
+and every write response has returned. Every store record is then complete
+and leaves within one clock per record, and ``idle`` does not wait for that,
+so that it rises at the same clock as the last response in the previous
+release.
 ``ctx_idle`` has one bit per context, high when no store record of that
 context is held.
 

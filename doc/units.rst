@@ -201,7 +201,7 @@ when ``partial`` is set, and ``st_done`` is pulsed with the slot when every
 row has been read out of the tile buffer, so the slot may be reloaded.
 ``jobs_idle`` is high when no job is active and every strip of every store
 has left the staging RAM. ``idle`` is high when, in addition, no write burst
-is unsent and no store record is held, and ``ctx_idle[c]`` is high when no
+is unsent and no write response is outstanding, and ``ctx_idle[c]`` is high when no
 store record of context ``c`` is held (render chapter, section 6.7). Only
 pixels inside the frame are read or written.
 
