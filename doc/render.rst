@@ -521,12 +521,13 @@ after the render before it has completed, so it sees every stored bit of
 the renders before it.
 
 A pass is done when its final render has completed, its pages have been
-freed and no store record of its context is held, so its images are complete
-when it is reported. When no render of the other context is running, the
-whole back end must also be idle (``idle`` of the load and store unit, the
-list reader and the ordering buffer). When the other context is rendering,
-only the records of the pass's own context are awaited, because that render
-started after every job of the pass had left the unit. A pass is therefore
+freed and every write response of its stores has returned, so its images are
+complete when it is reported. When no render of the other context is
+running, this is read from the whole back end being idle (``idle`` of the
+load and store unit, the list reader and the ordering buffer). When the other
+context is rendering, only the store records of the pass's own context are
+awaited (``ctx_idle``), because that render started after every job of the
+pass had left the unit. A pass is therefore
 not held by the stores of the render that follows it (section 5.1 of the
 passes chapter).
 
