@@ -221,6 +221,28 @@ module tpz_pass_seq_sva
   int unsigned partial_scans = 0;
   int unsigned partial_ends = 0;
   int unsigned first_scans = 0;
+  int unsigned flushed_ends = 0;
+  int unsigned second_fences = 0;
+  logic [NUM_CTX-1:0] flushed_pass = '0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flushed_pass <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_state_o[c] == 4'(CS_IDLE)) begin
+          flushed_pass[c] <= 1'b0;
+        end else if (state_q[c] == 4'(CS_PARTIAL) && ctx_state_o[c] == 4'(CS_FREEING)) begin
+          flushed_pass[c] <= 1'b1;
+        end
+        if (flushed_pass[c] && state_q[c] == 4'(CS_FINAL)
+            && ctx_state_o[c] == 4'(CS_RELEASE)) begin
+          flushed_ends <= flushed_ends + 1;
+        end
+      end
+      if (fence_event_o && flushed_pass[bin_ctx_o]) second_fences <= second_fences + 1;
+    end
+  end
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -239,6 +261,8 @@ module tpz_pass_seq_sva
     $display("tpz_pass_seq_sva: checked %0d fences %0d partial scans %0d partial ends", fences,
              partial_scans, partial_ends);
     $display("tpz_pass_seq_sva: reached %0d tiles started ahead of the scan", first_scans);
+    $display("tpz_pass_seq_sva: reached %0d final render ends after a flush", flushed_ends);
+    $display("tpz_pass_seq_sva: reached %0d second flushes of a pass", second_fences);
   end
 
 endmodule
