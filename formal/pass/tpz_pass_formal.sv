@@ -25,6 +25,9 @@ module tpz_pass_formal
     input logic                                 any_lw_idle,
     input logic                                 any_first_ready,
     input logic        [           1:0]         any_look_wait,
+    input logic                                 any_progress,
+    input logic                                 any_group,
+    input logic        [     TILES-1:0]         any_filled,
     // Heap
     input logic        [   NUM_CTX-1:0]         any_overflow,
     input logic                                 any_resume_ok,
@@ -394,6 +397,8 @@ module tpz_pass_formal
   logic                                            first_pend_q;
   logic                                            first_has_line_q;
   logic      [        1:0]                         first_line_tile_q;
+  tile_set_t                                       prog_pass;
+  prim_set_t                                       committed;
 
   assign bc = bin_ctx;
 
@@ -467,9 +472,10 @@ module tpz_pass_formal
         written_q[bc] <= '0;
       end
 
-      // Evictions at any time, full write-back on a flush or the marker
+      // Evictions at any time, full write-back on a flush or the marker, and
+      // each line as the flush progress passes it
       for (int t = 0; t < TILES; t++) begin
-        if (any_evict[t] || tail_flush_done || eop_done || first_move[t]) begin
+        if (any_evict[t] || tail_flush_done || eop_done || first_move[t] || prog_pass[t]) begin
           if (!(write_now && write_tile == 2'(t))) begin
             mem_q[bc][t]  <= mem_q[bc][t] | tail_q[bc][t];
             tail_q[bc][t] <= '0;
@@ -512,6 +518,56 @@ module tpz_pass_formal
   end
 
   assign setup_drained = any_drained;
+
+  // ---------------------------------------------------------------------------
+  // Flush progress and filled mask of a fence's tail flush
+  // ---------------------------------------------------------------------------
+  // The walk passes the store lines in tile order, one a clock at the
+  // solver's choice, and writes each line back as it passes it. The one
+  // group of 4 lines is reported at least two clocks after the request. Its
+  // mask holds every line whose list starts below N, where N is the oldest
+  // uncommitted triangle, and any other line the solver adds.
+  logic [CTX_W-1:0] prog_ctx_q;
+  logic [      2:0] prog_lines_q;
+  logic [      1:0] group_age_q;
+  logic             group_valid_q;
+  tile_set_t        filled_q;
+  tile_set_t        filled_need;
+  logic             prog_step;
+
+  always_comb begin
+    for (int p = 0; p < PRIMS; p++) committed[p] = 4'(p) < commit_q[bc];
+    for (int t = 0; t < TILES; t++) begin
+      filled_need[t] = (tepoch_q[bc][t] == epoch[bc][EPOCH_TAG-1:0])
+                    && ((mem_q[bc][t] | tail_q[bc][t]) & committed) != '0;
+    end
+    prog_step = flush_pend_q && !tail_flush && any_progress && (prog_lines_q != 3'(TILES));
+    for (int t = 0; t < TILES; t++) begin
+      prog_pass[t] = prog_step && (prog_lines_q == 3'(t));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prog_ctx_q    <= '0;
+      prog_lines_q  <= '0;
+      group_age_q   <= '0;
+      group_valid_q <= 1'b0;
+      filled_q      <= '0;
+    end else if (tail_flush) begin
+      prog_ctx_q    <= bc;
+      prog_lines_q  <= '0;
+      group_age_q   <= '0;
+      group_valid_q <= 1'b0;
+    end else begin
+      if (prog_step) prog_lines_q <= prog_lines_q + 1'b1;
+      if (flush_pend_q && group_age_q != 2'd2) group_age_q <= group_age_q + 1'b1;
+      if (flush_pend_q && group_age_q == 2'd2 && !group_valid_q && any_group) begin
+        group_valid_q <= 1'b1;
+        filled_q      <= filled_need | any_filled;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Resident lookup, standby tile and first-tile barrier
@@ -668,12 +724,6 @@ module tpz_pass_formal
   // A chosen tile whose committed entries are still in the tail cache is
   // asked for with first_line. The scoreboard alone sees the miss only when
   // the tile is started ahead, which lies beyond the proof depth.
-  prim_set_t committed;
-
-  always_comb begin
-    for (int p = 0; p < PRIMS; p++) committed[p] = 4'(p) < commit_q[bc];
-  end
-
   always @(posedge clk) begin
     if (rst_n && tail_flush && first_wait && (chosen_is_shown || evicted_valid)
         && resident[chosen_tile] && (tail_q[bc][chosen_tile] & committed) != '0) begin
@@ -724,6 +774,9 @@ module tpz_pass_formal
 
   prim_set_t [TILES-1:0] listed;
   tile_set_t             visit;
+  tile_set_t             ready;
+  tile_set_t             mask_clear;
+  logic                  later_known;
   logic                  found_any;
   logic      [      1:0] found_tile;
   logic                  later_any;
@@ -740,24 +793,36 @@ module tpz_pass_formal
           end
         end
       end
-      // A first command visits its one tile, and the scan after it passes
-      // over that tile
+      // A first command visits its one tile. The scan after it passes over
+      // that tile and reads a tile once it is ready, at the end of the tail
+      // flush or when the flush progress has passed it, and passes at once
+      // a tile whose bit in the filled mask is clear.
+      ready[t] = scan_open || !scan_partial_q || scan_first_q
+              || (prog_ctx_q == scan_ctx_q && 3'(t) < prog_lines_q);
+      mask_clear[t] = scan_partial_q && group_valid_q && (prog_ctx_q == scan_ctx_q)
+                   && !filled_q[t];
       if (scan_first_q) begin
         visit[t] = (3'(t) >= scan_next_q) && (2'(t) == scan_first_tile_q);
       end else begin
-        visit[t] = (3'(t) >= scan_next_q) && (!scan_partial_q || (listed[t] != '0))
+        visit[t] = (3'(t) >= scan_next_q) && !mask_clear[t]
+                && !(ready[t] && scan_partial_q && listed[t] == '0)
                 && !(scan_skip_q && 2'(t) == scan_skip_tile_q);
       end
     end
     found_any  = visit != '0;
     found_tile = visit[0] ? 2'd0 : visit[1] ? 2'd1 : visit[2] ? 2'd2 : 2'd3;
     later_any  = (visit & ~(tile_set_t'(1) << found_tile)) != '0;
+    // A found tile carries last, so it waits until every later tile is ready
+    // or passed
+    later_known = 1'b1;
+    for (int t = 0; t < TILES; t++) begin
+      if (2'(t) > found_tile && visit[t] && !ready[t]) later_known = 1'b0;
+    end
 
     scan_ready           = !scan_act_q && any_scan_ready;
-    // The list writer reports no flush progress here, so the tiles of a skip
-    // scan wait for the end of the tail flush, and an aborted render's scan
-    // ends there
-    found_valid          = scan_act_q && found_any && any_found && (scan_first_q || scan_open);
+    // An aborted render's scan ends at the first tile that is not ready
+    found_valid          = scan_act_q && found_any && any_found && ready[found_tile]
+                        && later_known;
     found                = '0;
     found.tile           = TILE_IDX_W'(found_tile);
     found.tile_x         = TILE_COORD_W'(found_tile[0]);
@@ -765,7 +830,8 @@ module tpz_pass_formal
     found.has_list       = listed[found_tile] != '0;
     found.last           = !later_any;
     found_take           = found_valid && found_ready;
-    scan_done            = scan_act_q && (!found_any || (!scan_first_q && !scan_open && scan_stop));
+    scan_done            = scan_act_q && (!found_any
+                                          || (!scan_first_q && !ready[found_tile] && scan_stop));
     go_ready             = (go_count_q != '0) && any_go_ready;
     go_take              = go_valid && go_ready;
     lr_idle              = any_lr_idle && !scan_act_q && !scan_valid && (go_count_q == '0);
@@ -1024,11 +1090,49 @@ module tpz_pass_formal
         end
       end
 
+      // The lists of the flushing context stay those of the binning context,
+      // unless an abort drops them
+      assert (!flush_pend_q || bc == prog_ctx_q || ctx_abort[prog_ctx_q]);
+
       // Harness queue limits
       assert (!(aw_take && wq_count_q == 3'(AXQ)));
       assert (!(ar_take && rq_count_q == 3'(AXQ)));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Prompt and short environments
+  // ---------------------------------------------------------------------------
+  // The prompt environment answers memory, the heap, tile completion and
+  // the units around the sequencer in the clock after each request, with no
+  // error. The short one also binds one context with up to 3 triangles.
+  // Both only narrow the traces of the harness above.
+`ifdef TPZ_PROMPT
+  always @(*) begin
+    assume (!any_err_valid && !any_heap_error && !any_bus_err);
+    assume (any_aw_ready && any_ar_ready && any_b_valid && any_r_valid);
+    assume (any_scan_ready && any_found && any_go_ready && any_ld_ready && any_st_ready);
+    assume (any_free_done && any_heap_ready && any_drained);
+
+    // Ready at once wherever the rules above allow it. Forcing these two
+    // against those rules would remove every free and every trace whose
+    // write data comes ahead of its address.
+    assume (any_free_ready || free_out_q);
+    assume (any_w_ready || (axi_req.w_valid && axi_req.w.last && (wq_data_q == wq_count_q)
+                            && !aw_take));
+    assume (any_lr_idle && any_ldst_idle && any_order_idle && any_first_ready);
+    assume (any_ld_done && any_st_done && any_quads_done && any_lw_idle);
+    assume (loading_q == '0 || loading_q[any_ld_slot]);
+    assume (storing_q == '0 || storing_q[any_st_slot]);
+    assume (shading_q == '0 || shading_q[any_quads_slot]);
+  end
+`endif
+
+`ifdef TPZ_SHORT
+  always @(*) begin
+    assume (!any_bind[1] && any_count <= 4'd3);
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Reachability
@@ -1068,47 +1172,43 @@ module tpz_pass_formal
 
 `ifdef TPZ_DEEP
   // End of a partial render and of a final render, each with a binned pair
-  // to check, a second flush of one pass and a tile started ahead of the
-  // scan. The prompt task shortens the traces by having the memory, the heap
-  // and the render units answer at once, which only narrows the traces the
-  // proof task searches. The tail flush still ends at a time of the
-  // solver's choice, because a flush that ends at once always drops the
-  // choice of a tile to start ahead.
+  // to check, a final render after a flush, a second flush of one pass, a
+  // tile started ahead of the scan and a tile found on the flush progress.
+  // The tail flush ends at a time of the solver's choice even in the prompt
+  // environment, because a flush that ends at once always drops the choice
+  // of a tile to start ahead.
   logic [NUM_CTX-1:0] second_fence_q;
+  logic [NUM_CTX-1:0] replayed_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       second_fence_q <= '0;
+      replayed_q     <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (bind_now[c]) second_fence_q[c] <= 1'b0;
+        if (bind_now[c]) begin
+          second_fence_q[c] <= 1'b0;
+          replayed_q[c]     <= 1'b0;
+        end
         if (fence && bc == CTX_W'(c) && flushed_q[c]) second_fence_q[c] <= 1'b1;
+        if (replay && bc == CTX_W'(c) && flushed_q[c]) replayed_q[c] <= 1'b1;
       end
     end
   end
 
-`ifdef TPZ_PROMPT
-  always @(*) begin
-    assume (!any_err_valid && !any_heap_error && !any_bus_err);
-    assume (any_aw_ready && any_w_ready && any_ar_ready && any_b_valid && any_r_valid);
-    assume (any_scan_ready && any_found && any_go_ready && any_ld_ready && any_st_ready);
-    assume (any_free_ready && any_free_done && any_heap_ready && any_drained);
-    assume (any_lr_idle && any_ldst_idle && any_order_idle && any_first_ready);
-  end
-`endif
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Ends of render, each with a pair to check
       cover (partial_q[0] && ctx_state[0] == 4'(CS_FREEING) && partial_fence_q != '0
              && count_q[0] != '0 && mask_q[0][0] != '0);
       cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && count_q[0] != '0
              && mask_q[0][0] != '0);
-      cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && flushed_q[0]);
-      cover (second_fence_q[0] && partial_q[0] && ctx_state[0] == 4'(CS_FREEING));
 
-      // A partial-render tile handed over. Every partial render with a pair
-      // below N now chooses a first tile, and the hand-over then lies beyond
-      // the cover depth of make formal.
+      // A flushed pass binning again
+      cover (replayed_q[0]);
+
+      // A partial-render tile handed over
       cover (go_take && scan_partial_q && listed[go_tile] != '0);
 
       // A tile started ahead of the scan: its own scan command, and the tile
@@ -1117,6 +1217,24 @@ module tpz_pass_formal
       cover (found_take && scan_first_q && listed[found_tile] != '0);
     end
   end
+
+`ifdef TPZ_BEYOND
+  // Beyond the depth of the proofs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // A flushed pass entering its final render, and ending it
+      cover (flushed_q[0] && ctx_state[0] == 4'(CS_FINAL));
+      cover (final_q[0] && ctx_state[0] == 4'(CS_RELEASE) && flushed_q[0]);
+
+      // A second fence and a second partial render of one pass
+      cover (second_fence_q[0]);
+      cover (second_fence_q[0] && partial_q[0] && ctx_state[0] == 4'(CS_FREEING));
+
+      // A tile found on the flush progress before the tail flush ends
+      cover (found_take && scan_partial_q && !scan_first_q && !scan_open);
+    end
+  end
+`endif
 `endif
 
 `ifdef TPZ_TWIN
@@ -1326,9 +1444,24 @@ module tpz_pass_formal
     end
   end
 
+  // The second copy sees an overflow in both contexts, no resume, no free
+  // handshake and no heap ready for the whole window, so a wait on the heap
+  // would stall it
+  logic starved_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starved_q <= 1'b1;
+    end else if (open_now && (alt_overflow != '1 || alt_resume_ok || alt_free_ready
+                              || alt_free_done || alt_heap_ready)) begin
+      starved_q <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cover (window_q && heap_split_q && scan_valid && scan_ready);
+      cover (window_q && starved_q && !partial_now[window_ctx_q]);
     end
   end
 `endif
