@@ -3,13 +3,13 @@
 # run.sh : run every proof task, then the properties in simulation
 # =============================================================================
 # usage: formal/run.sh [PROOF:TASK ...]
-# LIMIT sets the wall-clock limit of one task in seconds, SIM=0 skips the
-# simulation runs.
+# LIMIT sets the wall-clock limit of one task in seconds, JOBS the number of
+# tasks run at once (all by default), SIM=0 skips the simulation runs.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export TPZ_ROOT=$root
 out=$root/build/formal
-limit=${LIMIT:-3600}
+limit=${LIMIT:-1800}
 
 # Proof tasks, as sby file and task name
 tasks=(
@@ -23,12 +23,17 @@ tasks=(
   pass:once_cover
   pass:wait_bmc
   pass:wait_cover
+  pass:short_bmc
+  pass:short_cover
+  pass:wait_short_bmc
+  pass:wait_short_cover
 )
 sim=${SIM:-1}
 if [ $# -gt 0 ]; then
   tasks=("$@")
   sim=${SIM:-0}
 fi
+jobs=${JOBS:-${#tasks[@]}}
 
 for tool in sby yosys timeout /usr/bin/time; do
   command -v $tool >/dev/null || { echo "formal: $tool not found"; exit 1; }
@@ -36,10 +41,14 @@ done
 mkdir -p "$out"
 
 # -----------------------------------------------------------------------------
-# Launch every task at once, each under the time limit
+# Launch the tasks, JOBS at a time, each under the time limit
 # -----------------------------------------------------------------------------
-# A task that runs out of time is killed and counts as failed.
+# A task that runs out of time is killed and counts as failed. The limit
+# runs from the task's own start.
 for entry in "${tasks[@]}"; do
+  while (( $(jobs -rp | wc -l) >= jobs )); do
+    wait -n
+  done
   proof=${entry%%:*}
   task=${entry#*:}
   name=${proof}_$task
