@@ -1461,7 +1461,9 @@ module tpz_pass_formal
   always @(posedge clk) begin
     if (rst_n) begin
       cover (window_q && heap_split_q && scan_valid && scan_ready);
+`ifdef TPZ_SHORT
       cover (window_q && starved_q && !partial_now[window_ctx_q]);
+`endif
     end
   end
 `endif
