@@ -97,7 +97,8 @@ for entry in "${tasks[@]}"; do
       detail="bounded, $depth steps"
       ;;
     cover)
-      reached=$(grep -c -E 'summary: +reached cover statement' "$log")
+      reached=$(grep -E 'Reached cover statement in step' "$log" | sed -E 's/.* at //' | sort -u \
+        | wc -l)
       detail="$reached covers by $depth"
       ;;
     prove)
