@@ -633,12 +633,12 @@ The properties that simulation finds hardest to break are proved with
 SymbiYosys on the units that hold them, at 4 tiles, 8 primitives and 6
 pages. Each unit is wrapped in a harness (``formal/*/tpz_*_formal.sv``)
 that drives its inputs freely within the rules of its interfaces and keeps
-the shadow state that the properties need. ``make formal`` runs every proof
-task in parallel, each under a wall-clock limit of 3,600 s, and then runs the
-same properties in simulation (section 8.9.4). The limit allows for the ten
-tasks sharing the cores with the other targets of ``make ci``, which run
-beside them. A failed, timed-out or
-undecided task fails the target, and so does a failed simulation run.
+the shadow state that the properties need. ``make formal`` runs the proof
+tasks, at most ``JOBS`` at a time and all at once when ``JOBS`` is not set,
+each under a wall-clock limit of 1,800 s counted from its own start, and
+then runs the same properties in simulation (section 8.9.4). A failed,
+timed-out or undecided task fails the target, and so does a failed
+simulation run.
 
 The figures in this section were measured on the RTL of this release with
 ``make formal``, which started all ten tasks together on two, and later four,
@@ -649,6 +649,16 @@ took longer than 1,800 s of wall time, so the wall times say little about a
 machine with free cores. The processor time is therefore given for each task,
 and the longest was 602 s (the heap proof). ``make ci`` runs the target beside
 the other five.
+
+The eight tasks of the pass sequencer were changed after that run and were
+measured again on their own, by ``formal/run.sh`` with ``JOBS=2`` on a host
+shared with other jobs at a load of about 15 to 25, and the eight took
+1,705 s of wall time. Seven passed. ``wait_cover`` failed on its new cover
+of a starved heap, which lies beyond its depth, and passed when run again
+with ``wait_short_cover`` after that cover was moved to the short
+environment. The figures given for the pass sequencer below come from these
+runs. The whole of ``make formal`` was not run again, so its wall time with
+the new tasks was not measured.
 
 8.9.1 Properties
 ----------------
@@ -676,12 +686,18 @@ nothing past it.
                    of depth 2                           a 64-word memory with one bus error
    page ownership  unbounded, induction  PASS    201    as above, with a fill watermark of
    with spills     of depth 2                           one page, so that the stack spills
-   exactly once    bounded, 31 steps     PASS    447    pass sequencer, 2x2 tiles, up to 8
+   exactly once    bounded, 34 steps     PASS    131    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
                                                         error
+   exactly once,   bounded, 38 steps     PASS    350    as above, short environment (one
+   short                                                context, up to 3 primitives, every
+                                                        answer in the next clock)
    retire order    unbounded, induction  PASS    455    ordering buffer, 4 tags, 2 positions,
                    of depth 4                           one quad a clock
-   no heap wait    bounded, 28 steps     PASS    480    two pass sequencers, as above
+   no heap wait    bounded, 31 steps     PASS    103    two pass sequencers, 2x2 tiles, as
+                                                        the first exactly-once row
+   no heap wait,   bounded, 32 steps     PASS    45     two pass sequencers, short
+   short                                                environment
    ==============  ====================  ======  =====  =====================================
 
 Retire order is proved by k-induction (``smtbmc`` with yices) in the
@@ -782,20 +798,31 @@ bug (a spill response that returns without error keeps the line even when
 the spill is stale) ends with no proof, because the invariant that the lines
 in memory lie below the free count fails in the induction step.
 
-Exactly once and no heap wait stay bounded. ``make formal`` does not prove
-exactly-once rendering through a partial render followed by the final render
-of the same pass, nor through two flushes of one pass, and the no-heap-wait
-proof does not reach a partial render that would stall on the heap. No
-invariants have been written for the sequencer harness, and no bounded task
-of ``make formal`` reaches those events (section 8.9.5).
+Exactly once and no heap wait stay bounded, and no invariants have been
+written for the sequencer harness. Both are checked by bounded model
+checking with ``abc bmc3`` on the bit-level model, which reached the depths
+of the table in less processor time than ``smtbmc`` needed for the earlier
+31 and 28 steps. Each property has two tasks. ``once_bmc`` and ``wait_bmc``
+keep the free environment of section 8.9.2, with slow and random answers
+and one bus error. ``short_bmc`` and ``wait_short_bmc`` use the short
+environment of section 8.9.2, which keeps only the quickest answers, so that
+the checks are reached within a depth the solver can search.
 
-The exactly-once proof of ``make formal`` stops at step 31, before either
-end-of-render check can be reached (section 8.9.3). The same proof is run
-to step 37 by the ``once_bmc_deep`` task, outside ``make formal``, which
-holds the end of a partial render with a pair to check (step 34 in the
-prompt task) and of a final render (step 36). It passed to step 37 in one
-run before the harness gained the resident lookup, in 4622 s of wall time
-and 994 s of processor time, and has not been run since.
+Within its 38 steps ``short_bmc`` holds the end of a partial render with a
+pair below N (reached at step 35), a tile started ahead of the scan and
+found with entries below the fence (steps 36 and 37), a flushed pass binning
+again (step 36) and the end of a final render with a binned pair (step 37),
+so both end-of-render checks are made there. A final render after a flush
+and a second flush of one pass lie deeper (section 8.9.3), and no task of
+``make formal`` checks them. In the free environment the 34 steps of
+``once_bmc`` hold the per-tile check of final-render and partial-render
+tiles and the flush start with a standby or evicted tile. No task covers an
+end of render in the free environment within 34 steps, so there the
+end-of-render checks may hold vacuously. Within its 32 steps ``wait_short_bmc`` holds a whole partial render,
+from the clock it enters PARTIAL to the clock it leaves it (step 30),
+during which the second copy saw an overflow in both contexts and no resume,
+no free handshake and no heap ready. That partial render would stall if it
+waited on the heap.
 
 Page ownership is checked against a shadow owner for every page, set by a
 grant and cleared by a return. A grant must take a page in range that no log
@@ -854,20 +881,42 @@ tail flush with ``first_wait`` the stand-in pulses ``first_ready`` at a time
 of the solver's choice, writes the chosen line back at that pulse if there
 is one, and ends the tail flush in the clock of that pulse or later. The
 list reader visits only the named tile on a first command and passes
-over the named tile on a skip command. The stand-in reports no flush
-progress, so the tiles of a skip command wait for ``scan_open``, and the
-scan ends there when ``scan_stop`` comes first. The twin proof keeps a lookup that
+over the named tile on a skip command. The twin proof keeps a lookup that
 answers with no line one clock after ``res_start``, so in it no tile is
 started ahead.
 
+The stand-in also drives the flush progress and the filled mask of a
+fence's tail flush, as the list writer does (section 5.5). The progress is
+zero from the tail-flush request and then passes one line a clock at the
+solver's choice, in tile order, and each line is written back to memory in
+the clock it is passed. The one group of four lines is reported at least two
+clocks after the request. Its mask holds every line whose list in the
+current epoch has an entry of a committed triangle, and any other line the
+solver adds. The list reader reads a tile of a skip command once the
+progress has passed it or at ``scan_open``, and passes a tile whose mask bit
+is clear at once. A found tile is presented only when every later tile is
+ready or passed, so that it carries ``last``. An aborted scan ends at the
+first tile that is not ready when ``scan_stop`` comes.
+
+In the short environment the memory, the heap, the list reader, the load
+and store unit and the ordering buffer answer in the clock after each
+request, every load, render and store ends in the clock after it starts,
+and no error is injected. Only context 0 is bound, with up to 3 triangles.
+The tail flush, its progress and the lookup still answer at a time of the
+solver's choice. The free handshake and the write data channel are ready at
+once only where the rules of the harness allow it. The prompt environment of
+the previous release forced them, which left no trace in which a free
+completes, so no flushed pass could bind again there. These assumptions only
+remove traces, and none of the design's own sizes is reduced.
+
 A resident standby tile chosen without ``first_line`` reaches the list
 reader without its newest entries, but the scoreboard sees this only when
-the tile is started ahead of the scan, beyond the depth of the proof. A
-copy of the sequencer that never asks for ``first_line`` with a standby
-tile (a deliberate test bug) passed the 31-step proof with the scoreboard
-alone. The harness therefore also asserts that a tail flush whose chosen
-tile still has committed entries in the tail cache is asked for with
-``first_line``. With it the same copy fails the proof at step 27, on that
+the tile is started ahead of the scan, which in the free environment lies
+beyond the depth of ``once_bmc``. A copy of the sequencer that never asks
+for ``first_line`` with a standby tile (a deliberate test bug) passed the
+31-step proof of the previous release with the scoreboard alone. The
+harness therefore also asserts that a tail flush whose chosen tile still
+has committed entries in the tail cache is asked for with ``first_line``. With it the same copy fails the proof at step 27, on that
 assertion, and the RTL passes (section 8.9.1).
 
 8.9.3 Reachability
@@ -899,7 +948,7 @@ with the depth searched.
    pass   26    a final-render tile handed over
    pass   24    the oldest tile shown by the lookup
    pass   25    a tail flush asked for with ``first_line``
-   pass   25    a standby tile chosen with no line
+   pass   25    a standby (evicted) tile chosen with no line
    pass   25    an evicted oldest tile taken by the lookup with no chosen
                 line
    pass   27    a resident standby tile whose line is written first at
@@ -910,67 +959,47 @@ with the depth searched.
 
 The spill rows come from the ``cover_spill`` task, which reached every
 cover by step 19 in 251 s of wall time and 71 s of processor time. The pass
-rows were measured by ``formal/run.sh`` on the harness of this
-release, with 534 s and 383 s of wall and processor time for the cover
-task of the exactly-once proof and 333 s and 201 s for that of the twin
-proof. Both twin tasks were run on the harness before the stand-in of
-section 8.9.2, which in the twin build differs from it only by an unused
-input.
+rows were measured by ``formal/run.sh`` with the ``once_cover`` task (depth
+30) in 494 s of wall time and 169 s of processor time, and the
+``wait_cover`` task (depth 28) in 172 s and 93 s.
 
-On the previous harness a partial-render tile below the fence was handed
-over at step 29. With the stand-in of section 8.9.2 every partial render
-with a pair below N chooses a first tile, and the cover task found no such
-hand-over up to step 29, its last. The cover was therefore moved to the
-tasks run by hand, where it has not been run yet.
+The covers of the short environment are listed in the table below. The
+``short_cover`` and ``wait_short_cover`` tasks of ``make formal`` search them
+to steps 38 and 31. The covers that lie deeper are in the ``short_reach``
+task, run by hand to step 80. A step reached there is reachable in the free
+environment, because the short one only removes traces.
 
-The end-of-render checks of exactly-once rendering, a tile started ahead of
-the scan and a second flush of one pass lie deeper. Their covers are in the
-``once_reach`` task of ``formal/pass/pass.sby``, which searches them to the
-depth of the exactly-once proof, and in the ``once_deep_prompt`` task, in
-which the memory, the heap and the units around the sequencer other than
-the list writer's tail flush answer at once and no error is injected. These assumptions only remove traces, so a
-step reached there is reachable in the proof harness. Both tasks are run by
-hand. Their results are listed in the table below.
+.. table:: Covers of the short environment
 
-.. table:: Deep cover statements
+   ====  ============================================================
+   Step  Cover
+   ====  ============================================================
+   32    a partial-render tile handed over
+   35    end of a partial render with a pair below N, where its
+         check of every pair below N is made
+   36    a flushed pass binning again after its replay
+   36    a tile started ahead of the scan, its own scan command
+         taken
+   37    that tile found with entries below the fence
+   37    end of a final render with a binned pair, where its check
+         of every binned pair is made
+   30    twin: a whole partial render while the second copy sees an
+         overflow and no resume, free handshake or heap ready
+   38    a flushed pass entering its final render
+   38    a second fence of one pass
+   54    end of the final render of a pass that flushed
+   49    end of a second partial render of one pass
+   none  a tile found on the flush progress before the tail flush
+         ends
+   ====  ============================================================
 
-   ========  ======  ============================================================
-   Depth 31  Prompt  Cover
-   ========  ======  ============================================================
-   none      34      end of a partial render with a pair below N, where its
-                     check of every pair below N is made
-   none      36      end of a final render with a binned pair, where its
-                     check of every binned pair is made
-   none      none    end of a final render of a pass that flushed
-   none      none    end of a second partial render of one pass
-   none      35      a tile started ahead of the scan, its own scan command taken
-   none      36      that tile found with entries below the fence
-   ========  ======  ============================================================
-
-The two columns come from runs on an earlier harness, which were not
-repeated on this release. The ``once_reach`` task searched every step to 31
-in 1278 s of wall time and 482 s of processor time. The prompt task searched every step to 70 in
-1893 s of wall time and 1769 s of processor time, so "none" in its column
-means not reached by step 70. In an earlier run of the prompt task the tail
-flush also ended at once, which always drops the choice of a tile to start
-ahead, so no tile was started there. The figures above come from the run in
-which the solver chooses when the flush ends.
-
-The ``once_prompt_reach`` task repeats the prompt search to step 37. It was
-run on the previous harness, whose lookup showed every resident tile in
-tile order, and has not been rerun since the stand-in of section 8.9.2. It
-reached the four covers at the same steps (34, 36, 35 and
-36), and the first final-render and partial-render tiles handed over at
-steps 27 and 31, in 1525 s of wall time and 797 s of processor time. The
-final render of a pass that flushed and the second flush were not reached
-by step 37, so sby reports the task as failed.
-
-The ``once_prompt_bmc`` task runs the exactly-once proof in the prompt
-environment to step 37, which would hold the end of a final render. On the
-previous harness it was stopped by its limit of 3,000 s of wall time after every assertion had
-been checked to step 35, so in the prompt environment the end of a partial
-render (step 34) and a tile started ahead of the scan (step 35) are checked
-by a bounded proof of 36 steps. The end of a final render is not.
+The first six rows and the twin row were measured by ``short_cover`` and
+``wait_short_cover``, in 516 s and 91 s of wall time and
+217 s and 48 s of processor time. The last five come from one
+cover run of the same statements to step 62, before they were moved
+from ``short_cover`` into ``short_reach``, which took 2,700 s of wall
+time. ``short_reach`` itself has not been run. A row marked "none" was not
+reached by that step.
 
 8.9.4 Properties in Simulation
 ------------------------------
@@ -993,8 +1022,12 @@ heap check reaches the free of an aborted context that holds pages, which
 the heap testbench makes once with no bus error, and the retire-order check
 reaches quads whose result returned before an older quad at their position
 wrote back. The sequencer check also counts the tiles started ahead of the
-scan, which the unit testbench reaches 17 times in each build. The induction invariants of the retire-order
-and page-ownership proofs are stated on the 4-tag and 6-page harnesses and
+scan, the final render ends of a pass that flushed, where the render
+check is made after a flush, and the fences of a pass that has already
+flushed. A run in which any of these counts is zero fails. The sequencer
+rows below were measured again after these counts were added, and the
+other rows were not. The induction invariants of the retire-order and
+page-ownership proofs are stated on the 4-tag and 6-page harnesses and
 are not run in simulation.
 
 The runs are listed in the table below, as measured by ``formal/sim.sh``.
@@ -1010,8 +1043,10 @@ The runs are listed in the table below, as measured by ``formal/sim.sh``.
                        context holding pages
    tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
    tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
-   tb_pass_seq  base   55 fences, 70 partial scans, 53 partial ends, 17 started ahead       PASS
-   tb_pass_seq  wide   55 fences, 70 partial scans, 53 partial ends, 17 started ahead       PASS
+   tb_pass_seq  base   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,     PASS
+                       36 final render ends after a flush, 12 second flushes of a pass
+   tb_pass_seq  wide   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,     PASS
+                       36 final render ends after a flush, 12 second flushes of a pass
    ===========  =====  ===================================================================  ======
 
 Each checker was run once against a copy of the RTL with a deliberate test
@@ -1039,28 +1074,25 @@ The proofs leave the following out:
   fill watermark of one page instead of the default quarter of the cache,
   because at the default a spill needs 7 pages. Only line 0 can spill at
   6 pages, so a second spill in flight is not reached.
-- Within the depth of 31 of ``make formal`` the end-of-render checks of
-  exactly-once rendering are not reached, so there they hold vacuously and
-  only the per-tile check is proved. Only the 37-step task
-  ``once_bmc_deep`` reaches them, and it is too long for ``make formal``.
-  In the prompt environment the end of a partial render was checked to
-  step 35 on the previous harness (``once_prompt_bmc``, stopped by its time
-  limit), and the end of a final render is not checked by any proof of this
-  release.
-- A final render of a pass that flushed and a second flush of one pass are
-  reached by no proof, and by no cover task up to step 70. Both are
-  exercised in simulation only (overflow_heap_half, flush_first_tile and
-  cover_flush_heap_empty).
-- No partial-render tile is handed over by step 29 in the cover task of
-  this harness, so the per-tile check of exactly-once rendering is made in
-  ``make formal`` for final-render tiles, and for a partial-render tile at
-  most at step 30.
-- A tile started ahead of the scan takes its scan command at step 35 at
-  the earliest found, beyond the depth of the exactly-once proof, so the
-  proof checks that path only up to the choice of the tile.
-- The twin proof covers the first clocks of the first partial render of a
-  run, up to its scan, with a lookup that answers with no line. A tile
-  handed over inside the window needs more than 28 steps.
+- No proof checks exactly-once rendering through a final render after a
+  flush or through two flushes of one pass. The short environment reaches
+  them at steps 54 and 49, far beyond the 38 steps of ``short_bmc``, whose
+  time roughly doubled with each step past 34. Both are exercised in
+  simulation (section 8.9.4).
+- The end-of-render checks are made only in the short environment, with one
+  context and up to 3 triangles. In the 34 steps of the free environment
+  no task covers an end of render.
+- No cover run reached a tile of a skip command found on the flush progress
+  before the tail flush ends, by step 62 of the short environment. The
+  cause was not found, so the stand-in's reads on the flush progress may
+  never be taken within the depths searched, and the scoreboard has not
+  been shown to check such a tile.
+- The ``short_reach`` task has not been run in its committed form. Its
+  figures come from one run of the same cover statements before they were
+  split from ``short_cover``.
+- The twin proof reaches a whole partial render only in the short
+  environment and with a lookup that answers with no line, so no tile is
+  started ahead inside its window.
 - A free of the vertex pages below a kept page is checked by the page count
   alone, not against the pages it should return.
 - The heap proof runs the free-stack cache at a reduced size (two lines of
