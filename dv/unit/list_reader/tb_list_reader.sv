@@ -450,6 +450,17 @@ module tb_list_reader;
     end
   end
 
+  // A scan command that is never taken would hang the test, which waits
+  // for it without a bound, so the wait ends the run at the watchdog
+  int unsigned scan_wait = 0;
+  always @(posedge clk) begin
+    scan_wait = (scan_valid && !scan_ready) ? scan_wait + 1 : 0;
+    if (scan_wait >= WATCHDOG) begin
+      $display("tb_list_reader: %0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_list_reader: scan command not taken after %0d cycles", scan_wait);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       found_ready <= 1'b0;
