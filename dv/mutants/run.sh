@@ -9,6 +9,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${1:-$root/dv/mutants/table.tsv}
 accepted=$root/dv/mutants/accepted.tsv
 work=$root/build/mutants
+# A fault can make an assertion fire in every clock, so the simulator stops at
+# this many errors rather than write a log that fills the disk
+export SIM_ERROR_LIMIT=${SIM_ERROR_LIMIT:-100}
 killed=0
 survived=0
 listed=0
