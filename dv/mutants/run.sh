@@ -15,6 +15,7 @@ export SIM_ERROR_LIMIT=${SIM_ERROR_LIMIT:-100}
 killed=0
 survived=0
 listed=0
+open=0
 broken=0
 
 while IFS=$'\t' read -r id file line old new kind test <&3; do
@@ -51,6 +52,7 @@ PY
     if [[ -n $note ]]; then
       echo "SURVIVED $id $file:$line ($test), accepted as $note"
       listed=$((listed + 1))
+      [[ $note == open:* ]] && open=$((open + 1))
     else
       echo "SURVIVED $id $file:$line ($test)"
       survived=$((survived + 1))
@@ -65,5 +67,6 @@ PY
   fi
 done 3< "$table"
 
-echo "mutants: $killed killed, $survived survived, $listed survived and listed, $broken did not build or line gone"
+echo "mutants: $killed killed, $survived survived, $listed survived and listed ($open of them open)," \
+  "$broken did not build or line gone"
 [[ $survived -eq 0 ]]
