@@ -69,15 +69,17 @@ fingerprint() {
   } | md5sum
 }
 
-# build DIR TOP THREADS: compile DIR/files.f into DIR/obj/VTOP unless current
+# build DIR TOP THREADS [GROUPS]: compile DIR/files.f into DIR/obj/VTOP unless
+# current, the C++ in GROUPS files or, by default, one file a thread
 build() {
-  local dir=$1 top=$2 threads=$3 stamp
+  local dir=$1 top=$2 threads=$3 groups=${4:-$3} stamp
   stamp=$(fingerprint "$dir/files.f")
   if [ -x "$dir/obj/V$top" ] && [ "$(cat "$dir/stamp" 2>/dev/null)" = "$stamp" ]; then
     return 0
   fi
   rm -rf "$dir/obj" "$dir/stamp"
-  if ! verilator "${vflags[@]}" -j "$threads" -f "$dir/files.f" --top-module "$top" \
+  if ! verilator "${vflags[@]}" -j "$threads" --output-groups "$groups" \
+      -f "$dir/files.f" --top-module "$top" \
       -Mdir "$dir/obj" > "$dir/build.log" 2>&1; then
     return 1
   fi
@@ -199,13 +201,18 @@ run_scene() {
 # Run
 # -----------------------------------------------------------------------------
 # The top-level testbenches are the longest builds and the scenes wait for
-# them, so they start first with half the cores between them, and the unit
-# builds share the rest until they are done. Scenes then go first, longest
-# first as listed. A testbench build counts as its threads against JOBS.
+# them, so they start first. Each compiles its C++ in four files per core of
+# its share, on all the cores divided between the two builds, because one
+# file per core left a single file of some 27 MB that took most of the
+# build's time on one core. A testbench build counts half its cores against
+# JOBS, since its Verilator and link steps run on one, and the unit builds
+# share the rest until they are done. Scenes then go first, longest first as
+# listed.
 if [ $report_only = 0 ]; then
 echo "coverage: building and running ${#units[@]} unit runs and ${#scenes[@]} scene runs" \
   "in ${builds[*]}, $jobs jobs"
-tb_threads=$(( jobs / (2 * ${#builds[@]}) > 1 ? jobs / (2 * ${#builds[@]}) : 1 ))
+tb_jobs=$(( jobs / ${#builds[@]} > 1 ? jobs / ${#builds[@]} : 1 ))
+tb_threads=$(( tb_jobs / 2 > 1 ? tb_jobs / 2 : 1 ))
 for build in "${builds[@]}"; do
   mkdir -p "$out/$build/tb"
   {
@@ -215,7 +222,7 @@ for build in "${builds[@]}"; do
   update "$out/$build/tb/files.f"
   rm -f "$out/$build/tb/result"
   ( begin=$(date +%s)
-    build "$out/$build/tb" tb_top "$tb_threads"
+    build "$out/$build/tb" tb_top "$tb_jobs" $(( 4 * tb_jobs ))
     echo $? > "$out/$build/tb/result"
     echo "build-tb_top $(( $(date +%s) - begin )) s" >> "$out/$build/times.txt" ) &
 done
