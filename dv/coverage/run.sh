@@ -201,13 +201,13 @@ run_scene() {
 # Run
 # -----------------------------------------------------------------------------
 # The top-level testbenches are the longest builds and the scenes wait for
-# them, so they start first. Each compiles its C++ in four files per core of
-# its share, on all the cores divided between the two builds, because one
-# file per core left a single file of some 27 MB that took most of the
-# build's time on one core. A testbench build counts half its cores against
-# JOBS, since its Verilator and link steps run on one, and the unit builds
-# share the rest until they are done. Scenes then go first, longest first as
-# listed.
+# them, so they start first, each compiling on half the jobs. Their C++ is
+# allowed four output groups per job, because Verilator's default of one group
+# per job put the Wide testbench into two files of some 25 MB, one of which
+# took most of the build on one core. A testbench build counts half its jobs
+# against JOBS, since its Verilator and link steps run on one core, and the
+# unit builds share the rest until they are done. Scenes then go first,
+# longest first as listed.
 if [ $report_only = 0 ]; then
 echo "coverage: building and running ${#units[@]} unit runs and ${#scenes[@]} scene runs" \
   "in ${builds[*]}, $jobs jobs"
