@@ -75,6 +75,11 @@ module tpz_lw_append
   logic     [LW_LINE_W-1:0] s4_line_q;
   lw_line_t                 s4_state_q;
 
+  // The line written back is copied for the decoders outside the loop. The
+  // copy has no reset, so that synthesis keeps it apart from s3_item_q and
+  // the line's fan-out is split between the two. It is read only with wr_en_o.
+  logic     [LW_LINE_W-1:0] s3_line_copy_q;
+
   // Same-line compares between stages, formed a clock ahead so that the
   // forwarding selects and the chunk check start from registers
   logic                     s1_eq_s2_q;
@@ -92,16 +97,16 @@ module tpz_lw_append
   // ---------------------------------------------------------------------------
   // S0: state read
   // ---------------------------------------------------------------------------
-  logic [LW_LINE_W-1:0] rd_line;
-  logic                 rd_store;
-  logic                 rd_cache_q;
-  logic                 s3_store;
-  logic                 s3_first_q;
-  logic                 store_room;
-  logic                 store_stall;
-  logic                 store_empty;
-  lw_line_t             store_data;
-  lw_line_t             cache_data;
+  logic     [LW_LINE_W-1:0] rd_line;
+  logic                     rd_store;
+  logic                     rd_cache_q;
+  logic                     s3_store;
+  logic                     s3_first_q;
+  logic                     store_room;
+  logic                     store_stall;
+  logic                     store_empty;
+  lw_line_t                 store_data;
+  lw_line_t                 cache_data;
 
   assign issue     = advance && q_valid_i && !hold_i;
   assign q_ready_o = issue;
@@ -116,18 +121,20 @@ module tpz_lw_append
   tpz_lw_store #(
       .STORE_LINES(STORE_LINES)
   ) u_store (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .rd_en_i   (rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE))),
-      .rd_head_i (walk_rd_en_i),
-      .rd_line_i (STORE_W'(rd_line)),
-      .rd_data_o (store_data),
-      .wr_line_i (STORE_W'(s3_item_q.line)),
-      .wr_room_o (store_room),
-      .wr_en_i   (wr_en_o && s3_store),
-      .wr_first_i(s3_first_q),
-      .wr_data_i (wr_data_o),
-      .empty_o   (store_empty)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_en_i       (rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE))),
+      .rd_head_i     (walk_rd_en_i),
+      .rd_line_i     (STORE_W'(rd_line)),
+      .rd_data_o     (store_data),
+      .wr_line_i     (STORE_W'(s3_item_q.line)),
+      .wr_next_load_i(advance && !flush_i),
+      .wr_next_line_i(STORE_W'(s2_item_q.line)),
+      .wr_room_o     (store_room),
+      .wr_en_i       (wr_en_o && s3_store),
+      .wr_first_i    (s3_first_q),
+      .wr_data_i     (wr_data_o),
+      .empty_o       (store_empty)
   );
 
   tpz_ram_1r1w #(
@@ -244,8 +251,7 @@ module tpz_lw_append
 
   always_comb begin
     st = s2_state_q;
-    if (!(s2_item_q.fill != FILL_NONE) && s3_valid_q && !s3_item_q.no_tile
-        && s2_eq_s3_q) begin
+    if (!(s2_item_q.fill != FILL_NONE) && s3_valid_q && !s3_item_q.no_tile && s2_eq_s3_q) begin
       st = s3_state_q;
     end
   end
@@ -349,10 +355,10 @@ module tpz_lw_append
   logic want_page;
   assign want_first = !started_q[active_q] && !cur_valid_q[active_q]
                    && !spare_valid_q[active_q] && !failed_q[active_q];
-  assign want_next  = need_chunk && !chunk_ok && !spare_valid_q[ctx] && !failed_q[ctx];
+  assign want_next = need_chunk && !chunk_ok && !spare_valid_q[ctx] && !failed_q[ctx];
   assign want_spare = spare_ok_i && cur_valid_q[active_q] && next_idx_q[active_q][CHUNK_IDX_W-1]
                    && !spare_valid_q[active_q] && !failed_q[active_q];
-  assign want_page  = want_next || want_first || want_spare;
+  assign want_page = want_next || want_first || want_spare;
 
   assign lpage_req_o = req_q;
   assign lpage_ctx_o = req_ctx_q;
@@ -505,11 +511,17 @@ module tpz_lw_append
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (advance && !flush_i) begin
+      s3_line_copy_q <= s2_item_q.line;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // S3: write back
   // ---------------------------------------------------------------------------
   assign wr_en_o      = advance && s3_valid_q && !s3_item_q.no_tile;
-  assign wr_line_o    = s3_item_q.line;
+  assign wr_line_o    = s3_line_copy_q;
   assign wr_data_o    = s3_state_q;
   assign commit_o     = advance && s3_valid_q && s3_item_q.last;
   assign commit_seq_o = s3_item_q.seq;
@@ -528,20 +540,24 @@ module tpz_lw_append
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_append_no_eop, q_valid_i |-> !q_item_i.eop)
-  `TPZ_ASSERT(a_append_eq_s2, s1_valid_q && s2_valid_q |-> s1_eq_s2_q == (s1_item_q.line == s2_item_q.line))
-  `TPZ_ASSERT(a_append_eq_s3, s1_valid_q && s3_valid_q |-> s1_eq_s3_q == (s1_item_q.line == s3_item_q.line))
-  `TPZ_ASSERT(a_append_eq_s4, s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
-  `TPZ_ASSERT(a_append_eq_s23, s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s2,
+              s1_valid_q && s2_valid_q |-> s1_eq_s2_q == (s1_item_q.line == s2_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s3,
+              s1_valid_q && s3_valid_q |-> s1_eq_s3_q == (s1_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s4,
+              s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
+  `TPZ_ASSERT(a_append_eq_s23,
+              s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_line_copy, s3_valid_q |-> s3_line_copy_q == s3_item_q.line)
   `TPZ_ASSERT(a_append_walk_port, walk_rd_en_i |-> hold_i && !busy_o)
   // S4 changes only when the loop advances, so an entry held in S1 keeps the
   // write-back made in the clock of its read
-  `TPZ_ASSERT(a_append_s4_held, !advance && !flush_i
-                                |=> $stable(s4_valid_q) && $stable(s4_line_q)
-                                    && $stable(s4_state_q))
+  `TPZ_ASSERT(a_append_s4_held, !advance && !flush_i |=> $stable(s4_valid_q) && $stable(s4_line_q)
+                                && $stable(s4_state_q))
   // The head is written with a list's first entry
-  `TPZ_ASSERT(a_append_first_head, wr_en_o && s3_first_q
-                                   |-> (s3_state_q.list.first_seq == s3_item_q.seq)
-                                       && (s3_state_q.list.head == s3_state_q.list.tail))
+  `TPZ_ASSERT(
+      a_append_first_head,
+      wr_en_o && s3_first_q |-> (s3_state_q.list.first_seq == s3_item_q.seq) && (s3_state_q.list.head == s3_state_q.list.tail))
   `TPZ_ASSERT(
       a_append_offset,
       s3_valid_q && !s3_item_q.no_tile |-> s3_state_q.list.offset <= LW_OFFSET_W'(LW_PAYLOAD))

@@ -19,6 +19,8 @@ module tpz_lw_store
     output lw_line_t               rd_data_o,
     // Write-backs
     input  logic     [STORE_W-1:0] wr_line_i,
+    input  logic                   wr_next_load_i,
+    input  logic     [STORE_W-1:0] wr_next_line_i,
     output logic                   wr_room_o,
     input  logic                   wr_en_i,
     input  logic                   wr_first_i,
@@ -50,6 +52,9 @@ module tpz_lw_store
   lw_store_word_t [LW_WB_DEPTH-1:0]              wb_data_q;
   logic           [LW_WB_DEPTH-1:0]              rd_match;
   logic           [LW_WB_DEPTH-1:0]              wr_match;
+  logic           [LW_WB_DEPTH-1:0]              wr_same_q;
+  logic           [LW_WB_DEPTH-1:0]              wr_same_d;
+  logic           [LW_WB_DEPTH-1:0]              insert;
   logic           [LW_WB_DEPTH-1:0]              drainable;
   logic                                          rd_hit;
   logic           [  WB_SLOT_W-1:0]              rd_slot;
@@ -73,14 +78,16 @@ module tpz_lw_store
     wr_word.beat      = wr_data_i.beat;
   end
 
-  // A line is buffered at most once, so at most one entry matches
+  // A line is buffered at most once, so at most one entry matches. The write
+  // compare is registered from the line that the write port will show in the
+  // next clock, so the room test and the drain choice start from flops.
   always_comb begin
     rd_slot   = '0;
     wr_slot   = '0;
     free_slot = '0;
     for (int slot = LW_WB_DEPTH - 1; slot >= 0; slot--) begin
       rd_match[slot] = wb_valid_q[slot] && (wb_line_q[slot] == rd_line_i);
-      wr_match[slot] = wb_valid_q[slot] && (wb_line_q[slot] == wr_line_i);
+      wr_match[slot] = wb_valid_q[slot] && wr_same_q[slot];
       if (rd_match[slot]) begin
         rd_slot = WB_SLOT_W'(slot);
       end
@@ -113,10 +120,28 @@ module tpz_lw_store
     end
   end
 
+  // Next write compare: an entry that takes the write line in this clock
+  // holds the current line, and the write port moves on only when the loop
+  // loads S3
+  logic wr_next_new;
+  assign wr_next_new = (wr_next_line_i == wr_line_i);
+
+  always_comb begin
+    for (int slot = 0; slot < LW_WB_DEPTH; slot++) begin
+      insert[slot] = wr_en_i && (wr_match == '0) && (free_slot == WB_SLOT_W'(slot));
+      if (insert[slot]) begin
+        wr_same_d[slot] = wr_next_load_i ? wr_next_new : 1'b1;
+      end else begin
+        wr_same_d[slot] = wr_next_load_i ? (wr_next_line_i == wb_line_q[slot]) : wr_same_q[slot];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= '0;
       wb_line_q  <= '0;
+      wr_same_q  <= '1;
     end else begin
       if (drain) begin
         wb_valid_q[drain_slot] <= 1'b0;
@@ -125,6 +150,7 @@ module tpz_lw_store
         wb_valid_q[free_slot] <= 1'b1;
         wb_line_q[free_slot]  <= wr_line_i;
       end
+      wr_same_q <= wr_same_d;
     end
   end
 
@@ -271,6 +297,9 @@ module tpz_lw_store
   end
 
   `TPZ_ASSERT(a_store_room, wr_en_i |-> wr_room_o)
+  for (genvar slot = 0; slot < LW_WB_DEPTH; slot++) begin : g_same_check
+    `TPZ_ASSERT(a_store_wr_same, wr_same_q[slot] == (wb_line_q[slot] == wr_line_i))
+  end
   `TPZ_ASSERT(a_store_one_port, (bank_rd_en & bank_wr_en) == '0)
   `TPZ_ASSERT(a_store_one_match, $onehot0(rd_match) && $onehot0(wr_match))
   `TPZ_ASSERT(a_store_head_port, !(head_wr && head_rd))
