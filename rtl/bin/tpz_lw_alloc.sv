@@ -10,47 +10,47 @@ module tpz_lw_alloc
     parameter int unsigned STORE_LINES = LW_STORE_LINES,
     localparam int unsigned STORE_W = $clog2(STORE_LINES)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         enable_i,
-    input  logic                                         pipe_flush_i,
-    input  logic                                         epoch_change_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            enable_i,
+    input  logic                                            pipe_flush_i,
+    input  logic                                            epoch_change_i,
     // Entries from the walker
-    input  logic                                         in_valid_i,
-    output logic                                         in_ready_o,
-    input  bin_entry_t                                   in_i,
+    input  logic                                            in_valid_i,
+    output logic                                            in_ready_o,
+    input  bin_entry_t                                      in_i,
     // Look-ahead queue
-    output logic                                         q_valid_o,
-    input  logic                                         q_ready_i,
-    output lw_item_t                                     q_item_o,
+    output logic                                            q_valid_o,
+    input  logic                                            q_ready_i,
+    output lw_item_t                                        q_item_o,
     // Tile-table reads
-    output logic                                         rd_valid_o,
-    input  logic                                         rd_ready_i,
-    output lw_read_t                                     rd_o,
-    input  logic                                         refill_pop_i,
+    output logic                                            rd_valid_o,
+    input  logic                                            rd_ready_i,
+    output lw_read_t                                        rd_o,
+    input  logic                                            refill_pop_i,
     // Evictions, line state read from the eviction copy
-    input  logic                                         evict_room_i,
-    output logic                                         ev_rd_en_o,
-    output logic       [  LW_CACHE_W-1:0]                 ev_rd_line_o,
-    output logic                                         ev_valid_o,
-    output logic       [LW_VICTIM_W-1:0]                 ev_slot_o,
-    output logic       [      CTX_W-1:0]                 ev_ctx_o,
-    output logic       [ TILE_IDX_W-1:0]                 ev_tile_o,
+    input  logic                                            evict_room_i,
+    output logic                                            ev_rd_en_o,
+    output logic       [    LW_CACHE_W-1:0]                 ev_rd_line_o,
+    output logic                                            ev_valid_o,
+    output logic       [   LW_VICTIM_W-1:0]                 ev_slot_o,
+    output logic       [         CTX_W-1:0]                 ev_ctx_o,
+    output logic       [    TILE_IDX_W-1:0]                 ev_tile_o,
     // Append and write-back events
-    input  logic                                         done_valid_i,
-    input  logic       [   LW_LINE_W-1:0]                 done_line_i,
-    input  logic                                         unpin_valid_i,
-    input  logic       [LW_VICTIM_W-1:0]                 unpin_slot_i,
-    input  logic                                         release_valid_i,
-    input  logic       [LW_VICTIM_W-1:0]                 release_slot_i,
+    input  logic                                            done_valid_i,
+    input  logic       [     LW_LINE_W-1:0]                 done_line_i,
+    input  logic                                            unpin_valid_i,
+    input  logic       [   LW_VICTIM_W-1:0]                 unpin_slot_i,
+    input  logic                                            release_valid_i,
+    input  logic       [   LW_VICTIM_W-1:0]                 release_slot_i,
     // Line tags for the flush and resident walkers
-    output logic       [   LW_CACHE_LINES-1:0]                 line_valid_o,
-    output logic       [   LW_CACHE_LINES-1:0]                 line_filled_o,
-    output logic       [   LW_CACHE_LINES-1:0][     CTX_W-1:0] line_ctx_o,
-    output logic       [   LW_CACHE_LINES-1:0][TILE_IDX_W-1:0] line_tile_o,
-    output logic       [   STORE_LINES-1:0]              store_live_o,
-    output logic       [      CTX_W-1:0]                 store_ctx_o,
-    output logic                                         victims_idle_o
+    output logic       [LW_CACHE_LINES-1:0]                 line_valid_o,
+    output logic       [LW_CACHE_LINES-1:0]                 line_filled_o,
+    output logic       [LW_CACHE_LINES-1:0][     CTX_W-1:0] line_ctx_o,
+    output logic       [LW_CACHE_LINES-1:0][TILE_IDX_W-1:0] line_tile_o,
+    output logic       [   STORE_LINES-1:0]                 store_live_o,
+    output logic       [         CTX_W-1:0]                 store_ctx_o,
+    output logic                                            victims_idle_o
 );
 
   localparam int unsigned PIN_W = $clog2(LW_QUEUE_DEPTH + 8);
@@ -60,19 +60,19 @@ module tpz_lw_alloc
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic [      LW_CACHE_LINES-1:0]                   valid_q;
-  logic [      LW_CACHE_LINES-1:0]                   filled_q;
-  logic [      LW_CACHE_LINES-1:0]                   ref_q;
-  logic [      LW_CACHE_LINES-1:0][       CTX_W-1:0] tag_ctx_q;
-  logic [      LW_CACHE_LINES-1:0][  TILE_IDX_W-1:0] tag_tile_q;
-  logic [      LW_CACHE_LINES-1:0][LW_PENDING_W-1:0] pending_q;
+  logic [LW_CACHE_LINES-1:0]                   valid_q;
+  logic [LW_CACHE_LINES-1:0]                   filled_q;
+  logic [LW_CACHE_LINES-1:0]                   ref_q;
+  logic [LW_CACHE_LINES-1:0][       CTX_W-1:0] tag_ctx_q;
+  logic [LW_CACHE_LINES-1:0][  TILE_IDX_W-1:0] tag_tile_q;
+  logic [LW_CACHE_LINES-1:0][LW_PENDING_W-1:0] pending_q;
   logic [LW_CACHE_LINES-1:0]                   hand_mask_q;
   logic [LW_CACHE_LINES-1:0]                   pickable_q;
   logic                                        victim_ok_q;
-  logic [     LW_CACHE_W-1:0]                   victim_q;
+  logic [    LW_CACHE_W-1:0]                   victim_q;
 
   logic                                        vi_ok_q;
-  logic [     LW_CACHE_W-1:0]                   vi_line_q;
+  logic [    LW_CACHE_W-1:0]                   vi_line_q;
   logic                                        vi_evict_q;
   logic [         CTX_W-1:0]                   vi_ctx_q;
   logic [    TILE_IDX_W-1:0]                   vi_tile_q;
@@ -100,29 +100,29 @@ module tpz_lw_alloc
   function automatic logic [LW_LINE_W-1:0] cache_line(logic [LW_CACHE_W-1:0] index);
     cache_line = LW_LINE_W'(STORE_LINES) + LW_LINE_W'(index);
   endfunction
-  logic                                        is_tile;
-  logic                                        hit;
-  logic [     LW_CACHE_W-1:0]                   hit_line;
-  logic                                        evict;
-  logic [         CTX_W-1:0]                   old_ctx;
-  logic [    TILE_IDX_W-1:0]                   old_tile;
-  logic                                        old_slot_hit;
-  logic [   LW_VICTIM_W-1:0]                   old_slot;
-  logic                                        new_slot_hit;
-  logic [   LW_VICTIM_W-1:0]                   new_slot;
-  logic                                        in_filter;
-  logic                                        need_read;
-  logic                                        evict_ok;
-  logic                                        miss_ok;
-  logic                                        accept;
-  logic                                        take_miss;
-  logic [   LW_VICTIM_W-1:0]                   evict_slot;
+  logic                   is_tile;
+  logic                   hit;
+  logic [ LW_CACHE_W-1:0] hit_line;
+  logic                   evict;
+  logic [      CTX_W-1:0] old_ctx;
+  logic [ TILE_IDX_W-1:0] old_tile;
+  logic                   old_slot_hit;
+  logic [LW_VICTIM_W-1:0] old_slot;
+  logic                   new_slot_hit;
+  logic [LW_VICTIM_W-1:0] new_slot;
+  logic                   in_filter;
+  logic                   need_read;
+  logic                   evict_ok;
+  logic                   miss_ok;
+  logic                   accept;
+  logic                   take_miss;
+  logic [LW_VICTIM_W-1:0] evict_slot;
 
   // Tiles below the store size have a line of their own, the rest share the
   // tail cache
-  logic is_store;
-  logic is_cache;
-  logic store_hit;
+  logic                   is_store;
+  logic                   is_cache;
+  logic                   store_hit;
 
   assign is_tile   = !in_i.eop && !in_i.no_tile;
   assign is_store  = is_tile && (in_i.tile < TILE_IDX_W'(STORE_LINES));
@@ -280,13 +280,13 @@ module tpz_lw_alloc
   logic [LW_CACHE_W:0] pick_preferred;
   logic [LW_CACHE_W:0] pick_any;
 
-  assign pick_preferred_late  = first_set(preferred & hand_mask_q);
+  assign pick_preferred_late = first_set(preferred & hand_mask_q);
   assign pick_preferred_early = first_set(preferred);
-  assign pick_any_late        = first_set(candidate & hand_mask_q);
-  assign pick_any_early       = first_set(candidate);
+  assign pick_any_late = first_set(candidate & hand_mask_q);
+  assign pick_any_early = first_set(candidate);
   assign pick_preferred = pick_preferred_late[LW_CACHE_W] ? pick_preferred_late
                                                           : pick_preferred_early;
-  assign pick_any       = pick_any_late[LW_CACHE_W] ? pick_any_late : pick_any_early;
+  assign pick_any = pick_any_late[LW_CACHE_W] ? pick_any_late : pick_any_early;
 
   // ---------------------------------------------------------------------------
   // Victim tag and slot look-ahead
@@ -371,6 +371,73 @@ module tpz_lw_alloc
     end
   end
 
+  // Counter steps. The count plus one and minus one are formed from the
+  // register alone, and the lookup's late up and down flags only select among
+  // them, so no adder follows the tag compare. A count is zero after its step
+  // if it is zero and holds, is one and steps down, or is all ones and steps
+  // up.
+  function automatic logic [LW_PENDING_W-1:0] step(logic [LW_PENDING_W-1:0] count, logic up,
+                                                   logic down);
+    step = count;
+    if (up && !down) begin
+      step = count + 1'b1;
+    end else if (down && !up) begin
+      step = count - 1'b1;
+    end
+  endfunction
+
+  function automatic logic zero_after(logic [LW_PENDING_W-1:0] count, logic up, logic down);
+    zero_after = (count == '0);
+    if (up && !down) begin
+      zero_after = (count == '1);
+    end else if (down && !up) begin
+      zero_after = (count == LW_PENDING_W'(1));
+    end
+  endfunction
+
+  function automatic logic [WRITES_W-1:0] step_writes(logic [WRITES_W-1:0] count, logic up,
+                                                      logic down);
+    step_writes = count;
+    if (up && !down) begin
+      step_writes = count + 1'b1;
+    end else if (down && !up) begin
+      step_writes = count - 1'b1;
+    end
+  endfunction
+
+  function automatic logic writes_zero_after(logic [WRITES_W-1:0] count, logic up, logic down);
+    writes_zero_after = (count == '0);
+    if (up && !down) begin
+      writes_zero_after = (count == '1);
+    end else if (down && !up) begin
+      writes_zero_after = (count == WRITES_W'(1));
+    end
+  endfunction
+
+  logic [LW_CACHE_LINES-1:0] pend_up;
+  logic [LW_CACHE_LINES-1:0] pend_down;
+  logic [    LW_VICTIMS-1:0] pin_up;
+  logic [    LW_VICTIMS-1:0] pin_down;
+  logic [    LW_VICTIMS-1:0] write_up;
+  logic [    LW_VICTIMS-1:0] write_down;
+  logic [    LW_VICTIMS-1:0] pins_zero;
+  logic [    LW_VICTIMS-1:0] writes_zero;
+
+  always_comb begin
+    for (int line = 0; line < LW_CACHE_LINES; line++) begin
+      pend_up[line]   = accept && is_cache && (hit ? match[line] : vi_line_q == LW_CACHE_W'(line));
+      pend_down[line] = done_cache && done_index == LW_CACHE_W'(line);
+    end
+    for (int slot = 0; slot < LW_VICTIMS; slot++) begin
+      pin_up[slot]      = take_miss && new_slot_hit && new_slot == LW_VICTIM_W'(slot);
+      pin_down[slot]    = unpin_valid_i && unpin_slot_i == LW_VICTIM_W'(slot);
+      write_up[slot]    = take_miss && evict && evict_slot == LW_VICTIM_W'(slot);
+      write_down[slot]  = release_valid_i && release_slot_i == LW_VICTIM_W'(slot);
+      pins_zero[slot]   = zero_after(vs_pins_q[slot], pin_up[slot], pin_down[slot]);
+      writes_zero[slot] = writes_zero_after(vs_writes_q[slot], write_up[slot], write_down[slot]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q        <= '0;
@@ -437,15 +504,7 @@ module tpz_lw_alloc
 
       // Lines
       for (int line = 0; line < LW_CACHE_LINES; line++) begin
-        logic [LW_PENDING_W-1:0] count;
-        count = pending_q[line];
-        if (accept && is_cache && (hit ? match[line] : vi_line_q == LW_CACHE_W'(line))) begin
-          count = count + 1'b1;
-        end
-        if (done_cache && done_index == LW_CACHE_W'(line)) begin
-          count = count - 1'b1;
-        end
-        pending_q[line] <= count;
+        pending_q[line] <= step(pending_q[line], pend_up[line], pend_down[line]);
       end
       for (int line = 0; line < LW_CACHE_LINES; line++) begin
         if (accept && is_tile && match[line]) begin
@@ -466,35 +525,19 @@ module tpz_lw_alloc
       // Store lines
       if (accept && is_store) begin
         taken_q[in_i.tile[STORE_W-1:0]] <= 1'b1;
-        store_ctx_q                        <= in_i.ctx;
+        store_ctx_q                     <= in_i.ctx;
       end
       stored_q <= stored_q | stored_now;
 
       // Victim slots
       for (int slot = 0; slot < LW_VICTIMS; slot++) begin
-        logic [PIN_W-1:0]    pins;
-        logic [WRITES_W-1:0] writes;
-        pins   = vs_pins_q[slot];
-        writes = vs_writes_q[slot];
-        if (take_miss && new_slot_hit && new_slot == LW_VICTIM_W'(slot)) begin
-          pins = pins + 1'b1;
-        end
-        if (unpin_valid_i && unpin_slot_i == LW_VICTIM_W'(slot)) begin
-          pins = pins - 1'b1;
-        end
-        if (take_miss && evict && evict_slot == LW_VICTIM_W'(slot)) begin
-          writes = writes + 1'b1;
-        end
-        if (release_valid_i && release_slot_i == LW_VICTIM_W'(slot)) begin
-          writes = writes - 1'b1;
-        end
-        vs_pins_q[slot]   <= pins;
-        vs_writes_q[slot] <= writes;
-        if (take_miss && evict && evict_slot == LW_VICTIM_W'(slot)) begin
+        vs_pins_q[slot]   <= step(vs_pins_q[slot], pin_up[slot], pin_down[slot]);
+        vs_writes_q[slot] <= step_writes(vs_writes_q[slot], write_up[slot], write_down[slot]);
+        if (write_up[slot]) begin
           vs_valid_q[slot] <= 1'b1;
           vs_ctx_q[slot]   <= old_ctx;
           vs_tile_q[slot]  <= old_tile;
-        end else if (pins == '0 && writes == '0) begin
+        end else if (pins_zero[slot] && writes_zero[slot]) begin
           vs_valid_q[slot] <= 1'b0;
         end
       end
@@ -537,8 +580,9 @@ module tpz_lw_alloc
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_alloc_victim_idle, take_miss |-> pending_q[vi_line_q] == '0)
-  `TPZ_ASSERT(a_alloc_pick_found, (pick_preferred[LW_CACHE_W] == (preferred != '0))
-                                  && (pick_any[LW_CACHE_W] == (candidate != '0)))
+  `TPZ_ASSERT(
+      a_alloc_pick_found,
+      (pick_preferred[LW_CACHE_W] == (preferred != '0)) && (pick_any[LW_CACHE_W] == (candidate != '0)))
   `TPZ_ASSERT(a_alloc_victim_filled, take_miss && evict |-> filled_q[vi_line_q])
   `TPZ_ASSERT(a_alloc_victim_apart, vi_ok_q |-> victim_q != vi_line_q)
   `TPZ_ASSERT(a_alloc_one_line_per_tile, $onehot0(match))
@@ -546,18 +590,18 @@ module tpz_lw_alloc
   `TPZ_ASSERT(a_alloc_one_slot_per_tile,
               take_miss && evict && old_slot_hit |-> !(new_slot_hit && new_slot == old_slot))
   `TPZ_ASSERT(a_alloc_done_pending, done_cache |-> pending_q[done_index] != '0)
-  `TPZ_ASSERT(a_alloc_store_taken, done_valid_i && !done_cache
-                                   |-> taken_q[done_line_i[STORE_W-1:0]])
+  `TPZ_ASSERT(a_alloc_store_taken,
+              done_valid_i && !done_cache |-> taken_q[done_line_i[STORE_W-1:0]])
   // The store belongs to the binning context from one epoch change to the next
-  `TPZ_ASSERT(a_alloc_store_one_ctx, accept && is_store && (taken_q != '0)
-                                     |-> in_i.ctx == store_ctx_q)
+  `TPZ_ASSERT(a_alloc_store_one_ctx,
+              accept && is_store && (taken_q != '0) |-> in_i.ctx == store_ctx_q)
   `TPZ_ASSERT(a_alloc_stored_taken, (stored_q & ~taken_q) == '0)
   `TPZ_ASSERT(a_alloc_epoch_idle, epoch_change_i |-> pending_q == '0)
   `TPZ_ASSERT(a_alloc_flush_keeps_written,
               pipe_flush_i && done_cache && !epoch_change_i |=> valid_q[$past(done_index)])
   `TPZ_ASSERT(a_alloc_flush_keeps_stored,
-              pipe_flush_i && done_valid_i && !done_cache && !epoch_change_i
-              |=> taken_q[$past(done_line_i[STORE_W-1:0])])
+              pipe_flush_i && done_valid_i && !done_cache && !epoch_change_i |=> taken_q[$past
+              (done_line_i[STORE_W-1:0])])
 
 `ifndef SYNTHESIS
   // Look-ahead against a search of the current tags and slots
