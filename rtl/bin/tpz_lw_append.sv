@@ -132,6 +132,7 @@ module tpz_lw_append
       .wr_next_line_i(STORE_W'(s2_item_q.line)),
       .wr_room_o     (store_room),
       .wr_en_i       (wr_en_o && s3_store),
+      .wr_held_i     (s3_valid_q && !s3_item_q.no_tile && s3_store),
       .wr_first_i    (s3_first_q),
       .wr_data_i     (wr_data_o),
       .empty_o       (store_empty)

@@ -23,6 +23,7 @@ module tpz_lw_store
     input  logic     [STORE_W-1:0] wr_next_line_i,
     output logic                   wr_room_o,
     input  logic                   wr_en_i,
+    input  logic                   wr_held_i,
     input  logic                   wr_first_i,
     input  lw_line_t               wr_data_i,
     output logic                   empty_o
@@ -105,13 +106,14 @@ module tpz_lw_store
   assign wr_room_o = (wr_match != '0) || !(&wb_valid_q);
   assign empty_o   = (wb_valid_q == '0);
 
-  // Drain the lowest entry whose bank is free and whose line is not being
-  // replaced in this clock
+  // Drain the lowest entry whose bank is free and whose line is not held for
+  // write-back. The held line is tested whether or not the loop advances, so
+  // the drain choice does not wait for the loop's advance.
   always_comb begin
     drain      = 1'b0;
     drain_slot = '0;
     for (int slot = LW_WB_DEPTH - 1; slot >= 0; slot--) begin
-      drainable[slot] = wb_valid_q[slot] && !(wr_en_i && wr_match[slot]) &&
+      drainable[slot] = wb_valid_q[slot] && !(wr_held_i && wr_match[slot]) &&
           !(bank_read && (bank_of(wb_line_q[slot]) == rd_bank));
       if (drainable[slot]) begin
         drain      = 1'b1;
@@ -297,6 +299,7 @@ module tpz_lw_store
   end
 
   `TPZ_ASSERT(a_store_room, wr_en_i |-> wr_room_o)
+  `TPZ_ASSERT(a_store_held, wr_en_i |-> wr_held_i)
   for (genvar slot = 0; slot < LW_WB_DEPTH; slot++) begin : g_same_check
     `TPZ_ASSERT(a_store_wr_same, wr_same_q[slot] == (wb_line_q[slot] == wr_line_i))
   end
