@@ -116,6 +116,14 @@ module tpz_lw_append
   assign rd_store  = (rd_line < LW_LINE_W'(STORE_LINES));
   assign s3_store  = (s3_item_q.line < LW_LINE_W'(STORE_LINES));
 
+  // The read made in this clock, and the read that the loop may make in it
+  // whether or not it advances
+  logic rd_read;
+  logic rd_want;
+  assign rd_read = rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE));
+  assign rd_want = rd_store && (walk_rd_en_i || (q_valid_i && !hold_i && !store_stall
+                                                 && q_item_i.fill == FILL_NONE));
+
   // A first entry of a store line needs no read, which leaves its bank free
   // for a buffered write
   tpz_lw_store #(
@@ -123,7 +131,8 @@ module tpz_lw_append
   ) u_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .rd_en_i       (rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE))),
+      .rd_en_i       (rd_read),
+      .rd_want_i     (rd_want),
       .rd_head_i     (walk_rd_en_i),
       .rd_line_i     (STORE_W'(rd_line)),
       .rd_data_o     (store_data),

@@ -14,6 +14,7 @@ module tpz_lw_store
     input  logic                   rst_ni,
     // Reads, with the head for the walks
     input  logic                   rd_en_i,
+    input  logic                   rd_want_i,
     input  logic                   rd_head_i,
     input  logic     [STORE_W-1:0] rd_line_i,
     output lw_line_t               rd_data_o,
@@ -64,6 +65,7 @@ module tpz_lw_store
   logic           [  WB_SLOT_W-1:0]              drain_slot;
   logic                                          drain;
   logic                                          bank_read;
+  logic                                          bank_wanted;
   logic           [  LW_BANK_W-1:0]              rd_bank;
   lw_store_word_t                                wr_word;
 
@@ -103,18 +105,23 @@ module tpz_lw_store
 
   assign rd_hit    = rd_en_i && (rd_match != '0);
   assign bank_read = rd_en_i && !rd_hit;
+
+  // The drain keeps off the bank of any read that the loop may make in this
+  // clock, whether or not the loop advances, so the drain choice does not
+  // wait for the advance. A stall on the write buffer itself makes no read.
+  assign bank_wanted = rd_want_i && (rd_match == '0);
   assign wr_room_o = (wr_match != '0) || !(&wb_valid_q);
   assign empty_o   = (wb_valid_q == '0);
 
   // Drain the lowest entry whose bank is free and whose line is not held for
-  // write-back. The held line is tested whether or not the loop advances, so
-  // the drain choice does not wait for the loop's advance.
+  // write-back. The held line is also tested whether or not the loop
+  // advances.
   always_comb begin
     drain      = 1'b0;
     drain_slot = '0;
     for (int slot = LW_WB_DEPTH - 1; slot >= 0; slot--) begin
       drainable[slot] = wb_valid_q[slot] && !(wr_held_i && wr_match[slot]) &&
-          !(bank_read && (bank_of(wb_line_q[slot]) == rd_bank));
+          !(bank_wanted && (bank_of(wb_line_q[slot]) == rd_bank));
       if (drainable[slot]) begin
         drain      = 1'b1;
         drain_slot = WB_SLOT_W'(slot);
@@ -300,14 +307,17 @@ module tpz_lw_store
 
   `TPZ_ASSERT(a_store_room, wr_en_i |-> wr_room_o)
   `TPZ_ASSERT(a_store_held, wr_en_i |-> wr_held_i)
+  `TPZ_ASSERT(a_store_want, rd_en_i |-> rd_want_i)
   for (genvar slot = 0; slot < LW_WB_DEPTH; slot++) begin : g_same_check
     `TPZ_ASSERT(a_store_wr_same, wr_same_q[slot] == (wb_line_q[slot] == wr_line_i))
   end
   `TPZ_ASSERT(a_store_one_port, (bank_rd_en & bank_wr_en) == '0)
   `TPZ_ASSERT(a_store_one_match, $onehot0(rd_match) && $onehot0(wr_match))
   `TPZ_ASSERT(a_store_head_port, !(head_wr && head_rd))
-  // A stalled write always finds room in the next clock
-  `TPZ_ASSERT(a_store_stall_drains, (&wb_valid_q) && !rd_en_i |-> drain)
+  // A stalled write always finds room in the next clock, because the loop
+  // then wants no read
+  `TPZ_ASSERT(a_store_stall_no_read, wr_held_i && !wr_room_o |-> !rd_want_i)
+  `TPZ_ASSERT(a_store_stall_drains, (&wb_valid_q) && !rd_want_i |-> drain)
   // The mask kept in the loop is the one the offset gives
   `TPZ_ASSERT(a_store_mask_rule, wr_en_i && !wr_data_i.list.empty |-> wr_data_i.mask == store_mask(
                                  wr_data_i.list.offset[3:0]))
