@@ -166,9 +166,13 @@ rules are as follows.
   entries holding other lines, the append loop stalls for that clock. The
   loop then makes no read, so an entry is written into its bank in that
   clock, and the write enters in the next. A write is never dropped.
-- Each clock the lowest buffer entry whose bank is not read in that clock,
-  and whose line is not being replaced in that clock, is written to its
-  bank.
+- Each clock the lowest buffer entry is written to its bank, leaving out
+  the entry whose line S3 holds for write-back and every entry in the bank
+  that the entry at the loop's input would read. Both are left out whether
+  or not the loop advances in that clock, except in a stall on the buffer
+  itself, which makes no read. An entry can therefore wait through a stall
+  on a page, a refill or a chunk beat. Because neither rule waits for the
+  loop's advance, the drain choice starts from registers.
 
 The read data of a bank appears in the clock after the read and is held in a
 register until the next read, because a later write into the same bank may
