@@ -187,7 +187,9 @@ module tpz_lw_append
   logic                 s1_empty;
   logic     [SEQ_W-1:0] s1_last_seq;
   logic     [REC_W-1:0] s1_last_rec;
-  logic     [SEQ_W-1:0] seq_delta;
+  logic     [      6:0] seq_delta;
+  logic     [SEQ_W-8:0] seq_high_less;
+  logic                 seq_near;
   logic     [      6:0] rec_delta;
   logic                 s1_short;
   logic     [     63:0] s1_bytes;
@@ -229,15 +231,22 @@ module tpz_lw_append
   end
 
   // Short form needs a sequence delta of 1 to 127 and a record in the same
-  // 4 KB page at most 127 records later
-  assign seq_delta = s1_item_q.seq - s1_last_seq;
+  // 4 KB page at most 127 records later. The delta is in range when the high
+  // bits are equal and the low bits larger, or when the high bits are one
+  // apart and the low bits smaller. The high bits less one come from the
+  // register, so no carry chain follows the read data.
+  assign seq_high_less = s1_item_q.seq[SEQ_W-1:7] - 1'b1;
+  assign seq_near = ((s1_item_q.seq[SEQ_W-1:7] == s1_last_seq[SEQ_W-1:7])
+                     && (s1_item_q.seq[6:0] > s1_last_seq[6:0]))
+                 || ((seq_high_less == s1_last_seq[SEQ_W-1:7])
+                     && (s1_item_q.seq[6:0] < s1_last_seq[6:0]));
+  assign seq_delta = s1_item_q.seq[6:0] - s1_last_seq[6:0];
   assign rec_delta = s1_item_q.rec[6:0] - s1_last_rec[6:0];
-  assign s1_short  = !s1_empty
-                  && (seq_delta[SEQ_W-1:7] == '0) && (seq_delta[6:0] != '0)
+  assign s1_short  = !s1_empty && seq_near
                   && (s1_item_q.rec[REC_W-1:7] == s1_last_rec[REC_W-1:7])
                   && (s1_item_q.rec[6:0] >= s1_last_rec[6:0]);
   assign s1_bytes  = s1_short
-      ? {48'd0, 1'b0, rec_delta, 1'b0, seq_delta[6:0]}
+      ? {48'd0, 1'b0, rec_delta, 1'b0, seq_delta}
       : {4'd0, s1_item_q.rec[27:0], s1_item_q.seq, 1'b1, s1_item_q.rec[REC_W-1:28]};
 
   assign rf_pop_o = advance && s1_valid_q && (s1_item_q.fill == FILL_MEM);
@@ -558,6 +567,11 @@ module tpz_lw_append
               s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
   `TPZ_ASSERT(a_append_eq_s23,
               s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_short_delta,
+              s1_valid_q && s1_short |-> (s1_item_q.seq - s1_last_seq) == SEQ_W'(seq_delta))
+  `TPZ_ASSERT(
+      a_append_near_delta,
+      s1_valid_q && !s1_empty |-> seq_near == (SEQ_W'(s1_item_q.seq - s1_last_seq) inside {[1 : 127]}))
   `TPZ_ASSERT(a_append_line_copy, s3_valid_q |-> s3_line_copy_q == s3_item_q.line)
   `TPZ_ASSERT(a_append_walk_port, walk_rd_en_i |-> hold_i && !busy_o)
   // S4 changes only when the loop advances, so an entry held in S1 keeps the
