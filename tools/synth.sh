@@ -70,6 +70,7 @@ report_cell_usage -flat > $out/cells.rpt
 report_checks -path_count 20 > $out/paths.rpt
 report_checks -path_count 5000 -slack_max 0 -format end > $out/violators.rpt
 report_checks -path_count 5000 -slack_max $margin -format end > $out/near.rpt
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] -path_count 20000 -slack_max $margin -format end > $out/registers.rpt
 write_netlist $out/$top.v
 
 # Worst path into each unit
