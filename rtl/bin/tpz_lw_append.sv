@@ -117,34 +117,41 @@ module tpz_lw_append
   assign s3_store  = (s3_item_q.line < LW_LINE_W'(STORE_LINES));
 
   // The read made in this clock, and the read that the loop may make in it
-  // whether or not it advances
+  // whether or not it advances. The second leaves out the hold of a walk,
+  // which comes late with its start, so the queue head's bank stays closed
+  // to the drain while a walk holds the loop.
   logic rd_read;
   logic rd_want;
   assign rd_read = rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE));
-  assign rd_want = rd_store && (walk_rd_en_i || (q_valid_i && !hold_i && !store_stall
-                                                 && q_item_i.fill == FILL_NONE));
+  assign rd_want = walk_rd_en_i ? (walk_rd_line_i < LW_LINE_W'(STORE_LINES))
+                                : (q_valid_i && !store_stall
+                                   && (q_item_i.fill == FILL_NONE)
+                                   && (q_item_i.line < LW_LINE_W'(STORE_LINES)));
 
   // A first entry of a store line needs no read, which leaves its bank free
   // for a buffered write
   tpz_lw_store #(
       .STORE_LINES(STORE_LINES)
   ) u_store (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rd_en_i       (rd_read),
-      .rd_want_i     (rd_want),
-      .rd_head_i     (walk_rd_en_i),
-      .rd_line_i     (STORE_W'(rd_line)),
-      .rd_data_o     (store_data),
-      .wr_line_i     (STORE_W'(s3_item_q.line)),
-      .wr_next_load_i(advance && !flush_i),
-      .wr_next_line_i(STORE_W'(s2_item_q.line)),
-      .wr_room_o     (store_room),
-      .wr_en_i       (wr_en_o && s3_store),
-      .wr_held_i     (s3_valid_q && !s3_item_q.no_tile && s3_store),
-      .wr_first_i    (s3_first_q),
-      .wr_data_i     (wr_data_o),
-      .empty_o       (store_empty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_en_i        (rd_read),
+      .rd_want_i      (rd_want),
+      .rd_walk_i      (walk_rd_en_i),
+      .rd_walk_line_i (STORE_W'(walk_rd_line_i)),
+      .rd_queue_line_i(STORE_W'(q_item_i.line)),
+      .rd_head_i      (walk_rd_en_i),
+      .rd_line_i      (STORE_W'(rd_line)),
+      .rd_data_o      (store_data),
+      .wr_line_i      (STORE_W'(s3_item_q.line)),
+      .wr_next_load_i (advance && !flush_i),
+      .wr_next_line_i (STORE_W'(s2_item_q.line)),
+      .wr_room_o      (store_room),
+      .wr_en_i        (wr_en_o && s3_store),
+      .wr_held_i      (s3_valid_q && !s3_item_q.no_tile && s3_store),
+      .wr_first_i     (s3_first_q),
+      .wr_data_i      (wr_data_o),
+      .empty_o        (store_empty)
   );
 
   tpz_ram_1r1w #(

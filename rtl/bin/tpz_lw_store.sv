@@ -15,6 +15,9 @@ module tpz_lw_store
     // Reads, with the head for the walks
     input  logic                   rd_en_i,
     input  logic                   rd_want_i,
+    input  logic                   rd_walk_i,
+    input  logic     [STORE_W-1:0] rd_walk_line_i,
+    input  logic     [STORE_W-1:0] rd_queue_line_i,
     input  logic                   rd_head_i,
     input  logic     [STORE_W-1:0] rd_line_i,
     output lw_line_t               rd_data_o,
@@ -109,9 +112,35 @@ module tpz_lw_store
   // The drain keeps off the bank of any read that the loop may make in this
   // clock, whether or not the loop advances, so the drain choice does not
   // wait for the advance. A stall on the write buffer itself makes no read.
-  assign bank_wanted = rd_want_i && (rd_match == '0);
-  assign wr_room_o = (wr_match != '0) || !(&wb_valid_q);
-  assign empty_o   = (wb_valid_q == '0);
+  // The buffer and bank compares are made against the walk's line and the
+  // queue head's line apart, both registers, and only then selected, so the
+  // drain choice does not wait for the read-line select.
+  logic [LW_WB_DEPTH-1:0] walk_match;
+  logic [LW_WB_DEPTH-1:0] queue_match;
+  logic [LW_WB_DEPTH-1:0] walk_same_bank;
+  logic [LW_WB_DEPTH-1:0] queue_same_bank;
+  logic [LW_WB_DEPTH-1:0] want_match;
+  logic [LW_WB_DEPTH-1:0] want_same_bank;
+  logic [  LW_BANK_W-1:0] walk_bank;
+  logic [  LW_BANK_W-1:0] queue_bank;
+
+  assign walk_bank  = bank_of(rd_walk_line_i);
+  assign queue_bank = bank_of(rd_queue_line_i);
+
+  always_comb begin
+    for (int slot = 0; slot < LW_WB_DEPTH; slot++) begin
+      walk_match[slot]      = wb_valid_q[slot] && (wb_line_q[slot] == rd_walk_line_i);
+      queue_match[slot]     = wb_valid_q[slot] && (wb_line_q[slot] == rd_queue_line_i);
+      walk_same_bank[slot]  = (bank_of(wb_line_q[slot]) == walk_bank);
+      queue_same_bank[slot] = (bank_of(wb_line_q[slot]) == queue_bank);
+    end
+  end
+
+  assign want_match     = rd_walk_i ? walk_match : queue_match;
+  assign want_same_bank = rd_walk_i ? walk_same_bank : queue_same_bank;
+  assign bank_wanted    = rd_want_i && (want_match == '0);
+  assign wr_room_o      = (wr_match != '0) || !(&wb_valid_q);
+  assign empty_o        = (wb_valid_q == '0);
 
   // Drain the lowest entry whose bank is free and whose line is not held for
   // write-back. The held line is also tested whether or not the loop
@@ -121,7 +150,7 @@ module tpz_lw_store
     drain_slot = '0;
     for (int slot = LW_WB_DEPTH - 1; slot >= 0; slot--) begin
       drainable[slot] = wb_valid_q[slot] && !(wr_held_i && wr_match[slot]) &&
-          !(bank_wanted && (bank_of(wb_line_q[slot]) == rd_bank));
+          !(bank_wanted && want_same_bank[slot]);
       if (drainable[slot]) begin
         drain      = 1'b1;
         drain_slot = WB_SLOT_W'(slot);
@@ -308,6 +337,8 @@ module tpz_lw_store
   `TPZ_ASSERT(a_store_room, wr_en_i |-> wr_room_o)
   `TPZ_ASSERT(a_store_held, wr_en_i |-> wr_held_i)
   `TPZ_ASSERT(a_store_want, rd_en_i |-> rd_want_i)
+  `TPZ_ASSERT(a_store_want_line,
+              rd_want_i |-> rd_line_i == (rd_walk_i ? rd_walk_line_i : rd_queue_line_i))
   for (genvar slot = 0; slot < LW_WB_DEPTH; slot++) begin : g_same_check
     `TPZ_ASSERT(a_store_wr_same, wr_same_q[slot] == (wb_line_q[slot] == wr_line_i))
   end
