@@ -168,11 +168,14 @@ rules are as follows.
   clock, and the write enters in the next. A write is never dropped.
 - Each clock the lowest buffer entry is written to its bank, leaving out
   the entry whose line S3 holds for write-back and every entry in the bank
-  that the entry at the loop's input would read. Both are left out whether
-  or not the loop advances in that clock, except in a stall on the buffer
-  itself, which makes no read. An entry can therefore wait through a stall
-  on a page, a refill or a chunk beat. Because neither rule waits for the
-  loop's advance, the drain choice starts from registers.
+  of the next read. The next read is the walk's line while a walk reads,
+  and else the line of the entry at the queue head, when it is a store line
+  that is read (``FILL_NONE``) and not held in the buffer. Both are left out
+  whether or not the loop advances in that clock, except in a stall on the
+  buffer itself, which makes no read. An entry can therefore wait through a
+  stall on a page, a refill or a chunk beat, or while a walk holds the loop.
+  Because neither rule waits for the loop's advance or the walk's hold, the
+  drain choice starts from registers.
 
 The read data of a bank appears in the clock after the read and is held in a
 register until the next read, because a later write into the same bank may
