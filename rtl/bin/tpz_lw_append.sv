@@ -75,6 +75,11 @@ module tpz_lw_append
   logic     [LW_LINE_W-1:0] s4_line_q;
   lw_line_t                 s4_state_q;
 
+  // The line written back is copied for the decoders outside the loop. The
+  // copy has no reset, so that synthesis keeps it apart from s3_item_q and
+  // the line's fan-out is split between the two. It is read only with wr_en_o.
+  logic     [LW_LINE_W-1:0] s3_line_copy_q;
+
   // Same-line compares between stages, formed a clock ahead so that the
   // forwarding selects and the chunk check start from registers
   logic                     s1_eq_s2_q;
@@ -92,16 +97,16 @@ module tpz_lw_append
   // ---------------------------------------------------------------------------
   // S0: state read
   // ---------------------------------------------------------------------------
-  logic [LW_LINE_W-1:0] rd_line;
-  logic                 rd_store;
-  logic                 rd_cache_q;
-  logic                 s3_store;
-  logic                 s3_first_q;
-  logic                 store_room;
-  logic                 store_stall;
-  logic                 store_empty;
-  lw_line_t             store_data;
-  lw_line_t             cache_data;
+  logic     [LW_LINE_W-1:0] rd_line;
+  logic                     rd_store;
+  logic                     rd_cache_q;
+  logic                     s3_store;
+  logic                     s3_first_q;
+  logic                     store_room;
+  logic                     store_stall;
+  logic                     store_empty;
+  lw_line_t                 store_data;
+  lw_line_t                 cache_data;
 
   assign issue     = advance && q_valid_i && !hold_i;
   assign q_ready_o = issue;
@@ -111,23 +116,42 @@ module tpz_lw_append
   assign rd_store  = (rd_line < LW_LINE_W'(STORE_LINES));
   assign s3_store  = (s3_item_q.line < LW_LINE_W'(STORE_LINES));
 
+  // The read made in this clock, and the read that the loop may make in it
+  // whether or not it advances. The second leaves out the hold of a walk,
+  // which comes late with its start, so the queue head's bank stays closed
+  // to the drain while a walk holds the loop.
+  logic rd_read;
+  logic rd_want;
+  assign rd_read = rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE));
+  assign rd_want = walk_rd_en_i ? (walk_rd_line_i < LW_LINE_W'(STORE_LINES))
+                                : (q_valid_i && !store_stall
+                                   && (q_item_i.fill == FILL_NONE)
+                                   && (q_item_i.line < LW_LINE_W'(STORE_LINES)));
+
   // A first entry of a store line needs no read, which leaves its bank free
   // for a buffered write
   tpz_lw_store #(
       .STORE_LINES(STORE_LINES)
   ) u_store (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .rd_en_i   (rd_store && (walk_rd_en_i || (issue && q_item_i.fill == FILL_NONE))),
-      .rd_head_i (walk_rd_en_i),
-      .rd_line_i (STORE_W'(rd_line)),
-      .rd_data_o (store_data),
-      .wr_line_i (STORE_W'(s3_item_q.line)),
-      .wr_room_o (store_room),
-      .wr_en_i   (wr_en_o && s3_store),
-      .wr_first_i(s3_first_q),
-      .wr_data_i (wr_data_o),
-      .empty_o   (store_empty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_en_i        (rd_read),
+      .rd_want_i      (rd_want),
+      .rd_walk_i      (walk_rd_en_i),
+      .rd_walk_line_i (STORE_W'(walk_rd_line_i)),
+      .rd_queue_line_i(STORE_W'(q_item_i.line)),
+      .rd_head_i      (walk_rd_en_i),
+      .rd_line_i      (STORE_W'(rd_line)),
+      .rd_data_o      (store_data),
+      .wr_line_i      (STORE_W'(s3_item_q.line)),
+      .wr_next_load_i (advance && !flush_i),
+      .wr_next_line_i (STORE_W'(s2_item_q.line)),
+      .wr_room_o      (store_room),
+      .wr_en_i        (wr_en_o && s3_store),
+      .wr_held_i      (s3_valid_q && !s3_item_q.no_tile && s3_store),
+      .wr_first_i     (s3_first_q),
+      .wr_data_i      (wr_data_o),
+      .empty_o        (store_empty)
   );
 
   tpz_ram_1r1w #(
@@ -170,7 +194,9 @@ module tpz_lw_append
   logic                 s1_empty;
   logic     [SEQ_W-1:0] s1_last_seq;
   logic     [REC_W-1:0] s1_last_rec;
-  logic     [SEQ_W-1:0] seq_delta;
+  logic     [      6:0] seq_delta;
+  logic     [SEQ_W-8:0] seq_high_less;
+  logic                 seq_near;
   logic     [      6:0] rec_delta;
   logic                 s1_short;
   logic     [     63:0] s1_bytes;
@@ -212,15 +238,22 @@ module tpz_lw_append
   end
 
   // Short form needs a sequence delta of 1 to 127 and a record in the same
-  // 4 KB page at most 127 records later
-  assign seq_delta = s1_item_q.seq - s1_last_seq;
+  // 4 KB page at most 127 records later. The delta is in range when the high
+  // bits are equal and the low bits larger, or when the high bits are one
+  // apart and the low bits smaller. The high bits less one come from the
+  // register, so no carry chain follows the read data.
+  assign seq_high_less = s1_item_q.seq[SEQ_W-1:7] - 1'b1;
+  assign seq_near = ((s1_item_q.seq[SEQ_W-1:7] == s1_last_seq[SEQ_W-1:7])
+                     && (s1_item_q.seq[6:0] > s1_last_seq[6:0]))
+                 || ((seq_high_less == s1_last_seq[SEQ_W-1:7])
+                     && (s1_item_q.seq[6:0] < s1_last_seq[6:0]));
+  assign seq_delta = s1_item_q.seq[6:0] - s1_last_seq[6:0];
   assign rec_delta = s1_item_q.rec[6:0] - s1_last_rec[6:0];
-  assign s1_short  = !s1_empty
-                  && (seq_delta[SEQ_W-1:7] == '0) && (seq_delta[6:0] != '0)
+  assign s1_short  = !s1_empty && seq_near
                   && (s1_item_q.rec[REC_W-1:7] == s1_last_rec[REC_W-1:7])
                   && (s1_item_q.rec[6:0] >= s1_last_rec[6:0]);
   assign s1_bytes  = s1_short
-      ? {48'd0, 1'b0, rec_delta, 1'b0, seq_delta[6:0]}
+      ? {48'd0, 1'b0, rec_delta, 1'b0, seq_delta}
       : {4'd0, s1_item_q.rec[27:0], s1_item_q.seq, 1'b1, s1_item_q.rec[REC_W-1:28]};
 
   assign rf_pop_o = advance && s1_valid_q && (s1_item_q.fill == FILL_MEM);
@@ -244,8 +277,7 @@ module tpz_lw_append
 
   always_comb begin
     st = s2_state_q;
-    if (!(s2_item_q.fill != FILL_NONE) && s3_valid_q && !s3_item_q.no_tile
-        && s2_eq_s3_q) begin
+    if (!(s2_item_q.fill != FILL_NONE) && s3_valid_q && !s3_item_q.no_tile && s2_eq_s3_q) begin
       st = s3_state_q;
     end
   end
@@ -349,10 +381,10 @@ module tpz_lw_append
   logic want_page;
   assign want_first = !started_q[active_q] && !cur_valid_q[active_q]
                    && !spare_valid_q[active_q] && !failed_q[active_q];
-  assign want_next  = need_chunk && !chunk_ok && !spare_valid_q[ctx] && !failed_q[ctx];
+  assign want_next = need_chunk && !chunk_ok && !spare_valid_q[ctx] && !failed_q[ctx];
   assign want_spare = spare_ok_i && cur_valid_q[active_q] && next_idx_q[active_q][CHUNK_IDX_W-1]
                    && !spare_valid_q[active_q] && !failed_q[active_q];
-  assign want_page  = want_next || want_first || want_spare;
+  assign want_page = want_next || want_first || want_spare;
 
   assign lpage_req_o = req_q;
   assign lpage_ctx_o = req_ctx_q;
@@ -505,11 +537,17 @@ module tpz_lw_append
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (advance && !flush_i) begin
+      s3_line_copy_q <= s2_item_q.line;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // S3: write back
   // ---------------------------------------------------------------------------
   assign wr_en_o      = advance && s3_valid_q && !s3_item_q.no_tile;
-  assign wr_line_o    = s3_item_q.line;
+  assign wr_line_o    = s3_line_copy_q;
   assign wr_data_o    = s3_state_q;
   assign commit_o     = advance && s3_valid_q && s3_item_q.last;
   assign commit_seq_o = s3_item_q.seq;
@@ -528,20 +566,29 @@ module tpz_lw_append
   // Checks
   // ---------------------------------------------------------------------------
   `TPZ_ASSERT(a_append_no_eop, q_valid_i |-> !q_item_i.eop)
-  `TPZ_ASSERT(a_append_eq_s2, s1_valid_q && s2_valid_q |-> s1_eq_s2_q == (s1_item_q.line == s2_item_q.line))
-  `TPZ_ASSERT(a_append_eq_s3, s1_valid_q && s3_valid_q |-> s1_eq_s3_q == (s1_item_q.line == s3_item_q.line))
-  `TPZ_ASSERT(a_append_eq_s4, s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
-  `TPZ_ASSERT(a_append_eq_s23, s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s2,
+              s1_valid_q && s2_valid_q |-> s1_eq_s2_q == (s1_item_q.line == s2_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s3,
+              s1_valid_q && s3_valid_q |-> s1_eq_s3_q == (s1_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_eq_s4,
+              s1_valid_q && s4_valid_q |-> s1_eq_s4_q == (s1_item_q.line == s4_line_q))
+  `TPZ_ASSERT(a_append_eq_s23,
+              s2_valid_q && s3_valid_q |-> s2_eq_s3_q == (s2_item_q.line == s3_item_q.line))
+  `TPZ_ASSERT(a_append_short_delta,
+              s1_valid_q && s1_short |-> (s1_item_q.seq - s1_last_seq) == SEQ_W'(seq_delta))
+  `TPZ_ASSERT(
+      a_append_near_delta,
+      s1_valid_q && !s1_empty |-> seq_near == (SEQ_W'(s1_item_q.seq - s1_last_seq) inside {[1 : 127]}))
+  `TPZ_ASSERT(a_append_line_copy, s3_valid_q |-> s3_line_copy_q == s3_item_q.line)
   `TPZ_ASSERT(a_append_walk_port, walk_rd_en_i |-> hold_i && !busy_o)
   // S4 changes only when the loop advances, so an entry held in S1 keeps the
   // write-back made in the clock of its read
-  `TPZ_ASSERT(a_append_s4_held, !advance && !flush_i
-                                |=> $stable(s4_valid_q) && $stable(s4_line_q)
-                                    && $stable(s4_state_q))
+  `TPZ_ASSERT(a_append_s4_held, !advance && !flush_i |=> $stable(s4_valid_q) && $stable(s4_line_q)
+                                && $stable(s4_state_q))
   // The head is written with a list's first entry
-  `TPZ_ASSERT(a_append_first_head, wr_en_o && s3_first_q
-                                   |-> (s3_state_q.list.first_seq == s3_item_q.seq)
-                                       && (s3_state_q.list.head == s3_state_q.list.tail))
+  `TPZ_ASSERT(
+      a_append_first_head,
+      wr_en_o && s3_first_q |-> (s3_state_q.list.first_seq == s3_item_q.seq) && (s3_state_q.list.head == s3_state_q.list.tail))
   `TPZ_ASSERT(
       a_append_offset,
       s3_valid_q && !s3_item_q.no_tile |-> s3_state_q.list.offset <= LW_OFFSET_W'(LW_PAYLOAD))

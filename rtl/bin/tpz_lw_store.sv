@@ -14,13 +14,20 @@ module tpz_lw_store
     input  logic                   rst_ni,
     // Reads, with the head for the walks
     input  logic                   rd_en_i,
+    input  logic                   rd_want_i,
+    input  logic                   rd_walk_i,
+    input  logic     [STORE_W-1:0] rd_walk_line_i,
+    input  logic     [STORE_W-1:0] rd_queue_line_i,
     input  logic                   rd_head_i,
     input  logic     [STORE_W-1:0] rd_line_i,
     output lw_line_t               rd_data_o,
     // Write-backs
     input  logic     [STORE_W-1:0] wr_line_i,
+    input  logic                   wr_next_load_i,
+    input  logic     [STORE_W-1:0] wr_next_line_i,
     output logic                   wr_room_o,
     input  logic                   wr_en_i,
+    input  logic                   wr_held_i,
     input  logic                   wr_first_i,
     input  lw_line_t               wr_data_i,
     output logic                   empty_o
@@ -50,6 +57,9 @@ module tpz_lw_store
   lw_store_word_t [LW_WB_DEPTH-1:0]              wb_data_q;
   logic           [LW_WB_DEPTH-1:0]              rd_match;
   logic           [LW_WB_DEPTH-1:0]              wr_match;
+  logic           [LW_WB_DEPTH-1:0]              wr_same_q;
+  logic           [LW_WB_DEPTH-1:0]              wr_same_d;
+  logic           [LW_WB_DEPTH-1:0]              insert;
   logic           [LW_WB_DEPTH-1:0]              drainable;
   logic                                          rd_hit;
   logic           [  WB_SLOT_W-1:0]              rd_slot;
@@ -58,6 +68,7 @@ module tpz_lw_store
   logic           [  WB_SLOT_W-1:0]              drain_slot;
   logic                                          drain;
   logic                                          bank_read;
+  logic                                          bank_wanted;
   logic           [  LW_BANK_W-1:0]              rd_bank;
   lw_store_word_t                                wr_word;
 
@@ -73,14 +84,16 @@ module tpz_lw_store
     wr_word.beat      = wr_data_i.beat;
   end
 
-  // A line is buffered at most once, so at most one entry matches
+  // A line is buffered at most once, so at most one entry matches. The write
+  // compare is registered from the line that the write port will show in the
+  // next clock, so the room test and the drain choice start from flops.
   always_comb begin
     rd_slot   = '0;
     wr_slot   = '0;
     free_slot = '0;
     for (int slot = LW_WB_DEPTH - 1; slot >= 0; slot--) begin
       rd_match[slot] = wb_valid_q[slot] && (wb_line_q[slot] == rd_line_i);
-      wr_match[slot] = wb_valid_q[slot] && (wb_line_q[slot] == wr_line_i);
+      wr_match[slot] = wb_valid_q[slot] && wr_same_q[slot];
       if (rd_match[slot]) begin
         rd_slot = WB_SLOT_W'(slot);
       end
@@ -95,20 +108,69 @@ module tpz_lw_store
 
   assign rd_hit    = rd_en_i && (rd_match != '0);
   assign bank_read = rd_en_i && !rd_hit;
-  assign wr_room_o = (wr_match != '0) || !(&wb_valid_q);
-  assign empty_o   = (wb_valid_q == '0);
 
-  // Drain the lowest entry whose bank is free and whose line is not being
-  // replaced in this clock
+  // The drain keeps off the bank of any read that the loop may make in this
+  // clock, whether or not the loop advances, so the drain choice does not
+  // wait for the advance. A stall on the write buffer itself makes no read.
+  // The buffer and bank compares are made against the walk's line and the
+  // queue head's line apart, both registers, and only then selected, so the
+  // drain choice does not wait for the read-line select.
+  logic [LW_WB_DEPTH-1:0] walk_match;
+  logic [LW_WB_DEPTH-1:0] queue_match;
+  logic [LW_WB_DEPTH-1:0] walk_same_bank;
+  logic [LW_WB_DEPTH-1:0] queue_same_bank;
+  logic [LW_WB_DEPTH-1:0] want_match;
+  logic [LW_WB_DEPTH-1:0] want_same_bank;
+  logic [  LW_BANK_W-1:0] walk_bank;
+  logic [  LW_BANK_W-1:0] queue_bank;
+
+  assign walk_bank  = bank_of(rd_walk_line_i);
+  assign queue_bank = bank_of(rd_queue_line_i);
+
+  always_comb begin
+    for (int slot = 0; slot < LW_WB_DEPTH; slot++) begin
+      walk_match[slot]      = wb_valid_q[slot] && (wb_line_q[slot] == rd_walk_line_i);
+      queue_match[slot]     = wb_valid_q[slot] && (wb_line_q[slot] == rd_queue_line_i);
+      walk_same_bank[slot]  = (bank_of(wb_line_q[slot]) == walk_bank);
+      queue_same_bank[slot] = (bank_of(wb_line_q[slot]) == queue_bank);
+    end
+  end
+
+  assign want_match     = rd_walk_i ? walk_match : queue_match;
+  assign want_same_bank = rd_walk_i ? walk_same_bank : queue_same_bank;
+  assign bank_wanted    = rd_want_i && (want_match == '0);
+  assign wr_room_o      = (wr_match != '0) || !(&wb_valid_q);
+  assign empty_o        = (wb_valid_q == '0);
+
+  // Drain the lowest entry whose bank is free and whose line is not held for
+  // write-back. The held line is also tested whether or not the loop
+  // advances.
   always_comb begin
     drain      = 1'b0;
     drain_slot = '0;
     for (int slot = LW_WB_DEPTH - 1; slot >= 0; slot--) begin
-      drainable[slot] = wb_valid_q[slot] && !(wr_en_i && wr_match[slot]) &&
-          !(bank_read && (bank_of(wb_line_q[slot]) == rd_bank));
+      drainable[slot] = wb_valid_q[slot] && !(wr_held_i && wr_match[slot]) &&
+          !(bank_wanted && want_same_bank[slot]);
       if (drainable[slot]) begin
         drain      = 1'b1;
         drain_slot = WB_SLOT_W'(slot);
+      end
+    end
+  end
+
+  // Next write compare: an entry that takes the write line in this clock
+  // holds the current line, and the write port moves on only when the loop
+  // loads S3
+  logic wr_next_new;
+  assign wr_next_new = (wr_next_line_i == wr_line_i);
+
+  always_comb begin
+    for (int slot = 0; slot < LW_WB_DEPTH; slot++) begin
+      insert[slot] = wr_en_i && (wr_match == '0) && (free_slot == WB_SLOT_W'(slot));
+      if (insert[slot]) begin
+        wr_same_d[slot] = wr_next_load_i ? wr_next_new : 1'b1;
+      end else begin
+        wr_same_d[slot] = wr_next_load_i ? (wr_next_line_i == wb_line_q[slot]) : wr_same_q[slot];
       end
     end
   end
@@ -117,6 +179,7 @@ module tpz_lw_store
     if (!rst_ni) begin
       wb_valid_q <= '0;
       wb_line_q  <= '0;
+      wr_same_q  <= '1;
     end else begin
       if (drain) begin
         wb_valid_q[drain_slot] <= 1'b0;
@@ -125,6 +188,7 @@ module tpz_lw_store
         wb_valid_q[free_slot] <= 1'b1;
         wb_line_q[free_slot]  <= wr_line_i;
       end
+      wr_same_q <= wr_same_d;
     end
   end
 
@@ -271,11 +335,20 @@ module tpz_lw_store
   end
 
   `TPZ_ASSERT(a_store_room, wr_en_i |-> wr_room_o)
+  `TPZ_ASSERT(a_store_held, wr_en_i |-> wr_held_i)
+  `TPZ_ASSERT(a_store_want, rd_en_i |-> rd_want_i)
+  `TPZ_ASSERT(a_store_want_line,
+              rd_want_i |-> rd_line_i == (rd_walk_i ? rd_walk_line_i : rd_queue_line_i))
+  for (genvar slot = 0; slot < LW_WB_DEPTH; slot++) begin : g_same_check
+    `TPZ_ASSERT(a_store_wr_same, wr_same_q[slot] == (wb_line_q[slot] == wr_line_i))
+  end
   `TPZ_ASSERT(a_store_one_port, (bank_rd_en & bank_wr_en) == '0)
   `TPZ_ASSERT(a_store_one_match, $onehot0(rd_match) && $onehot0(wr_match))
   `TPZ_ASSERT(a_store_head_port, !(head_wr && head_rd))
-  // A stalled write always finds room in the next clock
-  `TPZ_ASSERT(a_store_stall_drains, (&wb_valid_q) && !rd_en_i |-> drain)
+  // A stalled write always finds room in the next clock, because the loop
+  // then wants no read
+  `TPZ_ASSERT(a_store_stall_no_read, wr_held_i && !wr_room_o |-> !rd_want_i)
+  `TPZ_ASSERT(a_store_stall_drains, (&wb_valid_q) && !rd_want_i |-> drain)
   // The mask kept in the loop is the one the offset gives
   `TPZ_ASSERT(a_store_mask_rule, wr_en_i && !wr_data_i.list.empty |-> wr_data_i.mask == store_mask(
                                  wr_data_i.list.offset[3:0]))
