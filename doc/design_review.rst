@@ -1313,3 +1313,81 @@ not against the RTL of this release.
      - open
      - open. The per-tile slot round trip of the Base 32x16 rate scene,
        measured beside ``R``, would show it.
+
+14 Review of the tail flush and flush start of this release
+===========================================================
+
+The tail store and the tail flush (section 3.4 of the binning chapter) and
+the flush start with its limits (sections 5.5 and 5.11 of the passes
+chapter), as they stand after the reviews of sections 10 and 11, were
+reviewed again from the requirements and the specification text, without the
+RTL. Nothing was run. The cases worked were a chosen store line above lower
+filled store lines, a chunk beat of the chosen tile still in the chunk queue
+at the tail-flush request (for a resident oldest line, a resident standby
+line and a standby tile with no line), a commit that falls between the first
+entries of two uncommitted primitives, a fence inside the first triangle of
+an epoch, a chosen tile that has not started by ``tail_flush_done``, the
+stored-bit read of a later flush with the bit clear, and the abort of a scan
+waiting at a tile that the progress has not passed. The walk bound, the
+split of the tile index into x and y (11 quotient bits at 2 per clock) and
+the scan rate above the store (32 reads per 200 cycles) were recomputed and
+agree with the text. The exact walk time is 130 + 63G + T clocks, within the
+stated bound. A commit between two first entries can leave a set mask bit
+on a line that starts at N, which the text allows because it costs only a
+table read. The cases that failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - TF-1
+     - Tile 7 is the oldest tile of the epoch and a resident store line,
+       and the lookup shows it, so it is the chosen tile. Three clocks
+       before the fence an entry of a committed triangle completes beat 2
+       of tile 7's tail chunk C, and that chunk beat waits in the chunk
+       queue behind two beats of other tiles while the memory holds the
+       write data channel. The walk waits for the chunk queue, but the
+       chosen line does not, and the write sources alternate, so line 7's
+       table write and partial beat (beat 3 of C) are issued before beat 2.
+       Section 3.4 says that chunk beats may go on either side of the
+       chosen line, and ``first_ready`` covers the writes queued up to the
+       chosen line. Step 1 of section 5.5 names ``first_wait`` only for a
+       standby tile, and the text does not say whether ``first_wait`` waits
+       for the chunk queue. The list reader reads tile 7's entry at
+       ``first_ready`` and C one round trip later. If the memory still
+       holds beat 2's data then, which AXI allows, C returns the old bytes
+       of beat 2, and the decoder stops at a 0x00 byte or decodes stale
+       entries. Step 7, which says that one response count covers the
+       earlier chunk writes of the tile, does not hold here.
+     - medium
+     - open
+     - open. A list-writer unit phase that holds the write data channel
+       while a chunk beat of the chosen tile waits behind other chunk beats
+       at the tail-flush request, for a lookup tile and for a standby tile,
+       and checks that ``first_ready`` follows that beat's response, would
+       catch it.
+   * - TF-2
+     - A pass of 5,120 tiles within the store. The first triangle of the
+       epoch covers tile 3,000 alone and commits, and later committed
+       triangles fill lines 0 to 2,999. At the fence the lookup shows tile
+       3,000, and its line is written first, at cycles 8 to 11. Section 3.4
+       says that the last write of each store line carries the line's
+       number and that the progress moves past the line at its response.
+       Read so, the response near cycle 211 moves the progress to 3,001,
+       while the walk has issued the writes of only the first lines. The
+       scan then reads the entries of tiles 0 to 2,999 before their table
+       writes, finds entries of the old epoch, passes the tiles as empty,
+       and their pairs below N are lost when the list pages are freed. The
+       port table of section 5.5 defines the progress correctly, so the
+       two descriptions disagree only for a chosen store line.
+     - low
+     - open
+     - open. A top-level scene whose oldest tile is a store line above
+       other filled store lines, with the scan checked against the
+       progress definition by an assertion in the list reader, would catch
+       it.
