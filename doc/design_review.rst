@@ -1391,3 +1391,105 @@ table read. The cases that failed are listed in the table below.
        other filled store lines, with the scan checked against the
        progress definition by an assertion in the list reader, would catch
        it.
+
+15 Review of the store records and the one start rule
+=====================================================
+
+The change that frees a slot before its store's write responses, keeps a
+store record per tile until them, holds a load only on the records it
+conflicts with, starts every render by one rule that does not wait for
+render-target write responses, resolves over four units and accounts for
+the two-slot round trip of each tile shape (sections 6.1 and 6.7 to 6.10 of
+the render chapter, sections 5.1 and 5.5 of the passes chapter and section
+2.10 of the interface) was reviewed from the requirements and the
+specification text of that change, without the RTL. Nothing was run. The
+cases worked were the case of finding LS-1, a ninth store job with eight
+records held, a store job that writes no burst, a final render of the
+other context with a load action on the surface just stored or on its
+resolved image, the next pass of the same context, a store error returned
+after the next render has started, a tile of a later partial render
+loaded under its load action while records of other tiles of its context
+are held, and the mark width. The round trip of section 6.9 was recomputed
+for all seven shape scenes, and every R, clear count, group count, trip and
+bound agrees with the text. With C doubled for eight samples, every scene
+but Base 32x16 still has a trip below R. At most about 576 bursts fall in
+one job, so a 10-bit mark never aliases. The case of finding LS-1 now holds,
+because sections 5.1, 6.1 and 6.8, step 5 of section 5.5 and the interface
+state one start rule and hold the reload on its own record. The cases that
+failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - LS-3
+     - Back-to-back 1080p passes in 32x32 tiles (Base). Pass k+1, in
+       context 1, starts its final render as soon as pass k's render has
+       completed. Section 6.8 ends with a pass done only when the load and
+       store unit is ``idle``, which no record of either context allows,
+       while its table asks only that every record of the pass's own
+       context has left. The store engine is busy about 256 of every 284
+       clocks and each record lives about 200 clocks more, so a job or a
+       record is in the unit from pass k+1's first store to its last. Read
+       as written, pass k is done and context 0 is free only when pass
+       k+1's render ends, so pass k+2 no longer bins while pass k+1
+       renders, which the earlier barrier allowed.
+     - medium
+     - open
+     - open. A scene of three back-to-back passes that checks that pass
+       k+2 enters BIN before pass k+1's render ends would catch it.
+   * - LS-4
+     - The last store burst of pass k returns ``SLVERR`` after pass k+1
+       of the other context has started its render, which the new rule
+       allows. Section 5.7 aborts the pass that owns the transfer, but
+       ``err_o`` of the load and store unit carries only the address, and
+       until this change every render-target write belonged to the
+       rendering context. Charged to that context, pass k+1 is aborted
+       with sound data and pass k is reported done without an error and
+       with a hole in its image.
+     - medium
+     - open
+     - open. A store error on the last burst of a final render, with the
+       memory holding that response until the next pass renders, checked
+       for the abort of pass k alone, would catch it.
+   * - LS-5
+     - Section 6.7 gives a job with no burst the mark of the job before
+       it, and removes the oldest record in the clock after the response
+       count equals its mark. Records A (mark M), B (no burst, mark M) and
+       C (with bursts) are held. A's last response arrives in clock c, so
+       the count is M in c+1 and A leaves in c+2. C's first response
+       arrives in c+1, so the count is M+1 in c+2, when B is the oldest
+       record. B's mark is never met, a ninth store job waits for a record
+       forever, and ``idle`` never rises. Section 6.7 provides for such
+       jobs, and a store with every attachment don't-care makes one. It is
+       reached when a job with bursts follows while the earlier responses
+       are held, for example behind the pass-through tiles of an aborted
+       partial render if they are given store jobs.
+     - medium
+     - open
+     - open. A load and store unit test that puts a job with no burst
+       between two jobs with bursts, holds the write responses and then
+       returns them one per clock, would catch it.
+   * - LS-6
+     - Text of the earlier rule remains. Section 5.5 still says, below its
+       table of busy flushes, that a reload waits for the last write
+       response because the unit reports no per-tile acknowledgement, and
+       the first limit of section 5.11 says the same. Section 4.3 of the
+       units chapter defines only ``idle``, not ``jobs_idle``, and still
+       holds the descriptor stable until a job is done because
+       ``render_ctx`` changes only at a render start, which now falls
+       while the bursts of the last job may be unsent. Section 6.9
+       announces a table of measured rates that it no longer holds, and
+       section 6.10 still quotes 29.6% to 92.3%. Section 2.10 of the
+       interface has no row for stores of two passes to one address,
+       which are now in flight together.
+     - low
+     - open
+     - open. The paragraphs, a row for the stores of two passes (in issue
+       order on one ID) and a rule that a strip leaves the staging RAM
+       with its burst addresses would close it.
