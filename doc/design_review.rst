@@ -1233,11 +1233,18 @@ records per clock). The case that failed is listed in the table below.
        dropped, linked as the tail of the new tile, or leaves a pool buffer
        held into the next pass.
      - medium
-     - open
-     - open. A list-reader unit case with an error on a tail read, and one
-       with an error on a head read while its tail read is outstanding and
-       tile t+8 waits, each followed by a clean pass whose lists fill the
-       pool and are checked against the model, would catch it.
+     - Section 6.2 gives the outcome of every failed read. A failed tail
+       ends its tile after the entries of every chain chunk. After a failed
+       chain the tile ends at once, and its slot is given back only when the
+       tail read has returned and been dropped, so tile t+8 waits and the
+       tail is never linked to it. The RTL was not changed.
+     - The list-reader unit phase "tail races" sweeps the tail response
+       across the end of the head chunk for both cases, in both builds, and
+       checks the lists, the error report, the slot release and a free pool,
+       followed by a clean scan that fills the pool. The scenes
+       error_list_tail and error_list_head_tail_pending, each followed by a
+       clean pass, are checked against the model. These runs are as stated
+       by the designer and were not repeated by the review.
 
 13 Review of the load and store changes for the back-end rate
 =============================================================
