@@ -1500,3 +1500,78 @@ failed are listed in the table below.
      - open. The paragraphs, a row for the stores of two passes (in issue
        order on one ID) and a rule that a strip leaves the staging RAM
        with its burst addresses would close it.
+
+16 Review of the list reader's failed reads
+===========================================
+
+The outcome of each failed read of the list reader, with a tail read that is
+never abandoned and a slot held until its tail has returned (section 6.2 of
+the render chapter), and the account of the small-primitive rates (sections
+6.9 and 6.10), were reviewed from the requirements and the specification
+text, without the RTL. Nothing was run. The cases worked were the two cases
+of finding LR-1, a failed chain with its tail not yet issued at the front
+and behind it with one buffer free, a failed middle chunk after the tail has
+arrived, a failed chunk of a tile behind the front, a failed tail of a
+two-chunk list and with a tail offset of 0, a chain and a tail of one list
+that both fail, a failed table entry in a partial and in a final render, a
+failed record read, and a tile end that leaves before its tail returns, at
+the end of PARTIAL and at the next render start. A tail is left unissued
+only while fewer than two buffers are free, and no tile behind it can then
+take a buffer, so a tile that reaches the front with a failed chain always
+finds a buffer for its tail, and the pool never deadlocks. PARTIAL and the
+next render both wait for the list reader to have no read outstanding, so a
+tail in flight after its tile end holds them. The account was recomputed.
+The later tiles hold 3,907 of the 4,419 one-quad entries, which gives 3.16
+(Base) and 2.49 (Wide) clocks per entry, and 0.63 record beats per clock.
+Seventeen chain round trips of about 210 clocks, with the record latency of
+the last chunk, give the 3,676 clocks of the first tile, which is 22.9%
+and 27.4% of the window, and the estimates without its excess are 0.28 and
+0.36. No case failed, and finding LR-1 is answered in section 12.
+
+17 Review of the freed-page slice of the heap
+=============================================
+
+The two-entry register slice between the page logs and the free stack, in
+which a page stays held until the stack or a request takes it (section 3.5
+of the binning chapter), and the proof invariants for pages held in it, as
+described in the designer's notes, were reviewed from the requirements and
+the specification text, without the RTL or the proof harness. Nothing was
+run. The cases worked were a page pushed in the clock of an abort of its own
+context with that context's request at the head of the port, and with a list
+page request of the other context, a full stack cache with its spills held
+and the slice full, a spill and a fill in the clock of a push, a grant of a
+page one clock after its log read it, a heap error with pages in the slice
+and the rebuild, a request for the log being freed, an allocation that
+finds the stack empty in the clock the log reads the first page of a free,
+the two logs of a context free, the kept page of a vertex free, the vertex
+cap window and the accounting identity. The empty-stack allocation now
+fails one clock before the page would have been handed over, so the context
+waits or fences where it did not before. Its images are unchanged, and the
+heap-too-small abort cannot meet it, because no older pass frees pages after
+a fence and a context's own frees complete before ``low_mark_off`` is set.
+At 6 pages and a cache of 8 the proof never sees the stack refuse a push,
+so the slice never holds two pages there, and only the unit testbench
+reaches that state. The case that failed is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - HS-1
+     - A free of a list log reads page P in clock t, and P sits in the
+       slice in clock t+1. P is held and in its log's count but in no live
+       slot of the log, because its slot has been consumed. Section 8.9.1
+       of the verification chapter still states that every held page lies
+       in a live slot of its own log and that the free count and the live
+       slots count every page, which P breaks, and it does not list the
+       invariants for the slice or say that the proof never holds two
+       pages in it.
+     - low
+     - open
+     - open. Section 8.9.1 with the slice invariants, and a line in
+       section 8.9.5 on the unreached second entry, would close it.
