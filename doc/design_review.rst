@@ -1572,6 +1572,12 @@ reaches that state. The case that failed is listed in the table below.
        invariants for the slice or say that the proof never holds two
        pages in it.
      - low
-     - open
-     - open. Section 8.9.1 with the slice invariants, and a line in
-       section 8.9.5 on the unreached second entry, would close it.
+     - Section 8.9.1 now places a held page in a live slot of its own log
+       or in the slice, counts the slice with the free count and the live
+       slots, and lists the slice invariants. Section 8.9.5 states that the
+       proofs never hold two pages in the slice or see it wait on the stack,
+       and the cover table gains a grant taken straight from the slice.
+     - The heap proofs were rerun with the slice and pass by induction at
+       depth 2, and the heap unit testbench's last phase frees every page
+       with the stack writes held, as stated by the designer. The review
+       read the text and did not repeat the runs.
