@@ -1581,3 +1581,54 @@ reaches that state. The case that failed is listed in the table below.
        depth 2, and the heap unit testbench's last phase frees every page
        with the stack writes held, as stated by the designer. The review
        read the text and did not repeat the runs.
+
+18 Review of the timing changes of the list writer
+==================================================
+
+The timing work on the list writer and the sequencer was reviewed from the
+requirements and the specification text of that work, without the RTL.
+Nothing was run. Its one change of the specification is the drain rule of
+the tail store's write buffer (section 3.4 of the binning chapter), which
+now leaves out the entry whose line S3 holds and every entry in the bank
+that the entry at the loop's input would read, whether or not the loop
+advances, except in a stall on the buffer itself. The other changes are
+stated to keep the behaviour at every port of the list writer and the
+sequencer, and the text gives no rule that they alter. The cases worked
+were a full buffer with a page wait at the same time, a stall on a page, a
+refill and a chunk beat with entries in the bank of the waiting read, a
+stream of distinct tiles in one bank, a line written back by S3 in two
+consecutive clocks, a read served from the buffer, a fence and an epoch
+change with lines buffered, and the walks. A stall on the buffer still
+drains an entry in its own clock, because S3 then holds a line that the
+buffer does not. No stall that holds the drain waits on the store, so no
+case deadlocks. The claim that no port, clock or hazard rule of the list
+writer or the sequencer changes holds for every rule of sections 3.4 and
+5.5. The case that failed is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - TM-1
+     - A fence with the write-back of line 40 still in the buffer. The
+       append loop is empty, and the tail-flush walk reads a filled line
+       of the same bank in clock t. The earlier rule left out every entry
+       whose bank is read in the clock, by the loop or a walk. The new rule
+       leaves out only the bank that the entry at the loop's input would
+       read, and during a walk there is no such entry, so line 40 drains
+       into the bank that the walk reads in the same clock. A one-port bank
+       takes only one of the two, and either the walk writes a wrong table
+       entry or line 40's state is lost. The designer's notes state that
+       the real read is always part of the wanted read, which holds only
+       if the walks' reads are counted, and section 3.4 says that the
+       buffer keeps draining while a walk runs.
+     - low
+     - open
+     - open. The assertion named in the designer's notes, run in a
+       list-writer unit phase that walks while lines of the walked banks
+       are buffered, would catch it in the RTL.
