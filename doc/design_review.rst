@@ -1601,9 +1601,10 @@ consecutive clocks, a read served from the buffer, a fence and an epoch
 change with lines buffered, and the walks. A stall on the buffer still
 drains an entry in its own clock, because S3 then holds a line that the
 buffer does not. No stall that holds the drain waits on the store, so no
-case deadlocks. The claim that no port, clock or hazard rule of the list
-writer or the sequencer changes holds for every rule of sections 3.4 and
-5.5. The case that failed is listed in the table below.
+case deadlocks. No rule of sections 3.4 and 5.5 at a port of the list
+writer or the sequencer was found that the change alters, although an entry
+that waits through a stall can raise ``idle`` later. The case that failed is
+listed in the table below.
 
 .. list-table::
    :header-rows: 1
