@@ -1301,11 +1301,19 @@ not against the RTL of this release.
        section 5.1 flags the correct start, and a design built to section
        5.1 loses the earlier start.
      - low
-     - open
-     - open. A top-level scene with two partial renders in which the tile
-       ahead of the second starts while a store of the first still awaits
-       its responses, checked against one stated start rule, would catch
-       it.
+     - A later change states one start rule. A render starts when the load
+       and store unit reports ``jobs_idle``, without waiting for
+       render-target write responses, and a reload waits in that unit for
+       the store record of its own context and tile (sections 6.1, 6.7 and
+       6.8, sections 5.1 and step 5 of 5.5 of the passes chapter, and
+       section 2.10 of the interface). Section 15 reviews that change.
+     - The pass-sequencer unit test checks the start against ``jobs_idle``
+       with write responses outstanding, and the load and store unit test
+       holds a reload of a stored tile while its responses are held. The
+       top-level scene with two partial renders was not written. Flushes 4
+       and 5 of flush_start_standby_reload and flush 4 of
+       flush_start_bottom_row reload the first tile and pass. These runs
+       are as stated by the designer.
    * - LS-2
      - The account of section 6.9 makes a two-slot pass render-bound when
        the drain, the resolve and store of one tile, the clear of the next
@@ -1317,9 +1325,13 @@ not against the RTL of this release.
        the slot round trip. The loss is 0.6% of ``R``, small beside the
        measured 77.8%.
      - low
-     - open
-     - open. The per-tile slot round trip of the Base 32x16 rate scene,
-       measured beside ``R``, would show it.
+     - A later change counts the two-slot trip of every shape in section
+       6.9, drain, store with resolve, clear and the 90 clocks to the first
+       quad, against ``R``. The Base 32x16 trip is 1,994 clocks against an
+       ``R`` of 1,536, so that scene is bound by its trip at about 77% of
+       its blend bound, mostly by its 512 clear rows.
+     - The shape scenes of ``make rates``, whose figures are in section 6.9
+       (72.2% of the bound for Base 32x16), as stated by the designer.
 
 14 Review of the tail flush and flush start of this release
 ===========================================================
@@ -1447,9 +1459,13 @@ failed are listed in the table below.
        k+1's render ends, so pass k+2 no longer bins while pass k+1
        renders, which the earlier barrier allowed.
      - medium
-     - open
-     - open. A scene of three back-to-back passes that checks that pass
-       k+2 enters BIN before pass k+1's render ends would catch it.
+     - A pass is done when its final render has completed, its pages have
+       been freed and no store record of its own context is held. While
+       the other context renders, only those records are awaited (section
+       6.8, and section 5.1 of the passes chapter). The unit reports a
+       per-context ``ctx_idle``.
+     - Not covered. The scene of three back-to-back passes was not written
+       and is listed as missing by the designer.
    * - LS-4
      - The last store burst of pass k returns ``SLVERR`` after pass k+1
        of the other context has started its render, which the new rule
@@ -1460,10 +1476,12 @@ failed are listed in the table below.
        with sound data and pass k is reported done without an error and
        with a hole in its image.
      - medium
-     - open
-     - open. A store error on the last burst of a final render, with the
-       memory holding that response until the next pass renders, checked
-       for the abort of pass k alone, would catch it.
+     - Sections 6.7 and 5.7 now state that a store burst belongs to the
+       context of its job, which every strip carries, and that the pass is
+       still held when the error arrives. The designer states that the RTL
+       already reported the burst's context, and it was not changed.
+     - Not covered. The scene with a late store error was not written and
+       is listed as missing by the designer.
    * - LS-5
      - Section 6.7 gives a job with no burst the mark of the job before
        it, and removes the oldest record in the clock after the response
@@ -1478,10 +1496,14 @@ failed are listed in the table below.
        are held, for example behind the pass-through tiles of an aborted
        partial render if they are given store jobs.
      - medium
-     - open
-     - open. A load and store unit test that puts a job with no burst
-       between two jobs with bursts, holds the write responses and then
-       returns them one per clock, would catch it.
+     - The RTL had the fault. The oldest record now leaves once the
+       response count has reached or passed its mark, by the sign of a
+       10-bit difference with fewer than 512 bursts in flight, and section
+       6.7 states the rule.
+     - The load and store unit test runs three store jobs, the middle one
+       with no burst, with the responses held and then returned back to
+       back. As stated by the designer, the RTL before the fix ends in the
+       watchdog and the fixed RTL passes in both builds.
    * - LS-6
      - Text of the earlier rule remains. Section 5.5 still says, below its
        table of busy flushes, that a reload waits for the last write
@@ -1496,10 +1518,15 @@ failed are listed in the table below.
        interface has no row for stores of two passes to one address,
        which are now in flight together.
      - low
-     - open
-     - open. The paragraphs, a row for the stores of two passes (in issue
-       order on one ID) and a rule that a strip leaves the staging RAM
-       with its burst addresses would close it.
+     - Section 4.3 of the units chapter now defines ``jobs_idle``,
+       ``idle`` and ``ctx_idle`` and states that a strip carries its
+       context and burst addresses. Section 2.10 of the interface and
+       section 6.8 have a row for the stores of two passes to one address,
+       in issue order on one ID. Section 6.9 again holds its measured
+       table, section 6.10 quotes the new figures, and section 5.5 and the
+       first limit of section 5.11 follow the store records.
+     - The text was read by the review. Its figures are those of ``make
+       rates``, as stated by the designer.
 
 16 Review of the list reader's failed reads
 ===========================================
