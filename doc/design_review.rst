@@ -1384,12 +1384,20 @@ table read. The cases that failed are listed in the table below.
        entries. Step 7, which says that one response count covers the
        earlier chunk writes of the tile, does not hold here.
      - medium
-     - open
-     - open. A list-writer unit phase that holds the write data channel
-       while a chunk beat of the chosen tile waits behind other chunk beats
-       at the tail-flush request, for a lookup tile and for a standby tile,
-       and checks that ``first_ready`` follows that beat's response, would
-       catch it.
+     - Fixed in the text. The RTL already started the chosen line and the
+       walk only after the chunk queue had emptied, and took the barrier of
+       ``first_ready`` only after every queued write had been issued, as
+       stated in the answer. Section 3.4 now issues the chosen line after
+       every chunk beat made before the request, ``first_wait`` covers the
+       chunk beats and comes with every request that names a chosen tile,
+       and ``first_ready`` covers every write made before the request.
+       Steps 1 and 7 of section 5.5 say the same.
+     - List-writer unit phases hold W while the chosen tile's chunk beat
+       waits behind other tiles' beats, for a lookup tile and a standby
+       tile, in both builds and the small store. They check that
+       ``first_ready`` follows that beat's response and that the list in
+       memory matches the model. A copy without the chunk-queue condition
+       fails them. These runs are as stated in the answer.
    * - TF-2
      - A pass of 5,120 tiles within the store. The first triangle of the
        epoch covers tile 3,000 alone and commits, and later committed
@@ -1405,11 +1413,19 @@ table read. The cases that failed are listed in the table below.
        port table of section 5.5 defines the progress correctly, so the
        two descriptions disagree only for a chosen store line.
      - low
-     - open
-     - open. A top-level scene whose oldest tile is a store line above
-       other filled store lines, with the scan checked against the
-       progress definition by an assertion in the list reader, would catch
-       it.
+     - Fixed in the text. The RTL already tracked the chosen line's writes
+       without a line number, as stated in the answer. Section 3.4 now says
+       that only the walk's writes carry line numbers, and that a chosen
+       store line is passed with the next line above it that the walk
+       writes, or when the progress reaches the store size.
+     - A list-writer unit phase with the oldest tile above the other filled
+       store lines checks that the progress passes each line only after the
+       response to its last write, and a copy whose chosen line moves the
+       progress fails it. The scene flush_start_oldest_above, with a check
+       that no list read overlaps an unanswered list write, passes in both
+       builds but does not expose the fault, because its scan starts after
+       the chosen tile's entry returns. These runs are as stated in the
+       answer.
 
 15 Review of the store records and the one start rule
 =====================================================
