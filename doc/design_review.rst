@@ -1676,3 +1676,30 @@ listed in the table below.
      - open. The assertion named in the designer's notes, run in a
        list-writer unit phase that walks while lines of the walked banks
        are buffered, would catch it in the RTL.
+
+19 Review of the render-target read slice and the second timing changes
+=======================================================================
+
+The second timing work, whose one change at a port is a two-beat register
+slice on the render-target read data channel of the Wide build, with
+``m_axi_rt_rready_o`` driven from registers (section 2.6 of the
+interface), was reviewed from the requirements, the specification text and
+the designer's notes, without the RTL. Nothing was run. The notes state
+that the blend state read a clock ahead, the scan's empty-tile step, the
+separate fence registers and the tail store's read select keep every port
+and clock, and the text gives no rule that they alter. The cases worked
+were a slice that fills while the load and store unit is not ready, 64
+reads outstanding with the slice full, an error response behind a good
+beat, a reset in mid-traffic and the first clock after it, an aborted
+render with reads in flight, the Wide load budget of section 6.9 with one
+clock more of latency, the blend state at the first quad of a render that
+starts under the one start rule of section 15, and a scan whose partition
+is held from its command. The slice holds at most two beats and the load
+and store unit counts the 64 reads, so no beat is refused or lost. The
+memory subsystem is reset with the block (section 2.2), so no beat of an
+abandoned read reaches the slice after a reset. At 201 cycles the 64 reads
+still cover about 40.8 bytes per clock against the 32 that Wide needs. The
+previous render has completed, with its blend writes done, before a render
+starts, and a partition is fixed while its pass is bound, so neither the
+earlier blend read nor the held scan command can see another pass. No case
+failed.
