@@ -1233,11 +1233,18 @@ records per clock). The case that failed is listed in the table below.
        dropped, linked as the tail of the new tile, or leaves a pool buffer
        held into the next pass.
      - medium
-     - open
-     - open. A list-reader unit case with an error on a tail read, and one
-       with an error on a head read while its tail read is outstanding and
-       tile t+8 waits, each followed by a clean pass whose lists fill the
-       pool and are checked against the model, would catch it.
+     - Section 6.2 gives the outcome of every failed read. A failed tail
+       ends its tile after the entries of every chain chunk. After a failed
+       chain the tile ends at once, and its slot is given back only when the
+       tail read has returned and been dropped, so tile t+8 waits and the
+       tail is never linked to it. The RTL was not changed.
+     - The list-reader unit phase "tail races" sweeps the tail response
+       across the end of the head chunk for both cases, in both builds, and
+       checks the lists, the error report, the slot release and a free pool,
+       followed by a clean scan that fills the pool. The scenes
+       error_list_tail and error_list_head_tail_pending, each followed by a
+       clean pass, are checked against the model. These runs are as stated
+       by the designer and were not repeated by the review.
 
 13 Review of the load and store changes for the back-end rate
 =============================================================
@@ -1294,11 +1301,19 @@ not against the RTL of this release.
        section 5.1 flags the correct start, and a design built to section
        5.1 loses the earlier start.
      - low
-     - open
-     - open. A top-level scene with two partial renders in which the tile
-       ahead of the second starts while a store of the first still awaits
-       its responses, checked against one stated start rule, would catch
-       it.
+     - A later change states one start rule. A render starts when the load
+       and store unit reports ``jobs_idle``, without waiting for
+       render-target write responses, and a reload waits in that unit for
+       the store record of its own context and tile (sections 6.1, 6.7 and
+       6.8, sections 5.1 and step 5 of 5.5 of the passes chapter, and
+       section 2.10 of the interface). Section 15 reviews that change.
+     - The pass-sequencer unit test checks the start against ``jobs_idle``
+       with write responses outstanding, and the load and store unit test
+       holds a reload of a stored tile while its responses are held. The
+       top-level scene with two partial renders was not written. Flushes 4
+       and 5 of flush_start_standby_reload and flush 4 of
+       flush_start_bottom_row reload the first tile and pass. These runs
+       are as stated by the designer.
    * - LS-2
      - The account of section 6.9 makes a two-slot pass render-bound when
        the drain, the resolve and store of one tile, the clear of the next
@@ -1310,6 +1325,381 @@ not against the RTL of this release.
        the slot round trip. The loss is 0.6% of ``R``, small beside the
        measured 77.8%.
      - low
+     - A later change counts the two-slot trip of every shape in section
+       6.9, drain, store with resolve, clear and the 90 clocks to the first
+       quad, against ``R``. The Base 32x16 trip is 1,994 clocks against an
+       ``R`` of 1,536, so that scene is bound by its trip at about 77% of
+       its blend bound, mostly by its 512 clear rows.
+     - The shape scenes of ``make rates``, whose figures are in section 6.9
+       (72.2% of the bound for Base 32x16), as stated by the designer.
+
+14 Review of the tail flush and flush start of this release
+===========================================================
+
+The tail store and the tail flush (section 3.4 of the binning chapter) and
+the flush start with its limits (sections 5.5 and 5.11 of the passes
+chapter), as they stand after the reviews of sections 10 and 11, were
+reviewed again from the requirements and the specification text, without the
+RTL. Nothing was run. The cases worked were a chosen store line above lower
+filled store lines, a chunk beat of the chosen tile still in the chunk queue
+at the tail-flush request (for a resident oldest line, a resident standby
+line and a standby tile with no line), a commit that falls between the first
+entries of two uncommitted primitives, a fence inside the first triangle of
+an epoch, a chosen tile that has not started by ``tail_flush_done``, the
+stored-bit read of a later flush with the bit clear, and the abort of a scan
+waiting at a tile that the progress has not passed. The walk bound, the
+split of the tile index into x and y (11 quotient bits at 2 per clock) and
+the scan rate above the store (32 reads per 200 cycles) were recomputed and
+agree with the text. The exact walk time is 130 + 63G + T clocks, within the
+stated bound. A commit between two first entries can leave a set mask bit
+on a line that starts at N, which the text allows because it costs only a
+table read. The cases that failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - TF-1
+     - Tile 7 is the oldest tile of the epoch and a resident store line,
+       and the lookup shows it, so it is the chosen tile. Three clocks
+       before the fence an entry of a committed triangle completes beat 2
+       of tile 7's tail chunk C, and that chunk beat waits in the chunk
+       queue behind two beats of other tiles while the memory holds the
+       write data channel. The walk waits for the chunk queue, but the
+       chosen line does not, and the write sources alternate, so line 7's
+       table write and partial beat (beat 3 of C) are issued before beat 2.
+       Section 3.4 says that chunk beats may go on either side of the
+       chosen line, and ``first_ready`` covers the writes queued up to the
+       chosen line. Step 1 of section 5.5 names ``first_wait`` only for a
+       standby tile, and the text does not say whether ``first_wait`` waits
+       for the chunk queue. The list reader reads tile 7's entry at
+       ``first_ready`` and C one round trip later. If the memory still
+       holds beat 2's data then, which AXI allows, C returns the old bytes
+       of beat 2, and the decoder stops at a 0x00 byte or decodes stale
+       entries. Step 7, which says that one response count covers the
+       earlier chunk writes of the tile, does not hold here.
+     - medium
+     - Fixed in the text. The RTL already started the chosen line and the
+       walk only after the chunk queue had emptied, and took the barrier of
+       ``first_ready`` only after every queued write had been issued, as
+       stated in the answer. Section 3.4 now issues the chosen line after
+       every chunk beat made before the request, ``first_wait`` covers the
+       chunk beats and comes with every request that names a chosen tile,
+       and ``first_ready`` covers every write made before the request.
+       Steps 1 and 7 of section 5.5 say the same.
+     - List-writer unit phases hold W while the chosen tile's chunk beat
+       waits behind other tiles' beats, for a lookup tile and a standby
+       tile, in both builds and the small store. They check that
+       ``first_ready`` follows that beat's response and that the list in
+       memory matches the model. A copy without the chunk-queue condition
+       fails them. These runs are as stated in the answer.
+   * - TF-2
+     - A pass of 5,120 tiles within the store. The first triangle of the
+       epoch covers tile 3,000 alone and commits, and later committed
+       triangles fill lines 0 to 2,999. At the fence the lookup shows tile
+       3,000, and its line is written first, at cycles 8 to 11. Section 3.4
+       says that the last write of each store line carries the line's
+       number and that the progress moves past the line at its response.
+       Read so, the response near cycle 211 moves the progress to 3,001,
+       while the walk has issued the writes of only the first lines. The
+       scan then reads the entries of tiles 0 to 2,999 before their table
+       writes, finds entries of the old epoch, passes the tiles as empty,
+       and their pairs below N are lost when the list pages are freed. The
+       port table of section 5.5 defines the progress correctly, so the
+       two descriptions disagree only for a chosen store line.
+     - low
+     - Fixed in the text. The RTL already tracked the chosen line's writes
+       without a line number, as stated in the answer. Section 3.4 now says
+       that only the walk's writes carry line numbers, and that a chosen
+       store line is passed with the next line above it that the walk
+       writes, or when the progress reaches the store size.
+     - A list-writer unit phase with the oldest tile above the other filled
+       store lines checks that the progress passes each line only after the
+       response to its last write, and a copy whose chosen line moves the
+       progress fails it. The scene flush_start_oldest_above, with a check
+       that no list read overlaps an unanswered list write, passes in both
+       builds but does not expose the fault, because its scan starts after
+       the chosen tile's entry returns. These runs are as stated in the
+       answer.
+
+15 Review of the store records and the one start rule
+=====================================================
+
+The change that frees a slot before its store's write responses, keeps a
+store record per tile until them, holds a load only on the records it
+conflicts with, starts every render by one rule that does not wait for
+render-target write responses, resolves over four units and accounts for
+the two-slot round trip of each tile shape (sections 6.1 and 6.7 to 6.10 of
+the render chapter, sections 5.1 and 5.5 of the passes chapter and section
+2.10 of the interface) was reviewed from the requirements and the
+specification text of that change, without the RTL. Nothing was run. The
+cases worked were the case of finding LS-1, a ninth store job with eight
+records held, a store job that writes no burst, a final render of the
+other context with a load action on the surface just stored or on its
+resolved image, the next pass of the same context, a store error returned
+after the next render has started, a tile of a later partial render
+loaded under its load action while records of other tiles of its context
+are held, and the mark width. The round trip of section 6.9 was recomputed
+for all seven shape scenes, and every R, clear count, group count, trip and
+bound agrees with the text. With C doubled for eight samples, every scene
+but Base 32x16 still has a trip below R. At most about 576 bursts fall in
+one job, so a 10-bit mark never aliases. The case of finding LS-1 now holds,
+because sections 5.1, 6.1 and 6.8, step 5 of section 5.5 and the interface
+state one start rule and hold the reload on its own record. The cases that
+failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - LS-3
+     - Back-to-back 1080p passes in 32x32 tiles (Base). Pass k+1, in
+       context 1, starts its final render as soon as pass k's render has
+       completed. Section 6.8 ends with a pass done only when the load and
+       store unit is ``idle``, which no record of either context allows,
+       while its table asks only that every record of the pass's own
+       context has left. The store engine is busy about 256 of every 284
+       clocks and each record lives about 200 clocks more, so a job or a
+       record is in the unit from pass k+1's first store to its last. Read
+       as written, pass k is done and context 0 is free only when pass
+       k+1's render ends, so pass k+2 no longer bins while pass k+1
+       renders, which the earlier barrier allowed.
+     - medium
+     - A pass is done when its final render has completed, its pages have
+       been freed and no store record of its own context is held. While
+       the other context renders, only those records are awaited (section
+       6.8, and section 5.1 of the passes chapter). The unit reports a
+       per-context ``ctx_idle``.
+     - Not covered. The scene of three back-to-back passes was not written
+       and is listed as missing by the designer.
+   * - LS-4
+     - The last store burst of pass k returns ``SLVERR`` after pass k+1
+       of the other context has started its render, which the new rule
+       allows. Section 5.7 aborts the pass that owns the transfer, but
+       ``err_o`` of the load and store unit carries only the address, and
+       until this change every render-target write belonged to the
+       rendering context. Charged to that context, pass k+1 is aborted
+       with sound data and pass k is reported done without an error and
+       with a hole in its image.
+     - medium
+     - Sections 6.7 and 5.7 now state that a store burst belongs to the
+       context of its job, which every strip carries, and that the pass is
+       still held when the error arrives. The designer states that the RTL
+       already reported the burst's context, and it was not changed.
+     - Not covered. The scene with a late store error was not written and
+       is listed as missing by the designer.
+   * - LS-5
+     - Section 6.7 gives a job with no burst the mark of the job before
+       it, and removes the oldest record in the clock after the response
+       count equals its mark. Records A (mark M), B (no burst, mark M) and
+       C (with bursts) are held. A's last response arrives in clock c, so
+       the count is M in c+1 and A leaves in c+2. C's first response
+       arrives in c+1, so the count is M+1 in c+2, when B is the oldest
+       record. B's mark is never met, a ninth store job waits for a record
+       forever, and ``idle`` never rises. Section 6.7 provides for such
+       jobs, and a store with every attachment don't-care makes one. It is
+       reached when a job with bursts follows while the earlier responses
+       are held, for example behind the pass-through tiles of an aborted
+       partial render if they are given store jobs.
+     - medium
+     - The RTL had the fault. The oldest record now leaves once the
+       response count has reached or passed its mark, by the sign of a
+       10-bit difference with fewer than 512 bursts in flight, and section
+       6.7 states the rule.
+     - The load and store unit test runs three store jobs, the middle one
+       with no burst, with the responses held and then returned back to
+       back. As stated by the designer, the RTL before the fix ends in the
+       watchdog and the fixed RTL passes in both builds.
+   * - LS-6
+     - Text of the earlier rule remains. Section 5.5 still says, below its
+       table of busy flushes, that a reload waits for the last write
+       response because the unit reports no per-tile acknowledgement, and
+       the first limit of section 5.11 says the same. Section 4.3 of the
+       units chapter defines only ``idle``, not ``jobs_idle``, and still
+       holds the descriptor stable until a job is done because
+       ``render_ctx`` changes only at a render start, which now falls
+       while the bursts of the last job may be unsent. Section 6.9
+       announces a table of measured rates that it no longer holds, and
+       section 6.10 still quotes 29.6% to 92.3%. Section 2.10 of the
+       interface has no row for stores of two passes to one address,
+       which are now in flight together.
+     - low
+     - Section 4.3 of the units chapter now defines ``jobs_idle``,
+       ``idle`` and ``ctx_idle`` and states that a strip carries its
+       context and burst addresses. Section 2.10 of the interface and
+       section 6.8 have a row for the stores of two passes to one address,
+       in issue order on one ID. Section 6.9 again holds its measured
+       table, section 6.10 quotes the new figures, and section 5.5 and the
+       first limit of section 5.11 follow the store records.
+     - The text was read by the review. Its figures are those of ``make
+       rates``, as stated by the designer.
+
+16 Review of the list reader's failed reads
+===========================================
+
+The outcome of each failed read of the list reader, with a tail read that is
+never abandoned and a slot held until its tail has returned (section 6.2 of
+the render chapter), and the account of the small-primitive rates (sections
+6.9 and 6.10), were reviewed from the requirements and the specification
+text, without the RTL. Nothing was run. The cases worked were the two cases
+of finding LR-1, a failed chain with its tail not yet issued at the front
+and behind it with one buffer free, a failed middle chunk after the tail has
+arrived, a failed chunk of a tile behind the front, a failed tail of a
+two-chunk list and with a tail offset of 0, a chain and a tail of one list
+that both fail, a failed table entry in a partial and in a final render, a
+failed record read, and a tile end that leaves before its tail returns, at
+the end of PARTIAL and at the next render start. A tail is left unissued
+only while fewer than two buffers are free, and no tile behind it can then
+take a buffer, so a tile that reaches the front with a failed chain always
+finds a buffer for its tail, and the pool never deadlocks. PARTIAL and the
+next render both wait for the list reader to have no read outstanding, so a
+tail in flight after its tile end holds them. The account was recomputed.
+The later tiles hold 3,907 of the 4,419 one-quad entries, which gives 3.16
+(Base) and 2.49 (Wide) clocks per entry, and 0.63 record beats per clock.
+Seventeen chain round trips of about 210 clocks, with the record latency of
+the last chunk, give the 3,676 clocks of the first tile, which is 22.9%
+and 27.4% of the window, and the estimates without its excess are 0.28 and
+0.36. No case failed, and finding LR-1 is answered in section 12.
+
+17 Review of the freed-page slice of the heap
+=============================================
+
+The two-entry register slice between the page logs and the free stack, in
+which a page stays held until the stack or a request takes it (section 3.5
+of the binning chapter), and the proof invariants for pages held in it, as
+described in the designer's notes, were reviewed from the requirements and
+the specification text, without the RTL or the proof harness. Nothing was
+run. The cases worked were a page pushed in the clock of an abort of its own
+context with that context's request at the head of the port, and with a list
+page request of the other context, a full stack cache with its spills held
+and the slice full, a spill and a fill in the clock of a push, a grant of a
+page one clock after its log read it, a heap error with pages in the slice
+and the rebuild, a request for the log being freed, an allocation that
+finds the stack empty in the clock the log reads the first page of a free,
+the two logs of a context free, the kept page of a vertex free, the vertex
+cap window and the accounting identity. The empty-stack allocation now
+fails one clock before the page would have been handed over, so the context
+waits or fences where it did not before. Its images are unchanged, and the
+heap-too-small abort cannot meet it, because no older pass frees pages after
+a fence and a context's own frees complete before ``low_mark_off`` is set.
+At 6 pages and a cache of 8 the proof never sees the stack refuse a push,
+so the slice never holds two pages there, and only the unit testbench
+reaches that state. The case that failed is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - HS-1
+     - A free of a list log reads page P in clock t, and P sits in the
+       slice in clock t+1. P is held and in its log's count but in no live
+       slot of the log, because its slot has been consumed. Section 8.9.1
+       of the verification chapter still states that every held page lies
+       in a live slot of its own log and that the free count and the live
+       slots count every page, which P breaks, and it does not list the
+       invariants for the slice or say that the proof never holds two
+       pages in it.
+     - low
+     - Section 8.9.1 now places a held page in a live slot of its own log
+       or in the slice, counts the slice with the free count and the live
+       slots, and lists the slice invariants. Section 8.9.5 states that the
+       proofs never hold two pages in the slice or see it wait on the stack,
+       and the cover table gains a grant taken straight from the slice.
+     - The heap proofs were rerun with the slice and pass by induction at
+       depth 2, and the heap unit testbench's last phase frees every page
+       with the stack writes held, as stated by the designer. The review
+       read the text and did not repeat the runs.
+
+18 Review of the timing changes of the list writer
+==================================================
+
+The timing work on the list writer and the sequencer was reviewed from the
+requirements and the specification text of that work, without the RTL.
+Nothing was run. Its one change of the specification is the drain rule of
+the tail store's write buffer (section 3.4 of the binning chapter), which
+now leaves out the entry whose line S3 holds and every entry in the bank
+that the entry at the loop's input would read, whether or not the loop
+advances, except in a stall on the buffer itself. The other changes are
+stated to keep the behaviour at every port of the list writer and the
+sequencer, and the text gives no rule that they alter. The cases worked
+were a full buffer with a page wait at the same time, a stall on a page, a
+refill and a chunk beat with entries in the bank of the waiting read, a
+stream of distinct tiles in one bank, a line written back by S3 in two
+consecutive clocks, a read served from the buffer, a fence and an epoch
+change with lines buffered, and the walks. A stall on the buffer still
+drains an entry in its own clock, because S3 then holds a line that the
+buffer does not. No stall that holds the drain waits on the store, so no
+case deadlocks. No rule of sections 3.4 and 5.5 at a port of the list
+writer or the sequencer was found that the change alters, although an entry
+that waits through a stall can raise ``idle`` later. The case that failed is
+listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - TM-1
+     - A fence with the write-back of line 40 still in the buffer. The
+       append loop is empty, and the tail-flush walk reads a filled line
+       of the same bank in clock t. The earlier rule left out every entry
+       whose bank is read in the clock, by the loop or a walk. The new rule
+       leaves out only the bank that the entry at the loop's input would
+       read, and during a walk there is no such entry, so line 40 drains
+       into the bank that the walk reads in the same clock. A one-port bank
+       takes only one of the two, and either the walk writes a wrong table
+       entry or line 40's state is lost. The designer's notes state that
+       the real read is always part of the wanted read, which holds only
+       if the walks' reads are counted, and section 3.4 says that the
+       buffer keeps draining while a walk runs.
+     - low
      - open
-     - open. The per-tile slot round trip of the Base 32x16 rate scene,
-       measured beside ``R``, would show it.
+     - open. The assertion named in the designer's notes, run in a
+       list-writer unit phase that walks while lines of the walked banks
+       are buffered, would catch it in the RTL.
+
+19 Review of the render-target read slice and the second timing changes
+=======================================================================
+
+The second timing work, whose one change at a port is a two-beat register
+slice on the render-target read data channel of the Wide build, with
+``m_axi_rt_rready_o`` driven from registers (section 2.6 of the
+interface), was reviewed from the requirements, the specification text and
+the designer's notes, without the RTL. Nothing was run. The notes state
+that the blend state read a clock ahead, the scan's empty-tile step, the
+separate fence registers and the tail store's read select keep every port
+and clock, and the text gives no rule that they alter. The cases worked
+were a slice that fills while the load and store unit is not ready, 64
+reads outstanding with the slice full, an error response behind a good
+beat, a reset in mid-traffic and the first clock after it, an aborted
+render with reads in flight, the Wide load budget of section 6.9 with one
+clock more of latency, the blend state at the first quad of a render that
+starts under the one start rule of section 15, and a scan whose partition
+is held from its command. The slice holds at most two beats and the load
+and store unit counts the 64 reads, so no beat is refused or lost. The
+memory subsystem is reset with the block (section 2.2), so no beat of an
+abandoned read reaches the slice after a reset. At 201 cycles the 64 reads
+still cover about 40.8 bytes per clock against the 32 that Wide needs. The
+previous render has completed, with its blend writes done, before a render
+starts, and a partition is fixed while its pass is bound, so neither the
+earlier blend read nor the held scan command can see another pass. No case
+failed.
