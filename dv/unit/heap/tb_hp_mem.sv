@@ -41,6 +41,8 @@ module tb_hp_mem
   // response while hold_wr is set
   longint       hold_wr_lo, hold_wr_hi;
   bit           hold_wr;
+  // W is not accepted while hold_w is set, and AW and AR go on as before
+  bit           hold_w;
 
   // Statistics
   int unsigned  writes;
@@ -129,6 +131,7 @@ module tb_hp_mem
     err_rd_lo    = 0;
     err_rd_hi    = 0;
     hold_wr      = 1'b0;
+    hold_w       = 1'b0;
     hold_wr_lo   = 0;
     hold_wr_hi   = 0;
   end
@@ -243,7 +246,7 @@ module tb_hp_mem
       end
 
       rsp_o.aw_ready <= (rnd(100) < ready_pct);
-      rsp_o.w_ready  <= (rnd(100) < ready_pct);
+      rsp_o.w_ready  <= (rnd(100) < ready_pct) && !hold_w;
       rsp_o.ar_ready <= (rnd(100) < ready_pct);
     end
   end

@@ -658,6 +658,8 @@ module tb_list_writer #(
   bit            progress_armed;
   bit            progress_beat_held;
   bit            progress_beat_seen;
+  int unsigned   progress_req_aw;
+  int unsigned   progress_first_ready;
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -1901,6 +1903,71 @@ module tb_list_writer #(
     check(progress_beat_seen, "chunk beat queued at the fence request");
     u_mem.ready_pct = 80;
 
+    // The chosen line sits above other filled store lines. It is written
+    // first, and the progress must still pass each lower line only at the
+    // response to its own writes.
+    for (int round = 0; round < 2; round++) begin
+      int tiles[$];
+      int top;
+      phase = $sformatf("progress, chosen line above filled lines, round %0d", round);
+      top   = STORE_LINES * 3 / 4 + 5 + round;
+      new_epoch(0);
+      u_mem.lat_min = (round == 0) ? 20 : 250;
+      u_mem.lat_max = (round == 0) ? 200 : 450;
+      progress_clear();
+      tiles = '{top};
+      send_prim(0, tiles);
+      if (round == 0) random_prims(0, 1500, 0, top - 1, 3);
+      else random_prims(0, 40, 0, top - 1, 1);
+      random_prims(0, 60, top + 1, STORE_LINES - 1, 2);
+      cut_prim(0, 20, 0, STORE_LINES - 1);
+      progress_fence(0, 1'b1, top);
+    end
+    u_mem.lat_min = 20;
+    u_mem.lat_max = 200;
+
+    // A chunk beat of the chosen tile waits behind other tiles' beats with
+    // W held at the request: the lookup's oldest tile, then a standby tile
+    // back in the tail cache
+    begin
+      int unsigned staged_count;
+      staged_count = 0;
+      for (int round = 0; round < 4; round++) begin
+        int tiles [$];
+        int others[$];
+        int tile_c;
+        bit staged;
+        phase = $sformatf("first tile, chunk beat held, lookup, round %0d", round);
+        new_epoch(0);
+        tile_c = (37 + round * 1001) % STORE_LINES;
+        tiles  = '{tile_c};
+        send_prim(0, tiles);
+        random_prims(0, 100, 0, STORE_LINES - 1, 3);
+        others = '{(tile_c + 1) % STORE_LINES, (tile_c + 65) % STORE_LINES};
+        first_tile_held(0, tile_c, 1'b1, others, staged);
+        if (staged) staged_count++;
+      end
+      check(staged_count > 0, "the oldest tile's chunk beat waits behind others at the request");
+      $display("tb_list_writer: %0d of 4 lookup rounds staged", staged_count);
+
+      staged_count = 0;
+      for (int round = 0; round < 8 && staged_count < 2; round++) begin
+        int others[$];
+        int tile_t;
+        bit ok;
+        bit staged;
+        phase = $sformatf("first tile, chunk beat held, standby, round %0d", round);
+        new_epoch(0);
+        stage_standby(0, tile_t, ok);
+        if (!ok) continue;
+        others = '{3 + round, STORE_LINES / 2 + round};
+        first_tile_held(0, tile_t, 1'b0, others, staged);
+        if (staged) staged_count++;
+      end
+      check(staged_count > 0, "a standby tile's chunk beat waits behind others at the request");
+      $display("tb_list_writer: %0d standby rounds staged", staged_count);
+    end
+
     $display("tb_list_writer: %0d pages granted, %0d write beats, %0d read beats", pages_granted,
              u_mem.write_beats, u_mem.read_beats);
     $display("tb_list_writer: %0d passed, %0d failed", passed, failed);
@@ -1948,6 +2015,8 @@ module tb_list_writer #(
         progress_req   = progress_clock;
         progress_armed = 1'b1;
         progress_last  = 0;
+        progress_req_aw      = progress_aw.size();
+        progress_first_ready = 0;
         progress_pass.delete();
         progress_groups.delete();
         if (progress_beat_held) progress_beat_seen = u_dut.u_mem.bt_out_valid;
@@ -1973,6 +2042,7 @@ module tb_list_writer #(
           progress_groups.push_back(seen);
         end
       end
+      if (first_ready && progress_first_ready == 0) progress_first_ready = progress_clock;
       if (flush_group.valid && !progress_armed) check(1'b0, "group reported outside a fence flush");
     end else begin
       progress_armed = 1'b0;
@@ -2014,9 +2084,12 @@ module tb_list_writer #(
     wait_cycles(50);
   endtask
 
-  // Fence with no chosen line, then the progress and the groups are checked
-  // against the write responses and the model
-  task automatic progress_fence(int ctx, bit wait_first);
+  // Fence, then the progress and the groups are checked against the write
+  // responses and the model. With a chosen tile, the lookup must show it and
+  // the tail flush takes it with its line. That line is written first, and
+  // its response may not move the progress past lower lines that the walk
+  // has not written yet.
+  task automatic progress_fence(int ctx, bit wait_first, int chosen = -1);
     int unsigned committed;
     int unsigned top_seq;
     int          last;
@@ -2026,21 +2099,51 @@ module tb_list_writer #(
     bit          walk_seen;
     int unsigned filled_lines;
     int unsigned fresh_lines;
+    int unsigned cut_seq;
+    int unsigned need_of   [int];
+    int          chosen_at;
+    int          above;
 
     step();
     pipe_flush = 1'b1;
     step();
     pipe_flush = 1'b0;
     committed  = commits;
+    cut_seq    = drop_uncommitted(ctx, committed);
     step();
+    if (chosen >= 0) begin
+      bit shown = 1'b0;
+      res_start = 1'b1;
+      step();
+      res_start = 1'b0;
+      res_ready = 1'b0;
+      while (!shown && !res_done) begin
+        @(negedge clk);
+        if (res_valid) begin
+          shown = 1'b1;
+          check(int'(res.tile) == chosen, $sformatf("lookup shows tile %0d, oldest is %0d",
+                                                     res.tile, chosen));
+        end
+        if (!shown) step();
+      end
+      check(shown, "oldest tile shown by the lookup");
+      first_line = shown;
+    end
     tail_flush = 1'b1;
     first_wait = wait_first;
     step();
     tail_flush = 1'b0;
     first_wait = 1'b0;
+    first_line = 1'b0;
+    res_ready  = 1'b1;
     if (progress_beat_held) begin
       wait_cycles(40);
       u_mem.ready_pct = 80;
+    end
+    if (wait_first) begin
+      do @(negedge clk); while (!first_ready && !tail_flush_done);
+      check(first_ready, "first_ready ahead of tail_flush_done");
+      if (chosen >= 0) compare_list(ctx, chosen, cut_seq, 1'b1);
     end
     do @(negedge clk); while (!tail_flush_done);
     done_clock = progress_clock;
@@ -2074,35 +2177,64 @@ module tb_list_writer #(
             "group %0d mask %h, model %h", k, progress_groups[k].filled, want));
     end
 
-    // Every store line's table write and partial beat, and every write
-    // before them, have responses before the progress passes the line
+    // Writes of each store line: the table write, then the partial beat
+    // when the entry's offset is not on a beat boundary
     walk_seen = 1'b0;
+    chosen_at = -1;
     foreach (progress_aw[i]) begin
       longint addr = progress_aw[i];
       if (addr >= table_base(ctx) && addr < table_base(ctx) + 32 * longint'(STORE_LINES)) begin
         int           tile = int'((addr - table_base(ctx)) / 32);
         table_entry_t te   = table_entry_t'(read_entry(ctx, tile));
         bit           part = (te.tail_offset[3:0] != 0);
-        int unsigned  need = i + 1 + part;
-        int unsigned  group = tile / 64;
         if (!walk_seen) first_walk = i;
         walk_seen = 1'b1;
+        check(!need_of.exists(tile), $sformatf("store line %0d written twice", tile));
+        need_of[tile] = i + 1 + part;
+        if (tile == chosen) chosen_at = i;
         if (part) check(i + 1 < progress_aw.size() && progress_aw[i+1] >= HEAP_BASE, $sformatf(
                         "tile %0d table write not followed by its partial beat", tile));
-        check(progress_b.size() >= need, $sformatf("tile %0d writes without a response", tile));
-        check(progress_pass.exists(tile), $sformatf("flush progress never passes tile %0d", tile));
-        if (progress_b.size() >= need && progress_pass.exists(tile)) begin
-          check(progress_pass[tile] > progress_b[need-1], $sformatf(
-                "progress passes tile %0d in clock %0d, response in clock %0d", tile,
-                progress_pass[tile], progress_b[need-1]));
-          check(progress_pass[tile] <= progress_b[need-1] + 2, $sformatf(
-                "progress passes tile %0d %0d clocks after its response", tile,
-                progress_pass[tile] - progress_b[need-1]));
-        end
-        if (group < progress_groups.size()) begin
-          check(progress_groups[group].issued <= i, $sformatf(
+        if (int'(tile / 64) < progress_groups.size() && tile != chosen) begin
+          check(progress_groups[tile/64].issued <= i, $sformatf(
                 "tile %0d written before its group was reported", tile));
         end
+      end
+    end
+    if (chosen >= 0) begin
+      check(chosen_at >= 0 && chosen_at == first_walk, $sformatf(
+            "chosen line %0d not written first", chosen));
+      if (chosen_at >= 0 && progress_b.size() >= need_of[chosen]) begin
+        check(progress_first_ready > progress_b[need_of[chosen]-1], $sformatf(
+              "first_ready in clock %0d, chosen line's response in clock %0d",
+              progress_first_ready, progress_b[need_of[chosen]-1]));
+      end
+    end
+
+    // Every store line's table write and partial beat, and every write
+    // before them, have responses before the progress passes the line. A
+    // line written by the walk is passed within two clocks of its last
+    // response. The chosen line is passed with the next line above it that
+    // the walk writes, or at the end of the store.
+    above = -1;
+    foreach (need_of[tile]) begin
+      if (tile > chosen && chosen >= 0 && above < 0) above = tile;
+    end
+    foreach (need_of[tile]) begin
+      int unsigned need = need_of[tile];
+      int unsigned bound;
+      check(progress_b.size() >= need, $sformatf("tile %0d writes without a response", tile));
+      check(progress_pass.exists(tile), $sformatf("flush progress never passes tile %0d", tile));
+      if (progress_b.size() >= need && progress_pass.exists(tile)) begin
+        check(progress_pass[tile] > progress_b[need-1], $sformatf(
+              "progress passes tile %0d in clock %0d, response in clock %0d", tile,
+              progress_pass[tile], progress_b[need-1]));
+        if (tile != chosen) bound = progress_b[need-1] + 2;
+        else if (above >= 0 && progress_b.size() >= need_of[above])
+          bound = progress_b[need_of[above]-1] + 2;
+        else bound = done_clock + 1;
+        check(progress_pass[tile] <= bound, $sformatf(
+              "progress passes tile %0d in clock %0d, bound %0d", tile, progress_pass[tile],
+              bound));
       end
     end
     // The monitor sees the progress a clock after the pulse seen here
@@ -2127,17 +2259,210 @@ module tb_list_writer #(
     $display("tb_list_writer: %s, %0d lines below N, %0d at or above, progress done %0d clocks after the request",
              phase, filled_lines, fresh_lines, progress_pass.exists(STORE_LINES - 1)
              ? progress_pass[STORE_LINES-1] - progress_req : 0);
+    compare_all(ctx, 1'b1, cut_seq);
+  endtask
 
-    // The lists, without the cut primitive
+  // The model keeps the committed primitives. The first primitive after them
+  // may be partly in memory, and its sequence number is returned.
+  function automatic int unsigned drop_uncommitted(int ctx, int unsigned committed);
+    int unsigned cut_seq = 0;
     for (int j = committed - commit_base; j < epoch_prims.size(); j++) begin
+      if (cut_seq == 0) cut_seq = epoch_prims[j];
       foreach (lists[ctx][tile]) begin
         for (int k = lists[ctx][tile].size() - 1; k >= 0; k--) begin
           if (lists[ctx][tile][k].seq == epoch_prims[j]) lists[ctx][tile].delete(k);
         end
       end
     end
-    compare_all(ctx, 1'b1, (committed - commit_base < epoch_prims.size())
-                ? epoch_prims[committed-commit_base] : 0);
+    return cut_seq;
+  endfunction
+
+  // Chunks of one tile's list, walked from its table entry in memory
+  function automatic void tile_chunks(int ctx, int tile, ref int unsigned chunks[$]);
+    table_entry_t te;
+    int unsigned  chunk;
+    chunks.delete();
+    te = table_entry_t'(read_entry(ctx, tile));
+    if (te.epoch != epoch[ctx]) return;
+    chunk = te.head_chunk;
+    chunks.push_back(chunk);
+    while (chunk != te.tail_chunk && chunks.size() < 10000) begin
+      chunk = u_mem.read_word(HEAP_BASE + longint'(chunk) * 64 + 60);
+      chunks.push_back(chunk);
+    end
+  endfunction
+
+  task automatic drain();
+    do step(); while (u_dut.skid_valid || u_dut.q_out_valid || u_dut.append_busy);
+    wait_cycles(2);
+  endtask
+
+  // Chunk beats of other tiles fill the W queue and wait in the beat queue,
+  // then entries of the chosen tile add one of its own beats behind them. W
+  // is held through the fence and the tail-flush request. The list reader
+  // reads the chunk at first_ready, so first_ready must follow the response
+  // to that beat, and the chosen line's table write must be issued after it.
+  // The chosen tile is the lookup's oldest tile, or the recorded standby
+  // tile back in the tail cache.
+  task automatic first_tile_held(int ctx, int tile_c, bit by_lookup, int others[$],
+                                 output bit staged);
+    int unsigned  committed;
+    int unsigned  cut_seq;
+    int unsigned  waiting;
+    int unsigned  sent;
+    int unsigned  chunks    [$];
+    int           table_at;
+    int           beat_at;
+    int           other_at;
+    bit           shown;
+    bit           part;
+    table_entry_t te;
+
+    progress_clear();
+    random_valid = 1'b0;
+    u_mem.hold_w = 1'b1;
+    sent = 0;
+    while (u_dut.u_mem.bt_count == 0 && sent < 400) begin
+      int tiles[$];
+      tiles = '{others[sent%others.size()]};
+      send_prim(ctx, tiles);
+      sent++;
+      drain();
+    end
+    waiting = u_dut.u_mem.bt_count;
+    sent    = 0;
+    while (u_dut.u_mem.bt_count == waiting && sent < 40) begin
+      int tiles[$];
+      tiles = '{tile_c};
+      send_prim(ctx, tiles);
+      sent++;
+      drain();
+    end
+    staged = (waiting != 0) && (u_dut.u_mem.bt_count > waiting);
+    random_valid = 1'b1;
+
+    // Fence, then the request with the chosen tile
+    step();
+    pipe_flush = 1'b1;
+    step();
+    pipe_flush = 1'b0;
+    committed  = commits;
+    cut_seq    = drop_uncommitted(ctx, committed);
+    step();
+    if (by_lookup) begin
+      res_start = 1'b1;
+      step();
+      res_start = 1'b0;
+      res_ready = 1'b0;
+      shown     = 1'b0;
+      while (!shown && !res_done) begin
+        @(negedge clk);
+        if (res_valid) begin
+          shown = 1'b1;
+          check(int'(res.tile) == tile_c, $sformatf("lookup shows tile %0d, oldest is %0d",
+                                                     res.tile, tile_c));
+        end
+        if (!shown) step();
+      end
+      check(shown, "oldest tile shown by the lookup");
+      first_line = shown;
+    end else begin
+      check(evicted_valid && int'(evicted_tile) == tile_c && evicted_resident, $sformatf(
+            "standby tile %0d recorded and resident at the fence", tile_c));
+      first_line = evicted_resident;
+    end
+    first_wait = 1'b1;
+    tail_flush = 1'b1;
+    step();
+    tail_flush = 1'b0;
+    first_wait = 1'b0;
+    first_line = 1'b0;
+    res_ready  = 1'b1;
+    wait_cycles(40);
+    check(progress_first_ready == 0, "first_ready while W is held");
+    u_mem.hold_w = 1'b0;
+    do @(negedge clk); while (!first_ready && !tail_flush_done);
+    check(first_ready, "first_ready ahead of tail_flush_done");
+    compare_list(ctx, tile_c, cut_seq, 1'b1);
+    step();
+    do @(negedge clk); while (!tail_flush_done);
+    step();
+    progress_armed = 1'b0;
+
+    // Writes issued after the request, in order: chunk beats of other tiles
+    // and of the chosen tile, and the chosen line's table write and partial
+    // beat, which is the write right after it
+    tile_chunks(ctx, tile_c, chunks);
+    te       = table_entry_t'(read_entry(ctx, tile_c));
+    part     = (te.tail_offset[3:0] != 0);
+    table_at = -1;
+    beat_at  = -1;
+    other_at = -1;
+    for (int i = progress_req_aw; i < progress_aw.size(); i++) begin
+      if (progress_aw[i] == table_base(ctx) + 32 * longint'(tile_c) && table_at < 0) table_at = i;
+    end
+    for (int i = progress_req_aw; i < progress_aw.size(); i++) begin
+      longint addr = progress_aw[i];
+      if (addr >= HEAP_BASE && !(part && table_at >= 0 && i == table_at + 1)) begin
+        int unsigned chunk = int'((addr - HEAP_BASE) / 64);
+        bit          mine  = 1'b0;
+        foreach (chunks[k]) if (chunks[k] == chunk) mine = 1'b1;
+        if (mine && beat_at < 0) beat_at = i;
+        if (!mine && beat_at < 0 && other_at < 0) other_at = i;
+      end
+    end
+    staged = staged && (other_at >= 0) && (beat_at > other_at);
+    check(table_at >= 0, $sformatf("chosen tile %0d table write after the request", tile_c));
+    if (staged && table_at >= 0) begin
+      check(beat_at < table_at, $sformatf(
+            "chosen tile %0d table write issued ahead of its chunk beat", tile_c));
+      check(progress_b.size() > beat_at && progress_first_ready > progress_b[beat_at], $sformatf(
+            "first_ready in clock %0d, chosen tile's chunk beat answered in clock %0d",
+            progress_first_ready, progress_b.size() > beat_at ? progress_b[beat_at] : 0));
+    end
+    if (table_at >= 0) begin
+      check(progress_b.size() >= table_at + 1 + part
+            && progress_first_ready > progress_b[table_at+part], $sformatf(
+            "first_ready in clock %0d before the chosen line's response", progress_first_ready));
+    end
+    $display("tb_list_writer: %s, tile %0d, beats issued after the request: other at %0d, chosen at %0d, table write at %0d",
+             phase, tile_c, other_at - int'(progress_req_aw), beat_at - int'(progress_req_aw),
+             table_at - int'(progress_req_aw));
+    compare_all(ctx, 1'b1, cut_seq);
+  endtask
+
+  // A standby tile back in the tail cache: the recorded tile is touched
+  // again, and either stays recorded, then resident, or another tile is
+  // recorded. A primitive over 150 new tiles ahead of the touch fills the
+  // cache with lines that are not yet eligible.
+  task automatic stage_standby(int ctx, output int tile_t, output bit ok);
+    ok     = 1'b0;
+    tile_t = -1;
+    random_prims(ctx, 500, CACHE_TILE0, FRAME_TILES - 1, 2);
+    for (int take = 0; take < 16 && !ok; take++) begin
+      int tiles[$];
+      do step(); while (!idle);
+      wait_cycles(2);
+      if (take % 2 == 1) begin
+        tiles.delete();
+        while (tiles.size() < 150) begin
+          int tile;
+          bit seen;
+          tile = CACHE_TILE0 + $urandom % (FRAME_TILES - CACHE_TILE0);
+          seen = 1'b0;
+          foreach (tiles[k]) if (tiles[k] == tile) seen = 1'b1;
+          if (!seen) tiles.push_back(tile);
+        end
+        send_prim(ctx, tiles);
+      end
+      if (!evicted_valid) continue;
+      tile_t = int'(evicted_tile);
+      tiles  = '{tile_t};
+      send_prim(ctx, tiles, 1'b1, 1'b1);
+      do step(); while (!idle);
+      wait_cycles(2);
+      ok = evicted_valid && int'(evicted_tile) == tile_t && evicted_resident;
+    end
   endtask
 
 
