@@ -408,13 +408,20 @@ store lines as it enters each group (section 5.5). A store line is flagged
 when an entry of a primitive that has not committed gives it its first
 entry, and every flag is cleared at a commit, because entries arrive in
 sequence order. The group's mask is the filled flags of its lines without
-these. The last write of each store line, the partial beat or else the table
-entry, carries the line's number in write tracking, and at its response the
-progress moves past the line. Once the walk has left the store and every
-such write has its response, the progress reaches the store size. After an
-error response it stops until the next request. The walk itself starts only
-when no chunk beat made before the request is still waiting for the write
-queues.
+these. The last write that the walk makes for each store line, the partial
+beat or else the table entry, carries the line's number in write tracking,
+and at its response the progress moves to the line above it. Once the walk
+has left the store and every tracked write has its response, the progress
+reaches the store size. After an error response it stops until the next
+request.
+
+A chosen line in the store is written ahead of the walk, so its writes are
+tracked but carry no line number, and their response moves the progress past
+no line. The progress passes it with the next line above it that the walk
+writes, whose response also covers the chosen line's writes on the one write
+ID, or when it reaches the store size. A chosen line
+above other filled store lines therefore never moves the progress past a
+lower line before the walk's own writes of that line have their responses.
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.
@@ -430,24 +437,35 @@ Signal              Meaning
                     Without such a line the request acts as ``first_wait``
                     alone
 ``first_wait``      after that line, or at once without it, wait until every
-                    queued write has been issued, then pulse ``first_ready``
-                    when all of them have their responses
-``first_ready``     every list-writer write queued up to the chosen line has
-                    its response
+                    queued write, chunk beats included, has been issued, then
+                    pulse ``first_ready`` when all of them have their
+                    responses. The sequencer sets it with every request that
+                    names a chosen tile
+``first_ready``     every list-writer write made before the request, chunk
+                    beats included, and the chosen line's table write and
+                    partial beat have their responses
 ==================  =========================================================
 
 A tail flush starts only when the look-ahead queue, the append loop and the
-eviction stage are empty. Evictions and the write-backs of a walk enter one
-write queue in order, so every eviction made before the tail flush is issued
-ahead of the chosen line's table write, and the chosen line ahead of the
-other lines. A tile's table entry is therefore written in the order of its
+eviction stage are empty, and when every chunk beat made before the request
+has left the chunk queue for the write queues. The chosen line and the walk
+both wait for this. Evictions and the write-backs of a walk enter one write
+queue in order, so every eviction made before the tail flush is issued ahead
+of the chosen line's table write, and the chosen line ahead of the other
+lines. A tile's table entry is therefore written in the order of its
 evictions and write-backs. This matters when the chosen tile was evicted and
 then refilled from its victim entry while that eviction was still queued,
 because an older state written last would hide the tile's newer entries from
-the list reader. Chunk beats come from a queue of their own and may be
-issued on either side of the chosen line. Their order does not matter,
-because every chunk byte is written once and no table write falls in a
-chunk.
+the list reader.
+
+Chunk beats come from a queue of their own, which takes its turn with the
+evictions. With W held by the fabric, a chunk beat of the chosen tile can
+still wait in that queue at the request, behind beats of other tiles. The
+chosen line is issued only after it, so every chunk write of the tile
+precedes the tile's table write on the one write ID, and the response count
+that ends ``first_ready`` covers it. Were the line issued first, the list
+reader could read that chunk one round trip after ``first_ready`` while its
+beat still waits for W.
 
 The walk over the other lines starts once the chosen line and every write
 queued before it have been issued, which takes a few clocks, and it skips

@@ -217,8 +217,11 @@ steps are as follows.
    ``first_line`` when the flag is set, so that the line that holds the tile
    again is written first. Otherwise the list writer shows the oldest tile of
    the epoch (section 3.4), and the sequencer takes it when its first
-   sequence number is below N. Its list is then the oldest list of the
-   epoch, and no other tile can be eligible when it is passed.
+   sequence number is below N, by asking for the tail flush in the clock it
+   is shown with ``first_line`` and ``first_wait``. Its list is then the
+   oldest list of the epoch, and no other tile can be eligible when it is
+   passed. Every request that names a chosen tile carries ``first_wait``,
+   and the wait covers the chunk beats still queued at the request.
 2. The tile index of the standby tile is split into x and y from the clock N
    is taken, and that of the oldest tile as soon as the lookup shows it. The
    split starts at the top bit of the y coordinate, because the index bits
@@ -245,9 +248,13 @@ steps are as follows.
    tile that no line holds has no line to write.
 7. The list reader reads the chosen tile's table entry and list once the
    tile's own flush writes, and every ``LIST_WRITE`` write issued before
-   them, have their responses (``first_ready``). A chosen tile with no line
-   has no flush writes, and its list is read once every write queued before
-   the tail flush has its response. Because every list-writer write uses one ID, one
+   them, have their responses (``first_ready``). The chosen line is issued
+   only after every chunk beat made before the request has left the list
+   writer's chunk queue, also a beat held there behind other tiles' beats
+   while W is stalled, so these writes include every chunk write of the
+   tile. A chosen tile with no line has no flush writes, and its list is
+   read once every write made before the tail flush, chunk beats included,
+   has its response. Because every list-writer write uses one ID, one
    response count covers the earlier evictions and chunk writes of the tile
    (finding M1-3).
 8. The scan of the other tiles starts once the list reader has taken the
@@ -321,12 +328,12 @@ Port                 Type                  Meaning
 ===================  ====================  ======================================================
 ``flush_group``      ``lw_flush_group_t``  valid for one clock per group of 64 store lines when the
                                            walk of a fence's tail flush enters it, before any
-                                           write of its lines, in increasing group order from
-                                           group 0. ``filled[i]`` is set when line
-                                           ``64 * group + i`` is filled, written back by this
-                                           flush or as the chosen line, and its list starts
-                                           below N. A set bit for any other line costs only a
-                                           table read
+                                           write of its lines other than the chosen line, in
+                                           increasing group order from group 0. ``filled[i]``
+                                           is set when line ``64 * group + i`` is filled,
+                                           written back by this flush or as the chosen line,
+                                           and its list starts below N. A set bit for any
+                                           other line costs only a table read
 ``flush_progress``   ``lw_flush_prog_t``   ``lines``: every store line below it has its table
                                            entry and partial beat, and every list-writer write
                                            issued before them, acknowledged. Zero from the
@@ -335,20 +342,24 @@ Port                 Type                  Meaning
 ===================  ====================  ======================================================
 
 Each type carries the context of the flush in ``ctx``. The progress may
-advance in steps, but must pass a filled line within two clocks of the
-response to its last write. The list writer passes it in the clock after
-that response, and passes the empty lines above the last filled one two
-clocks after the last such response. Its first group arrives at least two
-clocks after the request. A marker's flush reports neither, because the
-final render reads every entry. An abort does not stop either report,
-because the walk always completes (section 3.4).
+advance in steps, but must pass a filled line that the walk writes within
+two clocks of the response to its last write. The list writer passes it in
+the clock after that response, and passes the empty lines above the last
+filled one two clocks after the last such response. A chosen line in the
+store is written ahead of the walk, and its response moves the progress
+past no line, because lower lines may not have been written yet. The
+progress passes it together with the next line above it that the walk
+writes, or with the empty lines above the last one. Its first group arrives
+at least two clocks after the request. A marker's flush reports neither,
+because the final render reads every entry. An abort does not stop either
+report, because the walk always completes (section 3.4).
 
-The walk, and with it the progress, starts only after every chunk beat made
-before the tail flush has been issued. The append loop is empty during a
-tail flush, so no chunk beat is made later, and every chunk write of a tile
-then precedes its table write on the one write ID. A tile passed by the
-progress therefore has every chunk byte in memory, and its chunk reads cannot
-overtake a chunk write.
+The chosen line and the walk, and with them the progress, start only after
+every chunk beat made before the tail flush has been issued. The append loop
+is empty during a tail flush, so no chunk beat is made later, and every
+chunk write of a tile then precedes its table write on the one write ID. A
+tile passed by the progress therefore has every chunk byte in memory, and
+its chunk reads cannot overtake a chunk write.
 
 The list reader keeps the filled masks of the latest fence flush in a
 register file of 128 words of 64 bits, which covers a store of 8,192 lines.
