@@ -419,9 +419,9 @@ A chosen line in the store is written ahead of the walk, so its writes are
 tracked but carry no line number, and their response moves the progress past
 no line. The progress passes it with the next line above it that the walk
 writes, whose response also covers the chosen line's writes on the one write
-ID, or when it reaches the store size. A chosen line
-above other filled store lines therefore never moves the progress past a
-lower line before the walk's own writes of that line have their responses.
+ID, or when it reaches the store size. A chosen line above other filled
+store lines therefore never moves the progress past a lower line before the
+walk's own writes of that line have their responses.
 
 A tail flush request ends a lookup under way. The signals that come with the
 request are listed in the table below.

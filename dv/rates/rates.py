@@ -59,6 +59,7 @@ FLUSH_NOTES = {
     "flush_start_store_at_fence": "5,120 tiles, oldest line evicted, store lines start at N",
     "flush_start_standby_resident": "4,992 tiles, standby tile back in the tail cache",
     "flush_start_oldest_evicted": "4,992 tiles, no standby tile, oldest line evicted",
+    "flush_start_oldest_above": "128 store tiles, oldest line above the other lines",
     "flush_tiles_256":        "256 store tiles with entries",
     "flush_tiles_4096":       "4,096 store tiles with entries",
     "flush_tiles_8160":       "8,160 store tiles with entries",
@@ -67,13 +68,14 @@ FLUSH_NOTES = {
 }
 # Scenes whose first flush must render every touched tile
 FLUSH_TILES = {"flush_tiles_256": 256, "flush_tiles_4096": 4096, "flush_tiles_8160": 8160,
-               "flush_tiles_10240": 10240, "flush_tiles_1080p": 10}
+               "flush_tiles_10240": 10240, "flush_tiles_1080p": 10, "flush_start_oldest_above": 128}
 # Scenes built so that the first flush takes its first tile by one path
 FLUSH_FIRST_PATH = {
     "flush_start_evicted": "standby",
     "flush_start_store_at_fence": "standby",
     "flush_start_standby_resident": "standby_line",
     "flush_start_oldest_evicted": "oldest",
+    "flush_start_oldest_above": "resident",
 }
 RENDER_LINE = re.compile(r"^rate: render pass (\d+) pixels (\d+) quads (\d+) beats (\d+) first (\d+) last (\d+) "
                          r"write (-?\d+) response (-?\d+)$")
