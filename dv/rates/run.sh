@@ -85,7 +85,7 @@ flush_runs() {
 flush_scenes=(flush_start flush_first_tile overflow_heap_half flush_start_bottom_row
   overflow_wide_triangle flush_start_standby_reload flush_start_drain flush_start_evicted
   flush_start_store_at_fence flush_start_standby_resident flush_start_oldest_evicted
-  flush_tiles_256 flush_tiles_4096 flush_tiles_8160 flush_tiles_10240 flush_tiles_1080p)
+  flush_start_oldest_above flush_tiles_256 flush_tiles_4096 flush_tiles_8160 flush_tiles_10240 flush_tiles_1080p)
 if [ $flush = 1 ]; then
   [ ${#scenes[@]} -gt 0 ] || scenes=("${flush_scenes[@]}")
   flush_runs "${scenes[@]}"
