@@ -93,6 +93,7 @@ Plusarg             Default    Function
 +MEM_REORDER=1      0          responses of different IDs in random order, latency up to 1.5 times
 +MEM_INTERLEAVE=1   0          read beats of different IDs interleaved
 +MEM_FILL=zero      hash       value of words never written, section 9.6
++LIST_ORDER=1       0          a list read that overlaps an unanswered list write fails the test
 +ERR_CLASS=c        none       traffic class that gets one error response
 +ERR_NTH=k          1          the k-th burst of class ``c``, counted from 1, gets the error
 +ERR_RESP=r         2          error response, 2 (SLVERR) or 3 (DECERR)
@@ -194,6 +195,12 @@ interconnect. A word never written reads as
 ``mix32(a[31:0] ^ mix32(a[39:32] ^ 0x5a5a0000))`` for its byte address ``a``
 (``mix32`` of section 7.11), or as zero with ``+MEM_FILL=zero``, so that
 reliance on uninitialized memory shows.
+
+With ``+LIST_ORDER=1`` a read of the ``LIST_READ`` class that overlaps a
+``LIST_WRITE`` write whose response has not been taken fails the test,
+because the list reader may read a table entry or chunk only after the list
+writer's write of it has its response. The check is made as the read address
+is accepted.
 
 For error injection the bursts of each traffic class (ID bits 5:3) are
 counted in acceptance order, write addresses before read addresses in one

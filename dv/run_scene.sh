@@ -183,7 +183,7 @@ fi
 # Plusargs of the scene; --seed overrides its +SEED. A name the testbench
 # does not read would be ignored silently, so it fails here.
 mapfile -t plusargs < <(grep -v '^[[:space:]]*\(#\|$\)' "$out/plusargs.txt" | tr -d '\r')
-known=(MEM_LAT MEM_BP MEM_REORDER MEM_INTERLEAVE MEM_FILL SHADER_MIN SHADER_MAX SHADER_ORDER
+known=(MEM_LAT MEM_BP MEM_REORDER MEM_INTERLEAVE MEM_FILL LIST_ORDER SHADER_MIN SHADER_MAX SHADER_ORDER
   SHADER_BP SHADE_ALPHA SHADE_DISCARD ERR_CLASS ERR_NTH ERR_RESP GEOM_AHEAD GEOM_GAP
   HOLD_CLASS HOLD_NTH AIM_BEAT AIM_DELAY WATCHDOG SEED)
 for arg in "${plusargs[@]}"; do

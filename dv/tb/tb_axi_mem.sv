@@ -116,6 +116,25 @@ module tb_axi_mem
     return RESP_OKAY;
   endfunction
 
+  // A list read may not overlap a list write whose response has not been
+  // taken, because that write lands in memory only then
+  function automatic void check_list_read(tb_axi_burst read);
+    tb_axi_burst pending[$];
+    longint      read_lo;
+    longint      read_hi;
+    pending = {aw_queue, b_queue};
+    if (b_current != null) pending.push_back(b_current);
+    read_lo = longint'(read.addr);
+    read_hi = read_lo + longint'(read.beats * BYTES);
+    foreach (pending[i]) begin
+      longint write_lo = longint'(pending[i].addr);
+      longint write_hi = write_lo + longint'(pending[i].beats * BYTES);
+      if (pending[i].id[5:3] == CLS_LIST_WRITE && read_lo < write_hi && write_lo < read_hi)
+        tb_error($sformatf("%s: list read at %010h issued before the response to the list write at %010h",
+                           NAME, read.addr, pending[i].addr));
+    end
+  endfunction
+
   function automatic void note_answer(tb_axi_burst burst);
     if (error_burst == null || burst != error_burst || error_answered) return;
     error_answered = 1'b1;
@@ -266,6 +285,7 @@ module tb_axi_mem
         burst.order       = order_count++;
         burst.ready_cycle = cycle + longint'(latency());
         if (burst.held) aim_armed = 1'b1;
+        if (tb_config::list_order && burst.id[5:3] == CLS_LIST_READ) check_list_read(burst);
         r_queue.push_back(burst);
         stat_reads++;
       end

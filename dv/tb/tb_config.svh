@@ -13,6 +13,7 @@ class tb_config;
   static bit          mem_reorder    = 1'b0;
   static bit          mem_interleave = 1'b0;
   static bit          mem_fill_zero  = 1'b0;
+  static bit          list_order     = 1'b0;
   static int          err_class      = -1;
   static int unsigned err_nth        = 1;
   static int unsigned err_resp       = 2;
@@ -53,6 +54,7 @@ class tb_config;
     if ($value$plusargs("MEM_BP=%d", value)) mem_bp = value;
     if ($value$plusargs("MEM_REORDER=%d", value)) mem_reorder = (value != 0);
     if ($value$plusargs("MEM_INTERLEAVE=%d", value)) mem_interleave = (value != 0);
+    if ($value$plusargs("LIST_ORDER=%d", value)) list_order = (value != 0);
     if ($value$plusargs("MEM_FILL=%s", text)) begin
       if (text == "zero") mem_fill_zero = 1'b1;
       else if (text == "hash") mem_fill_zero = 1'b0;
