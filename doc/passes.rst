@@ -470,6 +470,12 @@ oldest tile of the epoch, shown by the lookup with no line holding it. On
 the RTL before the oldest-tile register, the two scenes started their first
 tile 8,213 and 2,106 cycles after the fence (Base).
 
+In flush_start_oldest_above the first triangle of the pass falls in store
+tile 100 of a frame of 16 by 8 tiles and one triangle follows in each other
+tile, so the chosen line, a resident oldest line, lies above every other
+filled store line. Its first tile was that tile, and the first partial
+render visited all 128 tiles.
+
 ==============================  =======  ======  ============  ============
 Scene                           Flushes  Load    Base          Wide
 ==============================  =======  ======  ============  ============
@@ -486,6 +492,7 @@ flush_start_evicted             1, 2     clear   26, 223       26, 223
 flush_start_store_at_fence      1        clear   18            18
 flush_start_standby_resident    1        clear   18            18
 flush_start_oldest_evicted      1        clear   21            21
+flush_start_oldest_above        1        clear   29            29
 ==============================  =======  ======  ============  ============
 
 Every flush above found the back end idle at the fence. Flush 3 of

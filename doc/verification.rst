@@ -509,6 +509,14 @@ passed in every run of the table except flush_tiles_10240, whose final render
 and check had not completed when the table was written. flush_tiles_4096 in the Wide build and
 flush_tiles_10240 in the Base build were not run for this table.
 
+The scene flush_start_oldest_above bins one triangle in store tile 100 of a
+frame of 16 by 8 tiles and then one in each other tile, so the first partial
+render starts the oldest tile ahead from a store line above every other
+filled line, and the scan reads the lower tiles as the walk writes their
+lines. It runs in ``make test`` in both builds with ``+LIST_ORDER=1``, and its
+images are checked against the model. ``make rates`` fails it when the first
+flush takes its first tile by another path or does not visit all 128 tiles.
+
 Rate scenes of this release
 ---------------------------
 
