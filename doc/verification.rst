@@ -351,7 +351,10 @@ The checks made for a scene are listed in the table below.
                                        transfer open or waiting when
                                        ``rst_ni`` fell, and every port named
                                        in ``first`` presented a transfer in
-                                       the first clock out of reset
+                                       the first clock out of reset.
+                                       ``every_read`` and ``every_write``
+                                       need a transfer open on each manager
+                                       port of the build
    heap rebuild                        the first free-stack write after a
                                        HEAP-class error follows the marker of
                                        every aborted pass, and no record is
@@ -505,9 +508,25 @@ tiles of the frame, and the scan reaches the last of them 10,285 cycles
 after the fence (14,563 on the previous release), against the 13,000 clocks
 that the render chapter derives for a scan of the table (section 6.10). In the passes of 8,160 and 10,240 tiles the first tile was the
 standby tile, chosen at the fence. The image and render-target byte checks
-passed in every run of the table except flush_tiles_10240, whose final render
-and check had not completed when the table was written. flush_tiles_4096 in the Wide build and
-flush_tiles_10240 in the Base build were not run for this table.
+passed in every run of the table. flush_tiles_10240 was run again on this
+release's RTL as ``make test-long`` runs it, without the flush monitor, and
+its image and byte checks passed in both builds (5,514,734 clocks in the
+Base build and 3,420,191 in the Wide build). flush_tiles_4096 in the Wide
+build and flush_tiles_10240 in the Base build were not run for this table.
+
+flush_tiles_above_store, in ``make test`` in both builds, keeps a pass above
+the store short. Its frame of 8,640 tiles has 24 store tiles and 160 cache
+tiles touched, the cache tiles twice so that the second round refills
+evicted lists, and the fence falls after all of them. The target is
+neither loaded nor stored by the pass's own actions, so only the partial
+render's stores and the final render's reloads move bytes, and those and the
+tile count are compared with the model. Its image is not compared. Run once
+with the flush monitor, its first partial render visited all 185 touched
+tiles in both builds, starting with the standby tile, whose load job was
+accepted 21 cycles after the fence. The scene has no clear write or reload
+read to time the flush start by, so it is not among the flush-start scenes
+of ``make rates``, and a cleared target would make its final render take
+more than 2 million clocks in the Base build.
 
 The scene flush_start_oldest_above bins one triangle in store tile 100 of a
 frame of 16 by 8 tiles and then one in each other tile, so the first partial
@@ -533,9 +552,9 @@ measured on this release's RTL with the command given.
                                     the target of 0.9
    rate_bin_scattered_8160   Base   0.510 triangles per clock, the same binning
                                     window as Wide, against the target of 0.9
-   rate_bin_scattered_10240  Wide   0.463 triangles per clock (20,480 in 44,210
-                                    clocks), 0.454 over the last quarter, recorded
-   rate_bin_scattered_10240  Base   0.463 triangles per clock, the same binning
+   rate_bin_scattered_10240  Wide   0.735 triangles per clock (20,480 in 27,851
+                                    clocks), 0.715 over the last quarter, recorded
+   rate_bin_scattered_10240  Base   0.735 triangles per clock, the same binning
                                     window as Wide, recorded
    rate_eight_pixel          Base   0.119 triangles per clock (1,024 in 8,594 clocks)
    rate_eight_pixel          Wide   0.125 triangles per clock (1,024 in 8,217 clocks)
@@ -545,7 +564,11 @@ measured on this release's RTL with the command given.
 The binning scenes over 8,160 and 10,240 tiles clear their target and store
 nothing, because their final render reads one chunk per tile per memory
 round trip and a stored render of that many tiles adds 33 MB or more of
-writes. Triangles of 8 pixels render at the rate of one-quad triangles,
+writes. Their images are therefore not compared, and they check only the
+tile count and that no render-target byte moves. The lists of a pass above
+the store are checked against the model by flush_tiles_10240 (image and
+bytes, ``make test-long``) and flush_tiles_above_store (bytes, ``make
+test``). Triangles of 8 pixels render at the rate of one-quad triangles,
 which the list bounds (render section 6.10).
 
 Clock-timed scenes
@@ -574,13 +597,15 @@ submission, because no event at the ports falls a fixed number of clocks
 before the last rejected quad.
 
 fence_marker_after_wait is timed by an aimed response (testbench section
-9.10). The last render-target store of pass 0 answers 201 clocks after the
+9.10). The last render-target store of pass 0 answers 202 clocks after the
 first triangle of pass 1 is taken, so pass 0 completes, and the wait of pass
-1 ends, in the last clock before the last triangle of pass 1 commits. The
-fence log must then show a fence of pass 1 above that triangle
-(``after_last``). On this release's RTL the fence at 201 clocks takes N at the
-last triangle, and at 202 clocks pass 1 takes no fence, in both builds, so
-the scene is in ``dv/tests/known.list``.
+1 ends in a fence, just before the last triangle of pass 1 commits. The
+triangle commits before N is taken, and the fence log must then show a fence
+of pass 1 above that triangle (``after_last``). On this release's RTL, in
+the event simulator with the scene's seed, the response at 201 clocks gives
+a fence with N at the last triangle, and the response at 202 clocks gives
+the fence above it in both builds, so the scene passes at 202 and fails
+when that clock moves.
 
 abort_fence_heap_grant has no such twin, because no clock near its own gives
 a different outcome at the ports. Its HEAP-class error is set to arrive in
@@ -655,7 +680,9 @@ raised to 7,200 s for that run. Every task passed, and the whole target took
 3,930 s of wall time and 3,176 s of processor time. On that host most tasks
 took longer than 1,800 s of wall time, so the wall times say little about a
 machine with free cores. The processor time is therefore given for each task,
-and the longest was 602 s (the heap proof). ``make ci`` runs the target beside
+and the longest was 602 s (the heap proof, before the freed-page slice of
+section 3.5 was added). The heap tasks were rerun after that change, as
+section 8.9.1 describes. ``make ci`` runs the target beside
 the other five.
 
 8.9.1 Properties
@@ -680,9 +707,9 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    Property        Kind                  Result  CPU s  Unit and size
    ==============  ====================  ======  =====  =====================================
-   page ownership  unbounded, induction  PASS    602    heap manager, 6 pages, two contexts,
+   page ownership  unbounded, induction  PASS    159    heap manager, 6 pages, two contexts,
                    of depth 2                           a 64-word memory with one bus error
-   page ownership  unbounded, induction  PASS    201    as above, with a fill watermark of
+   page ownership  unbounded, induction  PASS    84     as above, with a fill watermark of
    with spills     of depth 2                           one page, so that the stack spills
    exactly once    bounded, 31 steps     PASS    447    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
@@ -731,13 +758,17 @@ each is asserted and proved with the properties, never assumed:
   free count, and every position below the free count holds a free page
   whose ghost position it is. A position within a stack line in memory is
   read from the harness memory and every other one from the stack cache;
-- every held page lies in a live slot of its own log, and every live slot
-  holds a held page of that log whose ghost slot it is. A slot is live
+- every held page lies in a live slot of its own log or in the freed-page
+  slice, and every live slot holds a held page of that log whose ghost slot
+  it is. A slot is live
   between the log's base and head, and above the slot being consumed while
   a free runs on that log. A slot of the open line, or of a line whose
   write is not yet acknowledged, is read from the line buffer and every
   other one from the harness memory;
-- the free count and the live slots together count every page;
+- the free count, the live slots and the slice together count every page;
+- the slice holds distinct held pages of the log being freed, none of them
+  in a live slot, and is empty while no log is being read. Its pointers and
+  head copy agree with its count;
 - every log line write in flight belongs to a line buffer marked busy, at
   that line's address, carries the buffer's pages while it waits in the
   bus unit and, once the memory has accepted it without error, has
@@ -755,12 +786,21 @@ each is asserted and proved with the properties, never assumed:
 - while the heap is initialized, no page is held, the logs are empty, and
   the stack line and the two cached pages hold pages 5 to 0 once written.
 
-Induction passes at depth 2. The same task run against a copy of the RTL
-with the deliberate test bug of section 8.9.4 (a context free ends after
-the list log) ends with no proof, because the free-complete property fails
-in the induction step, and so does a copy whose stack hands out the page
-below the top. The bounded task (20 steps) is kept in ``heap.sby`` and is
-no longer run by ``make formal``.
+Induction passes at depth 2. The heap rows of the two tables in this
+section come from ``formal/run.sh`` with the four heap tasks alone, run
+together on the RTL with the freed-page slice on a host at a load of about
+45. The ``prove`` task took 758 s of wall time and 159 s of processor time,
+``prove_spill`` 429 s and 84 s, and ``cover`` 413 s and 80 s. The other
+tasks of ``make formal`` were not rerun.
+
+The same task ends with no proof on three copies of the RTL with the
+slice. In a copy with the deliberate test bug of section 8.9.4 (a context
+free ends after the list log) and in a copy whose log finishes while the
+slice still holds pages, the free-complete property fails in the induction
+step. In a copy whose stack hands out the page below the top, the
+property that a granted page lies in range fails there, with invariants of
+the free stack. The bounded task (20 steps) is kept in
+``heap.sby`` and is no longer run by ``make formal``.
 
 At 6 pages the free stack of the ``prove`` task never spills a line. Its
 lines hold four pages, the least that fills one 128-bit beat of a stack
@@ -781,9 +821,13 @@ ones added for the spill, each proved and never assumed:
   carries the cached line, in the write register of the bus unit or, once
   the memory has accepted it without error, in memory.
 
-Induction passes at depth 2 in the ``prove_spill`` task as well, in 574 s
-of wall time and 183 s of processor time on a host at a load of about 50,
-and its cover task reaches a spill kept, a stale spill dropped after the free
+The first invariant also shows that a second spill cannot be in flight at 6
+pages. Line 1 would need 8 free pages above the memory lines, so the spill
+task cannot reach two spills at once, and a harness with more pages or
+shorter lines would be needed for that.
+
+Induction passes at depth 2 in the ``prove_spill`` task as well, and its
+cover task reaches a spill kept, a stale spill dropped after the free
 of an aborted context holding pages, and a line filled again (section
 8.9.3). The same task run against a copy of the RTL with a deliberate test
 bug (a spill response that returns without error keeps the line even when
@@ -893,15 +937,16 @@ with the depth searched.
    =====  ====  ==========================================================
    heap   16    heap ready with no free page (overflow)
    heap   10    a free completes
-   heap   14    an aborted context holding pages is freed
-   heap   16    an aborted context is freed, then the heap cleared
+   heap   11    a page granted straight from the freed-page slice
+   heap   15    an aborted context holding pages is freed
+   heap   17    an aborted context is freed, then the heap cleared
    heap   18    heap ready again after a bookkeeping error
-   heap   13    spill: a stack line spilled
-   heap   15    spill: a clean spill kept, the line now in memory
-   heap   18    spill: a stale spill dropped, after the free of an aborted
+   heap   14    spill: a stack line spilled
+   heap   16    spill: a clean spill kept, the line now in memory
+   heap   19    spill: a stale spill dropped, after the free of an aborted
                 context holding pages
-   heap   16    spill: a line filled again after a kept spill
-   heap   14    spill: an aborted context holding pages is freed
+   heap   17    spill: a line filled again after a kept spill
+   heap   15    spill: an aborted context holding pages is freed
    order  18    a quad retires whose result returned before the older quad
                 at its position wrote back (out-of-order return)
    pass   26    a final-render tile handed over
@@ -917,7 +962,7 @@ with the depth searched.
    =====  ====  ==========================================================
 
 The spill rows come from the ``cover_spill`` task, which reached every
-cover by step 19 in 251 s of wall time and 71 s of processor time. The pass
+cover by step 19 in 224 s of wall time and 34 s of processor time. The pass
 rows were measured by ``formal/run.sh`` on the harness of this
 release, with 534 s and 383 s of wall and processor time for the cover
 task of the exactly-once proof and 333 s and 201 s for that of the twin
@@ -1006,15 +1051,18 @@ and page-ownership proofs are stated on the 4-tag and 6-page harnesses and
 are not run in simulation.
 
 The runs are listed in the table below, as measured by ``formal/sim.sh``.
+The tb_heap rows were measured again on the RTL with the freed-page slice
+and the directed slice phase of the heap testbench, and the other rows were
+not rerun.
 
 .. table:: Simulation runs
 
    ===========  =====  ===================================================================  ======
    Testbench    Build  Checked and reached                                                  Result
    ===========  =====  ===================================================================  ======
-   tb_heap      base   6645 grants, 6446 returns, 87 free requests, 1 free of an aborted    PASS
+   tb_heap      base   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
                        context holding pages
-   tb_heap      wide   6645 grants, 6446 returns, 87 free requests, 1 free of an aborted    PASS
+   tb_heap      wide   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
                        context holding pages
    tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
    tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
@@ -1047,6 +1095,11 @@ The proofs leave the following out:
   fill watermark of one page instead of the default quarter of the cache,
   because at the default a spill needs 7 pages. Only line 0 can spill at
   6 pages, so a second spill in flight is not reached.
+- At 6 pages the stack cache always has room, so the freed-page slice never
+  holds two pages and never waits on the stack in the proofs. Those states
+  are reached only by the heap unit testbench, whose last phase frees every
+  page with the stack writes held until a freed page waits on the full
+  stack cache.
 - Within the depth of 31 of ``make formal`` the end-of-render checks of
   exactly-once rendering are not reached, so there they hold vacuously and
   only the per-tile check is proved. Only the 37-step task
@@ -1301,9 +1354,8 @@ checked against the model like every other scene.
                                    ends in a fence in the clock its last
                                    triangle commits. The fence log must hold a
                                    fence above that triangle (``after_last``).
-                                   On this release's RTL no clock gives it
-                                   (section 8.6), so it is in
-                                   ``dv/tests/known.list``
+                                   It passes with the response 202 clocks
+                                   after that first triangle (section 8.6)
    =======================  =====  ==============================================
 
 The list-write bus error is reached by error_list_write, which now passes
@@ -1326,8 +1378,10 @@ table below, each with the reason.
                                fence_marker_after_wait reached the clock after a
                                wait in both builds on the RTL before the last
                                timing changes, as a bound probe of the fence
-                               showed. Aimed to the clock, it finds no such
-                               clock on this release's RTL.
+                               showed. Aimed 202 clocks after the first
+                               triangle of pass 1, it reaches the fence in
+                               both builds, and coverage has not been run
+                               again since.
    ``cp_heap_too_small``       cover_heap_too_small failed in the runs above,
                                because the pass never finished, and a failing
                                test adds no data. It passes now, and coverage
