@@ -528,6 +528,14 @@ read to time the flush start by, so it is not among the flush-start scenes
 of ``make rates``, and a cleared target would make its final render take
 more than 2 million clocks in the Base build.
 
+The scene flush_start_oldest_above bins one triangle in store tile 100 of a
+frame of 16 by 8 tiles and then one in each other tile, so the first partial
+render starts the oldest tile ahead from a store line above every other
+filled line, and the scan reads the lower tiles as the walk writes their
+lines. It runs in ``make test`` in both builds with ``+LIST_ORDER=1``, and its
+images are checked against the model. ``make rates`` fails it when the first
+flush takes its first tile by another path or does not visit all 128 tiles.
+
 Rate scenes of this release
 ---------------------------
 
