@@ -131,6 +131,8 @@ module tb_pass_seq;
   logic        [   SLOT_W-1:0]                st_done_slot;
   logic                                       ldst_idle;
   logic                                       ldst_jobs_idle;
+  logic        [  NUM_CTX-1:0]                ldst_ctx_idle;
+  int                                         writes_ctx     [NUM_CTX];
   logic                                       drained;
   logic        [   SLOT_W-1:0]                drained_slot;
   logic                                       order_idle;
@@ -232,7 +234,7 @@ module tb_pass_seq;
       .st_done_slot_i     (st_done_slot),
       .ldst_idle_i        (ldst_idle),
       .ldst_jobs_idle_i   (ldst_jobs_idle),
-      .ldst_ctx_idle_i    ({NUM_CTX{ldst_idle}}),
+      .ldst_ctx_idle_i    (ldst_ctx_idle),
       .drained_i          (drained),
       .drained_slot_i     (drained_slot),
       .order_idle_i       (order_idle),
@@ -363,6 +365,8 @@ module tb_pass_seq;
             if (!pass_done.aborted) begin
               check_pairs(c, p);
             end
+            check(writes_ctx[c] == 0, $sformatf(
+                  "pass %0d done with %0d of its store responses outstanding", p, writes_ctx[c]));
             drop_entries(c, p);
             p_done[p] = 1'b1;
             next_done++;
@@ -1429,8 +1433,10 @@ module tb_pass_seq;
   int ld_wait_slot[$];
   int ld_wait[$];
   int st_wait_slot[$];
+  int st_wait_ctx[$];
   int st_wait[$];
   int write_wait[$];
+  int write_wait_ctx[$];
   int max_in_flight;
   int tiles_stored;
   int reloads_seen;
@@ -1448,6 +1454,10 @@ module tb_pass_seq;
       st_done   <= 1'b0;
       ldst_idle <= 1'b1;
       ldst_jobs_idle <= 1'b1;
+      ldst_ctx_idle <= '1;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        writes_ctx[c] = 0;
+      end
       for (int s = 0; s < NUM_SLOTS; s++) begin
         slot_state[s] = 0;
       end
@@ -1457,8 +1467,10 @@ module tb_pass_seq;
       ld_wait_slot.delete();
       ld_wait.delete();
       st_wait_slot.delete();
+      st_wait_ctx.delete();
       st_wait.delete();
       write_wait.delete();
+      write_wait_ctx.delete();
     end else begin
       int busy;
       ld_done <= 1'b0;
@@ -1494,6 +1506,7 @@ module tb_pass_seq;
         end
         slot_state[st_job.slot] = 5;
         st_wait_slot.push_back(int'(st_job.slot));
+        st_wait_ctx.push_back(int'(st_job.ctx));
         st_wait.push_back($urandom_range(40, 1));
         st_out++;
       end
@@ -1518,6 +1531,9 @@ module tb_pass_seq;
           void'(st_wait_slot.pop_front());
           st_out--;
           writes_out++;
+          writes_ctx[st_wait_ctx[0]]++;
+          write_wait_ctx.push_back(st_wait_ctx[0]);
+          void'(st_wait_ctx.pop_front());
           write_wait.push_back($urandom_range(90, 1));
           tiles_stored++;
         end else begin
@@ -1532,6 +1548,8 @@ module tb_pass_seq;
       while (write_wait.size() > 0 && write_wait[0] == 0) begin
         void'(write_wait.pop_front());
         writes_out--;
+        writes_ctx[write_wait_ctx[0]]--;
+        void'(write_wait_ctx.pop_front());
       end
       busy = 0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -1547,6 +1565,10 @@ module tb_pass_seq;
                 && !(st_valid && st_ready);
       ldst_jobs_idle <= (ld_out == 0) && (st_out == 0) && !(ld_valid && ld_ready)
                      && !(st_valid && st_ready);
+      // Store records of one context, held until the responses of its stores
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ldst_ctx_idle[c] <= (writes_ctx[c] == 0);
+      end
     end
   end
 
