@@ -1672,10 +1672,15 @@ listed in the table below.
        if the walks' reads are counted, and section 3.4 says that the
        buffer keeps draining while a walk runs.
      - low
-     - open
-     - open. The assertion named in the designer's notes, run in a
-       list-writer unit phase that walks while lines of the walked banks
-       are buffered, would catch it in the RTL.
+     - A later commit of the same work names the walk's line as the next
+       read while a walk reads, and else the line of the entry at the queue
+       head (section 3.4). This comes from the revised design notes, and
+       no separate answer to the finding was received.
+     - The notes name the assertions ``a_store_want`` and
+       ``a_store_want_line``, and the designer states that the list-writer
+       unit tests and ``make test`` pass on the final RTL. No unit phase
+       named there walks while lines of the walked banks are buffered, so
+       whether the case is reached is not stated.
 
 19 Review of the render-target read slice and the second timing changes
 =======================================================================
