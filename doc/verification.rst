@@ -1082,11 +1082,14 @@ The proofs leave the following out:
 - The end-of-render checks are made only in the short environment, with one
   context and up to 3 triangles. In the 34 steps of the free environment
   no task covers an end of render.
-- No cover run reached a tile of a skip command found on the flush progress
-  before the tail flush ends, by step 62 of the short environment. The
-  cause was not found, so the stand-in's reads on the flush progress may
-  never be taken within the depths searched, and the scoreboard has not
-  been shown to check such a tile.
+- No cover run reached a tile of a skip command taken on the flush progress
+  before the tail flush ends, by step 62 of the short environment. A
+  separate cover run found such a tile offered at step 41, while its
+  context was still in FENCE and ``found_ready`` was low (no bitmap word
+  ready and no slot granted), and no trace to step 51 had it taken before
+  the tail flush ended. Whether the sequencer is meant to take it there was
+  not worked out, and the scoreboard has not been shown to check such a
+  tile.
 - The ``short_reach`` task has not been run in its committed form. Its
   figures come from one run of the same cover statements before they were
   split from ``short_cover``.
