@@ -1043,9 +1043,9 @@ The runs are listed in the table below, as measured by ``formal/sim.sh``.
                        context holding pages
    tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
    tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
-   tb_pass_seq  base   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,     PASS
+   tb_pass_seq  base   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,      PASS
                        36 final render ends after a flush, 12 second flushes of a pass
-   tb_pass_seq  wide   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,     PASS
+   tb_pass_seq  wide   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,      PASS
                        36 final render ends after a flush, 12 second flushes of a pass
    ===========  =====  ===================================================================  ======
 
