@@ -1085,8 +1085,15 @@ the testbench is not measured. The target is 90% of lines and 90% of
 branches after exclusions, in each build.
 
 ``make ci`` runs coverage beside the tests, the mutants and the proofs, with a
-job per core. The two top-level testbench builds each take a quarter of the
-jobs and are the longest single steps of ``make ci``.
+job per core. The two top-level testbench builds are the longest single steps
+of ``make ci``, and the scenes wait for them. Each compiles on half of the
+jobs and counts a quarter of them against ``JOBS``, because its Verilator
+step and its link run on one core. Verilator is allowed four output groups
+per job (``--output-groups``). With its default of one group per job, the
+Wide testbench's C++ was compiled as two files of 27.7 MB and 23.1 MB, and
+the first of them took 25 minutes of wall time and the second 6 (the run of
+``make ci`` in the run-time table below). With 16 groups, Verilator 5.052
+compiled each of the 104 files on its own.
 
 ``dv/coverage/run.sh --build base`` (or ``wide``) measures one build, and
 ``--report`` merges and reports the data that earlier runs left in
@@ -1150,6 +1157,46 @@ Both builds meet the 90% target in total and in the lines of every unit
 except the Wide memory fabric (89.5%). On their own, the branches of the
 tile buffer (87.5%, one of 8 missed) and the Wide memory fabric (77.3%) are
 below 90%.
+
+On this release's RTL, one run of ``make coverage`` within ``make ci``
+merged 79 of its 97 test runs, because 18 unit runs did not build for lack
+of disk space. It gave Base 97.2% of lines (7,599 of 7,819) and 95.6% of
+branches (2,868 of 2,999), Wide 97.3% of lines (7,612 of 7,820) and 95.7% of
+branches (2,872 of 3,000), and 71 of 71 cover points. Data left out can
+only lower a merged figure, so these bound the full figures from below. On its
+own, the pass sequencer is below 90% in branches (Base 88.7%, Wide 87.0%)
+and in Wide lines (89.4%) in that run, and its own unit test was among the
+runs that did not build.
+
+Run time
+--------
+
+The time of ``make coverage`` has not been measured in full since the
+testbench builds were changed. The figures that were taken are listed in
+the table below. The 8 cores were shared with other jobs throughout, at a
+load average of 40 to 50, so each wall time mostly shows the share of the
+machine that the step got, and the CPU time shows its work.
+
+.. table:: Coverage run time
+
+   ===================================  ====================  =============================  ===========
+   Step                                 Testbench compile     Wall time                      CPU time
+   ===================================  ====================  =============================  ===========
+   ``make coverage`` in ``make ci``     2 jobs, 2 groups      2,013 s, with 18 unit builds   not taken
+                                                              failed for lack of disk space
+   Base testbench build in that run     2 jobs, 2 groups      639 s                          not taken
+   Wide testbench build in that run     2 jobs, 2 groups      1,522 s                        not taken
+   Wide testbench build, before         2 jobs, 2 groups      2,005 s                        635 s
+   Wide testbench build, after          4 jobs, 16 groups     1,674 s                        711 s
+   ===================================  ====================  =============================  ===========
+
+The run within ``make ci`` had 8 jobs. The last two builds were started
+together, with the script's Verilator flags, and the one after the change
+ended 331 s sooner for 76 s more CPU time. A run of ``make coverage`` with 8
+jobs before the change was stopped after 23 minutes, with neither testbench
+built, and no run was made after the change, so no figure of the whole step
+before and after is given. The Wide testbench built with 16 groups ran the
+scene ``frame_1x1`` and passed its image check.
 
 Exclusions
 ----------
