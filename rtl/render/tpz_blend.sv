@@ -122,32 +122,42 @@ module tpz_blend
   // Lanes
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  blend_op_t                        lane_op;
-  rt_desc_t                         lane_rt;
+  blend_op_t                         lane_op;
+  blend_op_t                         pre_lane_op;
+  rt_desc_t                          lane_rt_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             lane_start;
-  logic      [LANES-1:0]            lane_done;
-  logic      [LANES-1:0][3:0][31:0] lane_result;
+  logic      [      3:0][31:0]       lane_const_q;
+  logic                              lane_start;
+  logic      [LANES-1:0]             lane_done;
+  logic      [LANES-1:0][ 3:0][31:0] lane_result;
 
-  assign lane_op    = pipe_q[BL_DST_STAGE];
-  assign lane_rt    = desc_i.rt[int'(lane_op.target) % MAX_TARGETS];
-  assign lane_start = pipe_valid_q[BL_DST_STAGE] && lane_op.compute;
+  assign lane_op     = pipe_q[BL_DST_STAGE];
+  assign pre_lane_op = pipe_q[BL_DST_STAGE-1];
+  assign lane_start  = pipe_valid_q[BL_DST_STAGE] && lane_op.compute;
+
+  // The target's blend state is taken from the descriptor a clock ahead and
+  // registered here, so the render's context select does not reach the lanes'
+  // operand logic in the same clock. It is constant within a pass.
+  always_ff @(posedge clk_i) begin
+    lane_rt_q    <= desc_i.rt[int'(pre_lane_op.target)%MAX_TARGETS];
+    lane_const_q <= desc_i.blend_const;
+  end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     tpz_blend_lane u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .valid_i    (lane_start),
-        .blend_i    (lane_rt.blend),
-        .src_rgb_i  (lane_rt.src_rgb),
-        .dst_rgb_i  (lane_rt.dst_rgb),
-        .src_alpha_i(lane_rt.src_alpha),
-        .dst_alpha_i(lane_rt.dst_alpha),
-        .op_rgb_i   (lane_rt.op_rgb),
-        .op_alpha_i (lane_rt.op_alpha),
+        .blend_i    (lane_rt_q.blend),
+        .src_rgb_i  (lane_rt_q.src_rgb),
+        .dst_rgb_i  (lane_rt_q.dst_rgb),
+        .src_alpha_i(lane_rt_q.src_alpha),
+        .dst_alpha_i(lane_rt_q.dst_alpha),
+        .op_rgb_i   (lane_rt_q.op_rgb),
+        .op_alpha_i (lane_rt_q.op_alpha),
         .src_i      (src_q[BL_DST_STAGE][l]),
         .dst_i      (dst_q[l]),
-        .const_i    (desc_i.blend_const),
+        .const_i    (lane_const_q),
         .valid_o    (lane_done[l]),
         .result_o   (lane_result[l])
     );
