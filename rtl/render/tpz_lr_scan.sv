@@ -216,28 +216,33 @@ module tpz_lr_scan
   // The step runs to the next filled line, and stops at the end of the group
   // or of the tile row, so x and y only ever step forward.
   logic [FLUSH_GROUP_LINES-1:0] mask_ahead;
-  logic [           STEP_W-1:0] next_set;
   logic [           STEP_W-1:0] set_dist;
   logic [       TILE_COORD_W:0] row_left;
   logic                         step_row_end;
   logic [       TILE_COORD_W:0] step_len;
+  logic [       TILE_IDX_W-1:0] tile_set_step;
+  logic [       TILE_IDX_W-1:0] tile_row_step;
   logic                         pass_empty;
 
+  // The mask is shifted down to the current line, so the encoder gives the
+  // distance itself and no subtraction follows it.
   always_comb begin
-    mask_ahead = mw_q & ({FLUSH_GROUP_LINES{1'b1}} << cur_pos);
-    next_set   = STEP_W'(FLUSH_GROUP_LINES);
+    mask_ahead = mw_q >> cur_pos;
+    set_dist   = STEP_W'(FLUSH_GROUP_LINES) - STEP_W'(cur_pos);
     for (int i = FLUSH_GROUP_LINES - 1; i >= 0; i--) begin
       if (mask_ahead[i]) begin
-        next_set = STEP_W'(i);
+        set_dist = STEP_W'(i);
       end
     end
   end
 
-  assign set_dist     = next_set - STEP_W'(cur_pos);
-  assign row_left     = (TILE_COORD_W + 1)'(last_x) - (TILE_COORD_W + 1)'(next_x_q) + 1'b1;
-  assign step_row_end = ((TILE_COORD_W + 1)'(set_dist) >= row_left);
-  assign step_len     = step_row_end ? row_left : (TILE_COORD_W + 1)'(set_dist);
-  assign pass_empty   = (state_q == ST_SCAN) && issuing_q && mask_known && !cur_filled;
+  // Both tile advances are summed ahead of the row-end choice
+  assign row_left      = (TILE_COORD_W + 1)'(last_x) - (TILE_COORD_W + 1)'(next_x_q) + 1'b1;
+  assign step_len      = (TILE_COORD_W + 1)'(set_dist);
+  assign step_row_end  = (step_len >= row_left);
+  assign tile_set_step = next_tile_q + TILE_IDX_W'(step_len);
+  assign tile_row_step = next_tile_q + TILE_IDX_W'(row_left);
+  assign pass_empty    = (state_q == ST_SCAN) && issuing_q && mask_known && !cur_filled;
 
   // Ready tiles
   // A tile's entry is read only once the flush has written it and has the
@@ -472,7 +477,7 @@ module tpz_lr_scan
         next_x_d = next_x_q + 1'b1;
       end
     end else if (pass_empty) begin
-      next_tile_d = next_tile_q + TILE_IDX_W'(step_len);
+      next_tile_d = step_row_end ? tile_row_step : tile_set_step;
       if (step_row_end && (next_y_q == last_y)) begin
         issuing_d = 1'b0;
       end else if (step_row_end) begin
@@ -546,7 +551,7 @@ module tpz_lr_scan
       a_scan_group_order,
       flush_group_i.valid && !flush_start_i |-> (flush_group_i.group == '0) || ((FLUSH_GROUP_W + 1)'(flush_group_i.group) == groups_q))
   `TPZ_ASSERT(a_scan_group_not_at_start, flush_start_i |-> !flush_group_i.valid)
-  `TPZ_ASSERT(a_scan_step_forward, pass_empty |-> (step_len != '0))
+  `TPZ_ASSERT(a_scan_step_forward, pass_empty |-> (step_len != '0) && (row_left != '0))
   `TPZ_ASSERT(a_scan_ready_kept, ar_valid_o && !ar_ready_i |=> ar_valid_o)
 
   `TPZ_ASSERT(a_scan_rsp_expected, r_valid_i |-> pend_valid)
