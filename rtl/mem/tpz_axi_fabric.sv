@@ -82,8 +82,43 @@ module tpz_axi_fabric
   assign bm_rsp_o   = cl_rsp[C_BM];
 
   if (WIDE) begin : g_rt_port
-    assign rtp_req_o = rt_req_i;
-    assign rt_rsp_o  = rtp_rsp_i;
+    logic r_ready;
+    logic live_q;
+
+    // Render-target reads pass a register slice, so the port's ready leaves
+    // a register and no path runs from its valid to its ready. Ready stays
+    // low in the first clock after reset as well.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q <= 1'b0;
+      end else begin
+        live_q <= 1'b1;
+      end
+    end
+
+    tpz_skid #(
+      .WIDTH($bits(axi_rt_r_t))
+    ) u_r_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rtp_rsp_i.r_valid && live_q),
+      .in_ready_o (r_ready),
+      .in_data_i  (rtp_rsp_i.r),
+      .out_valid_o(rt_rsp_o.r_valid),
+      .out_ready_i(rt_req_i.r_ready),
+      .out_data_o (rt_rsp_o.r)
+    );
+
+    always_comb begin
+      rtp_req_o         = rt_req_i;
+      rtp_req_o.r_ready = r_ready && live_q;
+    end
+
+    assign rt_rsp_o.aw_ready = rtp_rsp_i.aw_ready;
+    assign rt_rsp_o.w_ready  = rtp_rsp_i.w_ready;
+    assign rt_rsp_o.b_valid  = rtp_rsp_i.b_valid;
+    assign rt_rsp_o.b        = rtp_rsp_i.b;
+    assign rt_rsp_o.ar_ready = rtp_rsp_i.ar_ready;
   end else begin : g_rt_shared
     logic unused_rtp_rsp;
 
