@@ -796,7 +796,11 @@ module tpz_pass_ctx
   end
 
   // Pulses, registered
+  // The fence goes out twice, from two registers. The setup unit's copy
+  // feeds its input ready, and keeping the flush of the walker and list
+  // writer apart leaves that copy a light load.
   logic fence_q;
+  logic pipe_flush_q;
   logic replay_q;
   logic tail_flush_q;
   logic epoch_change_q;
@@ -806,6 +810,7 @@ module tpz_pass_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_q         <= 1'b0;
+      pipe_flush_q    <= 1'b0;
       replay_q        <= 1'b0;
       tail_flush_q    <= 1'b0;
       epoch_change_q  <= 1'b0;
@@ -815,6 +820,7 @@ module tpz_pass_ctx
       fence_log_seq_o <= '0;
     end else begin
       fence_q        <= |fence_now;
+      pipe_flush_q   <= |fence_now;
       replay_q       <= |replay_now;
       tail_flush_q   <= |tail_flush_now;
       epoch_change_q <= |epoch_step;
@@ -831,7 +837,7 @@ module tpz_pass_ctx
   end
 
   assign fence_o        = fence_q;
-  assign pipe_flush_o   = fence_q;
+  assign pipe_flush_o   = pipe_flush_q;
   assign replay_o       = replay_q;
   assign tail_flush_o   = tail_flush_q;
   assign epoch_change_o = epoch_change_q;
@@ -899,6 +905,7 @@ module tpz_pass_ctx
   assign unused_cfg = ^{heap_cfg_i};
 
   `TPZ_ASSERT(a_ctx_one_binner, $onehot0(bin_role))
+  `TPZ_ASSERT(a_ctx_flush_copy, pipe_flush_q == fence_q)
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_checks
     `TPZ_ASSERT(a_ctx_epoch_nonzero, (state_q[c] == CS_BIN) |-> (epoch_q[c] != '0))
     `TPZ_ASSERT(a_ctx_epoch_wr_idle,
