@@ -222,6 +222,13 @@ Base build's single port render-target requests win arbitration, except that
 after three render-target grants in a row a waiting heap-side request is
 served, which leaves heap traffic at least a quarter of the address slots.
 
+In the Wide build the read data channel of ``m_axi_rt_`` passes a two-beat
+register slice before the load and store unit. ``m_axi_rt_rready_o`` is
+therefore driven from a register and never depends on ``m_axi_rt_rvalid_i``
+in the same clock. It is high whenever the slice has room for a beat, and low
+while the core is in reset and in the first clock after reset. Each read beat
+reaches the load and store unit one clock after it is accepted on the port.
+
 An ``SLVERR`` or ``DECERR`` response aborts the pass that owns the transfer
 (section 5). The block keeps at most 8 write bursts granted and waiting for
 their data in the fabric, 32 render-target reads outstanding in the Base build
