@@ -195,52 +195,48 @@ module tpz_lw_store
   // ---------------------------------------------------------------------------
   // A drain into the bank just read may change the macro's output, so the
   // read data is held in a register from the clock after the read.
-  logic                           rd_fresh_q;
-  logic                           rd_hit_q;
-  logic           [LW_BANK_W-1:0] rd_bank_q;
-  logic                           head_fresh_q;
-  lw_store_word_t                 forward_q;
-  lw_store_word_t                 word_hold_q;
-  logic           [  CHUNK_W-1:0] head_hold_q;
-  lw_store_word_t                 word;
-  logic           [  CHUNK_W-1:0] head;
+  logic                          rd_fresh_q;
+  logic                          forward_sel_q;
+  logic           [LW_BANKS-1:0] bank_sel_q;
+  logic                          head_fresh_q;
+  lw_store_word_t                forward_q;
+  logic           [ CHUNK_W-1:0] head_hold_q;
+  lw_store_word_t                word;
+  logic           [ CHUNK_W-1:0] head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_fresh_q   <= 1'b0;
-      rd_hit_q     <= 1'b0;
-      rd_bank_q    <= '0;
-      head_fresh_q <= 1'b0;
-      head_hold_q  <= '0;
+      rd_fresh_q    <= 1'b0;
+      forward_sel_q <= 1'b1;
+      bank_sel_q    <= '0;
+      head_fresh_q  <= 1'b0;
+      head_hold_q   <= '0;
     end else begin
-      rd_fresh_q   <= rd_en_i;
-      head_fresh_q <= head_rd;
-      if (rd_en_i) begin
-        rd_hit_q  <= rd_hit;
-        rd_bank_q <= rd_bank;
-      end
+      rd_fresh_q    <= rd_en_i;
+      forward_sel_q <= !bank_read;
+      bank_sel_q    <= bank_read ? LW_BANKS'(1) << rd_bank : '0;
+      head_fresh_q  <= head_rd;
       if (head_fresh_q) begin
         head_hold_q <= head_data;
       end
     end
   end
 
+  // One register holds either the forwarded word of a buffer hit or the word
+  // last read, and the output is an AND-OR of it and the banks under one-hot
+  // registered selects, to keep the select fan-out off the append stage.
   always_ff @(posedge clk_i) begin
     if (rd_hit) begin
       forward_q <= wb_data_q[rd_slot];
-    end
-    if (rd_fresh_q) begin
-      word_hold_q <= word;
+    end else if (rd_fresh_q) begin
+      forward_q <= word;
     end
   end
 
   always_comb begin
-    if (!rd_fresh_q) begin
-      word = word_hold_q;
-    end else if (rd_hit_q) begin
-      word = forward_q;
-    end else begin
-      word = bank_data[rd_bank_q];
+    word = forward_sel_q ? forward_q : '0;
+    for (int bank = 0; bank < LW_BANKS; bank++) begin
+      word |= bank_sel_q[bank] ? bank_data[bank] : '0;
     end
   end
 
@@ -274,6 +270,7 @@ module tpz_lw_store
   `TPZ_ASSERT(a_store_one_port, (bank_rd_en & bank_wr_en) == '0)
   `TPZ_ASSERT(a_store_one_match, $onehot0(rd_match) && $onehot0(wr_match))
   `TPZ_ASSERT(a_store_head_port, !(head_wr && head_rd))
+  `TPZ_ASSERT(a_store_read_select, $onehot({forward_sel_q, bank_sel_q}))
   // A stalled write always finds room in the next clock
   `TPZ_ASSERT(a_store_stall_drains, (&wb_valid_q) && !rd_en_i |-> drain)
   // The mask kept in the loop is the one the offset gives
