@@ -90,12 +90,16 @@ module tpz_lr_scan
   logic [      ADDR_W-1:0] next_addr;
   logic [TILE_COORD_W-1:0] last_x;
   logic [TILE_COORD_W-1:0] last_y;
+  logic [TILE_COORD_W-1:0] last_x_q;
+  logic [TILE_COORD_W-1:0] last_y_q;
   logic                    last_tile;
   logic                    scan_take;
 
-  // Counts run to 2048, so the last index still fits the coordinate width
-  assign last_x       = TILE_COORD_W'(ctx_part_i[ctx_q].tiles_x - 1'b1);
-  assign last_y       = TILE_COORD_W'(ctx_part_i[ctx_q].tiles_y - 1'b1);
+  // The last tile coordinates are taken with the command, as the table base
+  // is, because the context's partition holds for the whole scan. Counts run
+  // to 2048, so the last index still fits the coordinate width.
+  assign last_x       = last_x_q;
+  assign last_y       = last_y_q;
   assign last_tile    = (next_x_q == last_x) && (next_y_q == last_y);
 
   // The entry address is formed from registers, to keep the adder off the
@@ -216,16 +220,21 @@ module tpz_lr_scan
   // The step runs to the next filled line, and stops at the end of the group
   // or of the tile row, so x and y only ever step forward.
   logic [FLUSH_GROUP_LINES-1:0] mask_ahead;
+  logic [FLUSH_GROUP_LINES-1:0] mask_from;
   logic [           STEP_W-1:0] set_dist;
+  logic [           STEP_W-1:0] next_set;
   logic [       TILE_COORD_W:0] row_left;
   logic                         step_row_end;
   logic [       TILE_COORD_W:0] step_len;
+  logic [ TILE_IDX_W-POS_W-1:0] group_next;
   logic [       TILE_IDX_W-1:0] tile_set_step;
   logic [       TILE_IDX_W-1:0] tile_row_step;
   logic                         pass_empty;
 
-  // The mask is shifted down to the current line, so the encoder gives the
-  // distance itself and no subtraction follows it.
+  // Two encoders run side by side. The first sees the mask shifted down to
+  // the current line and gives the distance, and the second gives the line
+  // itself, which is the low part of the next tile index. Neither is
+  // followed by an adder.
   always_comb begin
     mask_ahead = mw_q >> cur_pos;
     set_dist   = STEP_W'(FLUSH_GROUP_LINES) - STEP_W'(cur_pos);
@@ -236,13 +245,25 @@ module tpz_lr_scan
     end
   end
 
-  // Both tile advances are summed ahead of the row-end choice
-  assign row_left      = (TILE_COORD_W + 1)'(last_x) - (TILE_COORD_W + 1)'(next_x_q) + 1'b1;
-  assign step_len      = (TILE_COORD_W + 1)'(set_dist);
-  assign step_row_end  = (step_len >= row_left);
-  assign tile_set_step = next_tile_q + TILE_IDX_W'(step_len);
+  always_comb begin
+    mask_from = mw_q & ({FLUSH_GROUP_LINES{1'b1}} << cur_pos);
+    next_set  = STEP_W'(FLUSH_GROUP_LINES);
+    for (int i = FLUSH_GROUP_LINES - 1; i >= 0; i--) begin
+      if (mask_from[i]) begin
+        next_set = STEP_W'(i);
+      end
+    end
+  end
+
+  // Tile advances
+  assign row_left = (TILE_COORD_W + 1)'(last_x) - (TILE_COORD_W + 1)'(next_x_q) + 1'b1;
+  assign step_len = (TILE_COORD_W + 1)'(set_dist);
+  assign step_row_end = (step_len >= row_left);
+  assign group_next = next_tile_q[TILE_IDX_W-1:POS_W] + 1'b1;
+  assign tile_set_step = next_set[POS_W] ? {group_next, POS_W'(0)}
+                                         : {next_tile_q[TILE_IDX_W-1:POS_W], next_set[POS_W-1:0]};
   assign tile_row_step = next_tile_q + TILE_IDX_W'(row_left);
-  assign pass_empty    = (state_q == ST_SCAN) && issuing_q && mask_known && !cur_filled;
+  assign pass_empty = (state_q == ST_SCAN) && issuing_q && mask_known && !cur_filled;
 
   // Ready tiles
   // A tile's entry is read only once the flush has written it and has the
@@ -506,6 +527,8 @@ module tpz_lr_scan
       next_y_q     <= '0;
       next_tile_q  <= '0;
       table_base_q <= '0;
+      last_x_q     <= '0;
+      last_y_q     <= '0;
     end else begin
       state_q     <= state_d;
       issuing_q   <= issuing_d;
@@ -521,6 +544,8 @@ module tpz_lr_scan
         skip_valid_q <= scan_i.skip_valid;
         skip_tile_q  <= scan_i.skip_tile;
         table_base_q <= ctx_cfg_i[scan_i.ctx].table_base;
+        last_x_q     <= TILE_COORD_W'(ctx_part_i[scan_i.ctx].tiles_x - 1'b1);
+        last_y_q     <= TILE_COORD_W'(ctx_part_i[scan_i.ctx].tiles_y - 1'b1);
       end
     end
   end
@@ -551,7 +576,11 @@ module tpz_lr_scan
       a_scan_group_order,
       flush_group_i.valid && !flush_start_i |-> (flush_group_i.group == '0) || ((FLUSH_GROUP_W + 1)'(flush_group_i.group) == groups_q))
   `TPZ_ASSERT(a_scan_group_not_at_start, flush_start_i |-> !flush_group_i.valid)
+  `TPZ_ASSERT(
+      a_scan_part_held,
+      state_q != ST_IDLE |-> last_x_q == TILE_COORD_W'(ctx_part_i[ctx_q].tiles_x - 1'b1) && last_y_q == TILE_COORD_W'(ctx_part_i[ctx_q].tiles_y - 1'b1))
   `TPZ_ASSERT(a_scan_step_forward, pass_empty |-> (step_len != '0) && (row_left != '0))
+  `TPZ_ASSERT(a_scan_set_step, tile_set_step == next_tile_q + TILE_IDX_W'(step_len))
   `TPZ_ASSERT(a_scan_ready_kept, ar_valid_o && !ar_ready_i |=> ar_valid_o)
 
   `TPZ_ASSERT(a_scan_rsp_expected, r_valid_i |-> pend_valid)
