@@ -270,12 +270,12 @@ module tpz_lw_store
   `TPZ_ASSERT(a_store_one_port, (bank_rd_en & bank_wr_en) == '0)
   `TPZ_ASSERT(a_store_one_match, $onehot0(rd_match) && $onehot0(wr_match))
   `TPZ_ASSERT(a_store_head_port, !(head_wr && head_rd))
-  `TPZ_ASSERT(a_store_read_select, $onehot({forward_sel_q, bank_sel_q}))
   // A stalled write always finds room in the next clock
   `TPZ_ASSERT(a_store_stall_drains, (&wb_valid_q) && !rd_en_i |-> drain)
   // The mask kept in the loop is the one the offset gives
   `TPZ_ASSERT(a_store_mask_rule, wr_en_i && !wr_data_i.list.empty |-> wr_data_i.mask == store_mask(
                                  wr_data_i.list.offset[3:0]))
   `TPZ_ASSERT_KNOWN(a_store_ctrl_known, {wr_room_o, empty_o, drain, bank_rd_en})
+  `TPZ_ASSERT(a_store_read_select, $onehot({forward_sel_q, bank_sel_q}))
 
 endmodule
