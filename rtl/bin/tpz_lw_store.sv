@@ -259,52 +259,48 @@ module tpz_lw_store
   // ---------------------------------------------------------------------------
   // A drain into the bank just read may change the macro's output, so the
   // read data is held in a register from the clock after the read.
-  logic                           rd_fresh_q;
-  logic                           rd_hit_q;
-  logic           [LW_BANK_W-1:0] rd_bank_q;
-  logic                           head_fresh_q;
-  lw_store_word_t                 forward_q;
-  lw_store_word_t                 word_hold_q;
-  logic           [  CHUNK_W-1:0] head_hold_q;
-  lw_store_word_t                 word;
-  logic           [  CHUNK_W-1:0] head;
+  logic                          rd_fresh_q;
+  logic                          forward_sel_q;
+  logic           [LW_BANKS-1:0] bank_sel_q;
+  logic                          head_fresh_q;
+  lw_store_word_t                forward_q;
+  logic           [ CHUNK_W-1:0] head_hold_q;
+  lw_store_word_t                word;
+  logic           [ CHUNK_W-1:0] head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_fresh_q   <= 1'b0;
-      rd_hit_q     <= 1'b0;
-      rd_bank_q    <= '0;
-      head_fresh_q <= 1'b0;
-      head_hold_q  <= '0;
+      rd_fresh_q    <= 1'b0;
+      forward_sel_q <= 1'b1;
+      bank_sel_q    <= '0;
+      head_fresh_q  <= 1'b0;
+      head_hold_q   <= '0;
     end else begin
-      rd_fresh_q   <= rd_en_i;
-      head_fresh_q <= head_rd;
-      if (rd_en_i) begin
-        rd_hit_q  <= rd_hit;
-        rd_bank_q <= rd_bank;
-      end
+      rd_fresh_q    <= rd_en_i;
+      forward_sel_q <= !bank_read;
+      bank_sel_q    <= bank_read ? LW_BANKS'(1) << rd_bank : '0;
+      head_fresh_q  <= head_rd;
       if (head_fresh_q) begin
         head_hold_q <= head_data;
       end
     end
   end
 
+  // One register holds either the forwarded word of a buffer hit or the word
+  // last read, and the output is an AND-OR of it and the banks under one-hot
+  // registered selects, to keep the select fan-out off the append stage.
   always_ff @(posedge clk_i) begin
     if (rd_hit) begin
       forward_q <= wb_data_q[rd_slot];
-    end
-    if (rd_fresh_q) begin
-      word_hold_q <= word;
+    end else if (rd_fresh_q) begin
+      forward_q <= word;
     end
   end
 
   always_comb begin
-    if (!rd_fresh_q) begin
-      word = word_hold_q;
-    end else if (rd_hit_q) begin
-      word = forward_q;
-    end else begin
-      word = bank_data[rd_bank_q];
+    word = forward_sel_q ? forward_q : '0;
+    for (int bank = 0; bank < LW_BANKS; bank++) begin
+      word |= bank_sel_q[bank] ? bank_data[bank] : '0;
     end
   end
 
@@ -353,5 +349,6 @@ module tpz_lw_store
   `TPZ_ASSERT(a_store_mask_rule, wr_en_i && !wr_data_i.list.empty |-> wr_data_i.mask == store_mask(
                                  wr_data_i.list.offset[3:0]))
   `TPZ_ASSERT_KNOWN(a_store_ctrl_known, {wr_room_o, empty_o, drain, bank_rd_en})
+  `TPZ_ASSERT(a_store_read_select, $onehot({forward_sel_q, bank_sel_q}))
 
 endmodule
