@@ -1480,8 +1480,12 @@ failed are listed in the table below.
        the other context renders, only those records are awaited (section
        6.8, and section 5.1 of the passes chapter). The unit reports a
        per-context ``ctx_idle``.
-     - Not covered. The scene of three back-to-back passes was not written
-       and is listed as missing by the designer.
+     - Not shown. The pass-sequencer unit test models store responses per
+       context and checks that no pass is done with its own responses
+       outstanding, but a probe that ignores the records of the pass's own
+       context was not caught, so the path is not shown to be exercised.
+       The scene of three back-to-back passes was not written and is listed
+       as missing by the designer.
    * - LS-4
      - The last store burst of pass k returns ``SLVERR`` after pass k+1
        of the other context has started its render, which the new rule
