@@ -1310,7 +1310,10 @@ not against the RTL of this release.
      - The pass-sequencer unit test checks the start against ``jobs_idle``
        with write responses outstanding, and the load and store unit test
        holds a reload of a stored tile while its responses are held. The
-       top-level scene with two partial renders was not written. Flushes 4
+       Wide scene render_start_store_pending (``make test``) holds the last
+       store burst of the first of two partial renders for 2,500 clocks and
+       fails unless the second issues quads meanwhile. It failed on the RTL
+       before the change and passes on this release's RTL. Flushes 4
        and 5 of flush_start_standby_reload and flush 4 of
        flush_start_bottom_row reload the first tile and pass. These runs
        are as stated by the designer.
