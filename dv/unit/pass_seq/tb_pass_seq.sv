@@ -32,7 +32,8 @@ module tb_pass_seq;
     OVF_EMPTY,
     OVF_TOO_SMALL,
     OVF_TOP_EMPTY,
-    OVF_TOP_RACE
+    OVF_TOP_RACE,
+    OVF_EXIT
   } ovf_mode_e;
 
   // Last sequence number, held by the last triangle of the OVF_TOP passes
@@ -280,6 +281,7 @@ module tb_pass_seq;
   ovf_mode_e   p_ovf_mode  [      $];
   int          p_ovf_left  [      $];
   int          p_fences    [      $];
+  int          p_exit_stage[      $];
   int          p_partials  [      $];
   int          next_bind;
   int          next_input;
@@ -532,6 +534,8 @@ module tb_pass_seq;
   int              too_small_exp;
   int              frees_early;
   int              lm_bin_exits;
+  bit              exit_armed     [NUM_CTX];
+  int              exit_overflows;
   int              too_small_seen;
 
   function automatic int bin_pass();
@@ -560,8 +564,9 @@ module tb_pass_seq;
       eop_wait     = -1;
       drained_wait = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        lm_expect[c] = 1'b0;
-        lm_after[c]  = 0;
+        lm_expect[c]  = 1'b0;
+        lm_after[c]   = 0;
+        exit_armed[c] = 1'b0;
       end
     end else begin
       int bp;
@@ -584,6 +589,11 @@ module tb_pass_seq;
         // Now and then the replayed primitive commits late, so the marker can
         // be taken first and the context leaves BIN with the watermark off
         commit_wait = ($urandom_range(3) == 0) ? $urandom_range(80, 40) : $urandom_range(8, 3);
+        // The marker goes in well before the replayed primitive commits
+        if (bp >= 0 && p_ovf_mode[bp] == OVF_EXIT && p_exit_stage[bp] == 0) begin
+          p_exit_stage[bp] = 1;
+          commit_wait      = 80;
+        end
       end
       if (bin_drop) begin
         rq.delete();
@@ -616,7 +626,9 @@ module tb_pass_seq;
             && !(in_next == p_beats[p] && !bin_drop && p_ovf_left[p] > 0
                  && p_ovf_mode[p] == OVF_TOP_EMPTY)
             && !(in_next == p_beats[p] && !bin_drop && p_ovf_mode[p] == OVF_TOP_RACE && p % 2 == 1
-                 && (p_ovf_left[p] > 0 || top_hold))) begin
+                 && (p_ovf_left[p] > 0 || top_hold))
+            && !(in_next == p_beats[p] && !bin_drop && p_ovf_mode[p] == OVF_EXIT
+                 && p_exit_stage[p] == 0)) begin
           if (in_next == p_beats[p]) begin
             eop_accepted <= 1'b1;
             eop_wait_low = 1'b1;
@@ -699,6 +711,11 @@ module tb_pass_seq;
           check(!low_mark_off, "low watermark still off after the context left BIN for ENDING");
           if (lm_expect[c]) begin
             lm_bin_exits++;
+            if (bound_pass[c] >= 0 && p_ovf_mode[bound_pass[c]] == OVF_EXIT
+                && p_exit_stage[bound_pass[c]] == 1) begin
+              p_exit_stage[bound_pass[c]] = 2;
+              exit_armed[c] = 1'b1;
+            end
           end
         end
         if (ctx_abort[c] || !(ctx_state[c] inside {ST_BIN, ST_ENDING})
@@ -844,6 +861,7 @@ module tb_pass_seq;
       OVF_TOP_RACE:
       return rq.size() > 0 && rq[0] == p_beats[p] - 1 && rq_sent > 0
           && ctx_state[NUM_CTX-1-c] inside {0, 1, 2};
+      OVF_EXIT: return rq.size() > 0 && rq[0] == 0 && rq_sent > 0 && !p_lc_valid[p];
       default: return 1'b0;
     endcase
   endfunction
@@ -961,7 +979,7 @@ module tb_pass_seq;
           overflow[c] <= 1'b1;
           resume_ok   <= (p_ovf_mode[p] != OVF_TOO_SMALL) && ($urandom_range(2) == 0);
           // Hold the first primitive back so that the fence meets it
-          if (p_ovf_mode[p] == OVF_FIRST) begin
+          if (p_ovf_mode[p] inside {OVF_FIRST, OVF_EXIT}) begin
             commit_wait = 12;
           end
           // The last triangle commits after the overflow is seen and before
@@ -972,6 +990,23 @@ module tb_pass_seq;
           end
           p_ovf_left[p]--;
           overflows_raised++;
+        end
+      end
+
+      // Stack empty in the clock after the context left BIN for ENDING, with
+      // the replayed primitive still uncommitted. The watermark is back on
+      // there, so this must fence and not report the heap too small.
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (exit_armed[c]) begin
+          exit_armed[c] = 1'b0;
+          if (ctx_state[c] == ST_ENDING && bin_ctx == CTX_W'(c) && !ctx_abort[c] && !overflow[c]
+              && rq.size() > 0 && rq[0] >= 0
+              && !(free_wait_q.size() > 0 && free_wait_q[0] == 0)) begin
+            overflow[c] <= 1'b1;
+            resume_ok   <= 1'b0;
+            exit_overflows++;
+            overflows_raised++;
+          end
         end
       end
 
@@ -1867,6 +1902,7 @@ module tb_pass_seq;
     p_ovf_mode.push_back(mode);
     p_ovf_left.push_back(overflows);
     p_fences.push_back(0);
+    p_exit_stage.push_back(0);
     p_partials.push_back(0);
     p_lc_valid.push_back(1'b0);
     p_lc_seq.push_back(0);
@@ -2092,6 +2128,27 @@ module tb_pass_seq;
              fence_drops, fence_drops_marker);
     check(fence_drops_marker > 0 && fence_drops > fence_drops_marker,
           "fence not dropped both with and without the marker in");
+
+    // Fence on the first primitive, then a stack-empty overflow in ENDING
+    // before the replayed primitive commits. One pass at a time, so the
+    // context fences at once.
+    begin
+      int first_exit;
+      first_exit = num_passes;
+      for (int k = 0; k < 8; k++) begin
+        add_pass($urandom_range(6, 1), $urandom_range(6, 1), 6, OVF_EXIT, 1);
+        run_until_done("stack empty in ENDING after the exit from BIN");
+      end
+      for (int p = first_exit; p < num_passes; p++) begin
+        check(p_exit_stage[p] == 2 && p_fences[p] == 2 && !p_abort_exp[p], $sformatf(
+              "pass %0d: exit stage %0d, %0d fences, expected a second fence from ENDING", p,
+              p_exit_stage[p], p_fences[p]));
+      end
+      $display("tb_pass_seq: stack-empty overflows in ENDING after the exit from BIN %0d",
+               exit_overflows);
+      check(exit_overflows == num_passes - first_exit,
+            "stack-empty overflow in ENDING not raised in every pass");
+    end
 
     // Overflow path cover points
     check(cov_fence_ctx[0] > 0 && cov_fence_ctx[1] > 0, "no fence in one of the contexts");
