@@ -399,13 +399,16 @@ The feature scenes are listed in the table below.
    cleared_tile_*       a tile under clear load actions stored untouched,
                         touched by one small triangle, and fully covered,
                         with a masked target and D24S8, in both builds
-   low_mark_off_exit    a fence above the last triangle, so that only the
-                        marker is replayed and the pass leaves BIN with
-                        ``low_mark_off`` set, then a pass in the same context
-                        whose sequence numbers are below that fence point and
-                        which the low watermark must fence (passes sections
-                        5.3 and 5.4). With the flag left set its stack runs
-                        empty and it aborts as too small
+   low_mark_off_exit    a fence above the last triangle, so that no
+                        triangle clears ``low_mark_off`` after the flush,
+                        then a pass in the same context whose sequence
+                        numbers are below that fence point and which the low
+                        watermark must fence (passes sections 5.3 and 5.4).
+                        A flag carried into that pass would let its stack
+                        run empty and abort it as too small. The scene
+                        passes whichever clear in BIN or ENDING ends the
+                        flag, and the pass sequencer testbench checks the
+                        clear on the exit from BIN
    flush_tiles_*        one single-tile triangle in each of 256, 4,096, 8,160
                         and 10,240 tiles, and in ten tiles of a 1920x1080
                         frame, then triangles in the first tile whose vertex
