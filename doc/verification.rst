@@ -531,6 +531,14 @@ read to time the flush start by, so it is not among the flush-start scenes
 of ``make rates``, and a cleared target would make its final render take
 more than 2 million clocks in the Base build.
 
+The scene flush_start_oldest_above bins one triangle in store tile 100 of a
+frame of 16 by 8 tiles and then one in each other tile, so the first partial
+render starts the oldest tile ahead from a store line above every other
+filled line, and the scan reads the lower tiles as the walk writes their
+lines. It runs in ``make test`` in both builds with ``+LIST_ORDER=1``, and its
+images are checked against the model. ``make rates`` fails it when the first
+flush takes its first tile by another path or does not visit all 128 tiles.
+
 Rate scenes of this release
 ---------------------------
 
@@ -1094,9 +1102,9 @@ not rerun.
                        context holding pages
    tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
    tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
-   tb_pass_seq  base   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,     PASS
+   tb_pass_seq  base   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,      PASS
                        36 final render ends after a flush, 12 second flushes of a pass
-   tb_pass_seq  wide   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,     PASS
+   tb_pass_seq  wide   64 fences, 90 partial scans, 57 partial ends, 28 started ahead,      PASS
                        36 final render ends after a flush, 12 second flushes of a pass
    ===========  =====  ===================================================================  ======
 
@@ -1138,11 +1146,14 @@ The proofs leave the following out:
 - The end-of-render checks are made only in the short environment, with one
   context and up to 3 triangles. In the 34 steps of the free environment
   no task covers an end of render.
-- No cover run reached a tile of a skip command found on the flush progress
-  before the tail flush ends, by step 62 of the short environment. The
-  cause was not found, so the stand-in's reads on the flush progress may
-  never be taken within the depths searched, and the scoreboard has not
-  been shown to check such a tile.
+- No cover run reached a tile of a skip command taken on the flush progress
+  before the tail flush ends, by step 62 of the short environment. A
+  separate cover run found such a tile offered at step 41, while its
+  context was still in FENCE and ``found_ready`` was low (no bitmap word
+  ready and no slot granted), and no trace to step 51 had it taken before
+  the tail flush ended. Whether the sequencer is meant to take it there was
+  not worked out, and the scoreboard has not been shown to check such a
+  tile.
 - The ``short_reach`` task has not been run in its committed form. Its
   figures come from one run of the same cover statements before they were
   split from ``short_cover``.
@@ -1173,8 +1184,15 @@ the testbench is not measured. The target is 90% of lines and 90% of
 branches after exclusions, in each build.
 
 ``make ci`` runs coverage beside the tests, the mutants and the proofs, with a
-job per core. The two top-level testbench builds each take a quarter of the
-jobs and are the longest single steps of ``make ci``.
+job per core. The two top-level testbench builds are the longest single steps
+of ``make ci``, and the scenes wait for them. Each compiles on half of the
+jobs and counts a quarter of them against ``JOBS``, because its Verilator
+step and its link run on one core. Verilator is allowed four output groups
+per job (``--output-groups``). With its default of one group per job, the
+Wide testbench's C++ was compiled as two files of 27.7 MB and 23.1 MB, and
+the first of them took 25 minutes of wall time and the second 6 (the run of
+``make ci`` in the run-time table below). With 16 groups, Verilator 5.052
+compiled each of the 104 files on its own.
 
 ``dv/coverage/run.sh --build base`` (or ``wide``) measures one build, and
 ``--report`` merges and reports the data that earlier runs left in
@@ -1238,6 +1256,46 @@ Both builds meet the 90% target in total and in the lines of every unit
 except the Wide memory fabric (89.5%). On their own, the branches of the
 tile buffer (87.5%, one of 8 missed) and the Wide memory fabric (77.3%) are
 below 90%.
+
+On this release's RTL, one run of ``make coverage`` within ``make ci``
+merged 79 of its 97 test runs, because 18 unit runs did not build for lack
+of disk space. It gave Base 97.2% of lines (7,599 of 7,819) and 95.6% of
+branches (2,868 of 2,999), Wide 97.3% of lines (7,612 of 7,820) and 95.7% of
+branches (2,872 of 3,000), and 71 of 71 cover points. Data left out can
+only lower a merged figure, so these bound the full figures from below. On its
+own, the pass sequencer is below 90% in branches (Base 88.7%, Wide 87.0%)
+and in Wide lines (89.4%) in that run, and its own unit test was among the
+runs that did not build.
+
+Run time
+--------
+
+The time of ``make coverage`` has not been measured in full since the
+testbench builds were changed. The figures that were taken are listed in
+the table below. The 8 cores were shared with other jobs throughout, at a
+load average of 40 to 50, so each wall time mostly shows the share of the
+machine that the step got, and the CPU time shows its work.
+
+.. table:: Coverage run time
+
+   ===================================  ====================  =============================  ===========
+   Step                                 Testbench compile     Wall time                      CPU time
+   ===================================  ====================  =============================  ===========
+   ``make coverage`` in ``make ci``     2 jobs, 2 groups      2,013 s, with 18 unit builds   not taken
+                                                              failed for lack of disk space
+   Base testbench build in that run     2 jobs, 2 groups      639 s                          not taken
+   Wide testbench build in that run     2 jobs, 2 groups      1,522 s                        not taken
+   Wide testbench build, before         2 jobs, 2 groups      2,005 s                        635 s
+   Wide testbench build, after          4 jobs, 16 groups     1,674 s                        711 s
+   ===================================  ====================  =============================  ===========
+
+The run within ``make ci`` had 8 jobs. The last two builds were started
+together, with the script's Verilator flags, and the one after the change
+ended 331 s sooner for 76 s more CPU time. A run of ``make coverage`` with 8
+jobs before the change was stopped after 23 minutes, with neither testbench
+built, and no run was made after the change, so no figure of the whole step
+before and after is given. The Wide testbench built with 16 groups ran the
+scene ``frame_1x1`` and passed its image check.
 
 Exclusions
 ----------
