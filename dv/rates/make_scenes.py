@@ -454,7 +454,7 @@ def scenes():
             1920, 2176, scattered(60, 68, 2)),
         "rate_bin_scattered_5120": binning_scene(
             "rate_bin_scattered_5120", "Two shuffled rounds of one triangle in each of 5,120 tiles, "
-            "more than the tail store holds", 2560, 2048, scattered(80, 64, 2)),
+            "within the tail store", 2560, 2048, scattered(80, 64, 2)),
         "rate_bin_scattered_8160": large_binning_scene(
             "rate_bin_scattered_8160", "Two shuffled rounds of one triangle in each of 8,160 tiles, "
             "just below the tail store's 8,192", 3840, 2176, scattered(120, 68, 2)),

@@ -22,10 +22,10 @@ SCENES = {
     "rate_bin_scattered":  ("bin",    0.90, "scattered over 256 tiles"),
     "rate_bin_scattered_2040": ("bin", 0.90, "scattered over 2,040 tiles"),
     "rate_bin_scattered_4080": ("bin", 0.90, "scattered over 4,080 tiles"),
-    "rate_bin_scattered_5120": ("bin", 0.90, "scattered over 5,120 tiles, above the store"),
+    "rate_bin_scattered_5120": ("bin", 0.90, "scattered over 5,120 tiles, within the store"),
     "rate_bin_scattered_8160": ("bin", 0.90, "scattered over 8,160 tiles, within the store"),
-    "rate_bin_scattered_10240": ("bin", None, "scattered over 10,240 tiles, above the store, recorded only"),
-    "rate_bin_passes":     ("passes", None, "eight short passes back to back, recorded only"),
+    "rate_bin_scattered_10240": ("bin", 0.90, "scattered over 10,240 tiles, above the store, a listed miss"),
+    "rate_bin_passes":     ("passes", 0.90, "eight short passes back to back, a listed miss"),
     # Tile shapes below 32x32 take more bytes per pixel, and the blend cost of
     # those bytes bounds them, so they are recorded against that bound
     "rate_shape_base_32x16": ("shape", None, "32x16 tiles, recorded only"),
