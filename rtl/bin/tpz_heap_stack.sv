@@ -186,6 +186,21 @@ module tpz_heap_stack
   // ---------------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------------
+  // Both counts' steps up and down are added from the registers alone, and
+  // the late pop, push and clean count only select one. This keeps the
+  // adders off the paths from the grant and the stale-line compares.
+  logic [LPOS_W-1:0] mem_lines_up;
+  logic [LPOS_W-1:0] mem_lines_down;
+  logic [ POS_W-1:0] free_count_up;
+  logic [ POS_W-1:0] free_count_down;
+  logic              line_kept;
+  logic              line_filled;
+
+  assign mem_lines_up    = mem_lines_q + 1'b1;
+  assign mem_lines_down  = mem_lines_q - 1'b1;
+  assign free_count_up   = free_count_q + 1'b1;
+  assign free_count_down = free_count_q - 1'b1;
+
   always_comb begin
     state_d      = state_q;
     free_count_d = free_count_q;
@@ -199,6 +214,8 @@ module tpz_heap_stack
     init_top_d   = init_top_q;
     init_out_d   = init_out_q;
     cache_init   = 1'b0;
+    line_kept    = 1'b0;
+    line_filled  = 1'b0;
 
     // Write responses
     if (wr_resp_valid_i) begin
@@ -207,8 +224,8 @@ module tpz_heap_stack
       end else begin
         spills_d = spills_d - 1'b1;
         if (wr_resp_ok_i && (clean_d != '0)) begin
-          mem_lines_d = mem_lines_d + 1'b1;
-          clean_d     = clean_d - 1'b1;
+          line_kept = 1'b1;
+          clean_d   = clean_d - 1'b1;
         end
         if (spills_d == '0) begin
           clean_d = '0;
@@ -236,17 +253,22 @@ module tpz_heap_stack
       if (rd_beat_last_i) begin
         fill_d = 1'b0;
         if (fill_ok_q && rd_beat_ok_i) begin
-          mem_lines_d = mem_lines_d - 1'b1;
+          line_filled = 1'b1;
         end
       end
     end
 
-    // Pop and push
-    if (do_pop) begin
-      free_count_d = free_count_d - 1'b1;
+    if (line_kept && !line_filled) begin
+      mem_lines_d = mem_lines_up;
+    end else if (line_filled && !line_kept) begin
+      mem_lines_d = mem_lines_down;
     end
-    if (do_push) begin
-      free_count_d = free_count_d + 1'b1;
+
+    // Pop and push
+    if (do_pop && !do_push) begin
+      free_count_d = free_count_down;
+    end else if (do_push && !do_pop) begin
+      free_count_d = free_count_up;
     end
 
     // Initialization
