@@ -531,6 +531,8 @@ module tpz_heap_formal
     if (rst_n && cycle_q > 4'd1) begin
       // Harness memory and FIFO bookkeeping
       assert (u_heap.state_q <= 3'd4);
+      assert (u_heap.u_stack.spill_line_q
+              == u_heap.u_stack.mem_lines_q + $bits(u_heap.u_stack.mem_lines_q)'(u_heap.u_stack.spills_q));
       assert (wq_count_q <= 2'd2);
       assert (rq_count_q <= 2'd2);
       assert (errors_q <= 2'(ERR_MAX));

@@ -72,6 +72,7 @@ module tpz_heap_stack
   logic [CACHE-1:0][PAGE_W-1:0] cache_q;
   logic [POS_W-1:0] free_count_d, free_count_q;
   logic [LPOS_W-1:0] mem_lines_d, mem_lines_q;
+  logic [LPOS_W-1:0] spill_line_d, spill_line_q;
   logic [SPILL_W-1:0] spills_d, spills_q;
   logic [SPILL_W-1:0] clean_d, clean_q;
   logic fill_d, fill_q;
@@ -84,7 +85,6 @@ module tpz_heap_stack
   logic [ POS_W-1:0] mem_pos;
   logic [ POS_W-1:0] occupancy;
   logic [ POS_W-1:0] low_pos;
-  logic [LPOS_W-1:0] spill_line;
   logic [ POS_W-1:0] unspilled;
   logic [LPOS_W-1:0] init_lines;
   logic              do_pop;
@@ -98,8 +98,7 @@ module tpz_heap_stack
   assign mem_pos    = POS_W'(mem_lines_q) << LINE_LOG;
   assign occupancy  = free_count_q - mem_pos;
   assign low_pos    = mem_pos - (fill_q ? POS_W'(LINE_PAGES) : '0);
-  assign spill_line = mem_lines_q + LPOS_W'(spills_q);
-  assign unspilled  = free_count_q - (POS_W'(spill_line) << LINE_LOG);
+  assign unspilled  = free_count_q - (POS_W'(spill_line_q) << LINE_LOG);
   assign init_lines = LPOS_W'(heap_pages_i >> LINE_LOG);
 
   // Cache position of the first word of the line being filled
@@ -136,7 +135,7 @@ module tpz_heap_stack
   assign rd_addr_o = stack_base_i + (ADDR_W'(mem_lines_q - 1'b1) << (LINE_LOG + 2));
 
   always_comb begin
-    wr_addr_o = stack_base_i + (ADDR_W'(spill_line) << (LINE_LOG + 2));
+    wr_addr_o = stack_base_i + (ADDR_W'(spill_line_q) << (LINE_LOG + 2));
     wr_data_o = '0;
     if (state_q == ST_INIT_LINES) begin
       wr_addr_o = stack_base_i + (ADDR_W'(init_line_q) << (LINE_LOG + 2));
@@ -145,7 +144,7 @@ module tpz_heap_stack
       end
     end else begin
       for (int unsigned slot = 0; slot < LINE_PAGES; slot++) begin
-        wr_data_o[slot*32+:PAGE_W] = cache_q[{CLINE_LOG'(spill_line), LINE_LOG'(slot)}];
+        wr_data_o[slot*32+:PAGE_W] = cache_q[{CLINE_LOG'(spill_line_q), LINE_LOG'(slot)}];
       end
     end
   end
@@ -170,8 +169,8 @@ module tpz_heap_stack
   assign push_line = LPOS_W'(free_count_q >> LINE_LOG);
   assign pop_clean = SPILL_W'(pop_line - mem_lines_q);
   assign push_clean = SPILL_W'(push_line - mem_lines_q);
-  assign pop_stale = (pop_line >= mem_lines_q) && (pop_line < spill_line) && (pop_clean < clean_q);
-  assign push_stale = (push_line >= mem_lines_q) && (push_line < spill_line)
+  assign pop_stale = (pop_line >= mem_lines_q) && (pop_line < spill_line_q) && (pop_clean < clean_q);
+  assign push_stale = (push_line >= mem_lines_q) && (push_line < spill_line_q)
                    && (push_clean < clean_q);
 
   always_comb begin
@@ -188,34 +187,45 @@ module tpz_heap_stack
   // ---------------------------------------------------------------------------
   // Both counts' steps up and down are added from the registers alone, and
   // the late pop, push and clean count only select one. This keeps the
-  // adders off the paths from the grant and the stale-line compares.
+  // adders off the paths from the grant and the stale-line compares. The
+  // line of the next spill, the line count plus the spills in flight, is
+  // kept in a register of its own for the same reason.
   logic [LPOS_W-1:0] mem_lines_up;
   logic [LPOS_W-1:0] mem_lines_down;
+  logic [LPOS_W-1:0] spill_line_up;
+  logic [LPOS_W-1:0] spill_line_down;
   logic [ POS_W-1:0] free_count_up;
   logic [ POS_W-1:0] free_count_down;
   logic              line_kept;
   logic              line_filled;
+  logic              spill_sent;
+  logic              spill_dropped;
 
   assign mem_lines_up    = mem_lines_q + 1'b1;
   assign mem_lines_down  = mem_lines_q - 1'b1;
   assign free_count_up   = free_count_q + 1'b1;
   assign free_count_down = free_count_q - 1'b1;
+  assign spill_line_up   = spill_line_q + 1'b1;
+  assign spill_line_down = spill_line_q - 1'b1;
 
   always_comb begin
-    state_d      = state_q;
-    free_count_d = free_count_q;
-    mem_lines_d  = mem_lines_q;
-    spills_d     = spills_q;
-    clean_d      = touched_clean;
-    fill_d       = fill_q;
-    fill_beat_d  = fill_beat_q;
-    fill_ok_d    = fill_ok_q;
-    init_line_d  = init_line_q;
-    init_top_d   = init_top_q;
-    init_out_d   = init_out_q;
-    cache_init   = 1'b0;
-    line_kept    = 1'b0;
-    line_filled  = 1'b0;
+    state_d       = state_q;
+    free_count_d  = free_count_q;
+    mem_lines_d   = mem_lines_q;
+    spills_d      = spills_q;
+    clean_d       = touched_clean;
+    fill_d        = fill_q;
+    fill_beat_d   = fill_beat_q;
+    fill_ok_d     = fill_ok_q;
+    init_line_d   = init_line_q;
+    init_top_d    = init_top_q;
+    init_out_d    = init_out_q;
+    cache_init    = 1'b0;
+    spill_line_d  = spill_line_q;
+    line_kept     = 1'b0;
+    line_filled   = 1'b0;
+    spill_sent    = 1'b0;
+    spill_dropped = 1'b0;
 
     // Write responses
     if (wr_resp_valid_i) begin
@@ -226,6 +236,8 @@ module tpz_heap_stack
         if (wr_resp_ok_i && (clean_d != '0)) begin
           line_kept = 1'b1;
           clean_d   = clean_d - 1'b1;
+        end else begin
+          spill_dropped = 1'b1;
         end
         if (spills_d == '0) begin
           clean_d = '0;
@@ -238,7 +250,8 @@ module tpz_heap_stack
       if (clean_d == spills_d) begin
         clean_d = clean_d + 1'b1;
       end
-      spills_d = spills_d + 1'b1;
+      spills_d   = spills_d + 1'b1;
+      spill_sent = 1'b1;
     end
 
     // Fill
@@ -262,6 +275,14 @@ module tpz_heap_stack
       mem_lines_d = mem_lines_up;
     end else if (line_filled && !line_kept) begin
       mem_lines_d = mem_lines_down;
+    end
+
+    // A kept spill moves from the spills to the line count, and leaves the
+    // next spill's line where it was
+    if (spill_sent && !spill_dropped && !line_filled) begin
+      spill_line_d = spill_line_up;
+    end else if (!spill_sent && (spill_dropped ^ line_filled)) begin
+      spill_line_d = spill_line_down;
     end
 
     // Pop and push
@@ -289,6 +310,7 @@ module tpz_heap_stack
           state_d      = ST_IDLE;
           free_count_d = heap_pages_i;
           mem_lines_d  = init_lines;
+          spill_line_d = init_lines;
         end
       end
       default: ;
@@ -298,6 +320,7 @@ module tpz_heap_stack
       state_d      = ST_INIT_LINES;
       free_count_d = '0;
       mem_lines_d  = '0;
+      spill_line_d = '0;
       spills_d     = '0;
       clean_d      = '0;
       fill_d       = 1'b0;
@@ -312,6 +335,7 @@ module tpz_heap_stack
       state_q      <= ST_IDLE;
       free_count_q <= '0;
       mem_lines_q  <= '0;
+      spill_line_q <= '0;
       spills_q     <= '0;
       clean_q      <= '0;
       fill_q       <= 1'b0;
@@ -324,6 +348,7 @@ module tpz_heap_stack
       state_q      <= state_d;
       free_count_q <= free_count_d;
       mem_lines_q  <= mem_lines_d;
+      spill_line_q <= spill_line_d;
       spills_q     <= spills_d;
       clean_q      <= clean_d;
       fill_q       <= fill_d;
@@ -371,5 +396,6 @@ module tpz_heap_stack
   `TPZ_ASSERT(a_stack_mem_below_top, mem_pos <= free_count_q || state_q != ST_IDLE)
   `TPZ_ASSERT(a_stack_count_range, free_count_q <= heap_pages_i || state_q != ST_IDLE)
   `TPZ_ASSERT(a_stack_one_kind, !(fill_q && spills_q != '0))
+  `TPZ_ASSERT(a_stack_spill_line, spill_line_q == mem_lines_q + LPOS_W'(spills_q))
 
 endmodule
