@@ -531,8 +531,6 @@ module tpz_heap_formal
     if (rst_n && cycle_q > 4'd1) begin
       // Harness memory and FIFO bookkeeping
       assert (u_heap.state_q <= 3'd4);
-      assert (u_heap.u_stack.spill_line_q
-              == u_heap.u_stack.mem_lines_q + $bits(u_heap.u_stack.mem_lines_q)'(u_heap.u_stack.spills_q));
       assert (wq_count_q <= 2'd2);
       assert (rq_count_q <= 2'd2);
       assert (errors_q <= 2'(ERR_MAX));
@@ -608,6 +606,7 @@ module tpz_heap_formal
       assert (u_heap.u_stack.spills_q == '0);
       assert (u_heap.u_stack.clean_q == '0);
       assert (!u_heap.u_stack.fill_q);
+      assert (u_heap.u_stack.spill_line_q == u_heap.u_stack.mem_lines_q);
       assert (u_heap.u_stack.state_q != 2'd3);
       for (int p = 0; p < PAGES; p++) assert (ghost_pos_q[p] == 3'(PAGES - 1 - p));
 
@@ -664,6 +663,7 @@ module tpz_heap_formal
       // and only while no line is in memory
       assert (u_heap.u_stack.spills_q <= 1);
       assert (u_heap.u_stack.clean_q <= u_heap.u_stack.spills_q);
+      assert (u_heap.u_stack.spill_line_q == u_heap.u_stack.mem_lines_q + u_heap.u_stack.spills_q);
       assert (32'(stack_writes) == 32'(u_heap.u_stack.spills_q));
       if (u_heap.u_stack.spills_q != '0) begin
         assert (u_heap.u_stack.mem_lines_q == '0);

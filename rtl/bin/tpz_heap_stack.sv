@@ -194,6 +194,7 @@ module tpz_heap_stack
   logic [LPOS_W-1:0] mem_lines_down;
   logic [LPOS_W-1:0] spill_line_up;
   logic [LPOS_W-1:0] spill_line_down;
+  logic [LPOS_W-1:0] spill_line_down2;
   logic [ POS_W-1:0] free_count_up;
   logic [ POS_W-1:0] free_count_down;
   logic              line_kept;
@@ -207,6 +208,7 @@ module tpz_heap_stack
   assign free_count_down = free_count_q - 1'b1;
   assign spill_line_up   = spill_line_q + 1'b1;
   assign spill_line_down = spill_line_q - 1'b1;
+  assign spill_line_down2 = spill_line_q - LPOS_W'(2);
 
   always_comb begin
     state_d       = state_q;
@@ -279,11 +281,14 @@ module tpz_heap_stack
 
     // A kept spill moves from the spills to the line count, and leaves the
     // next spill's line where it was
-    if (spill_sent && !spill_dropped && !line_filled) begin
-      spill_line_d = spill_line_up;
-    end else if (!spill_sent && (spill_dropped ^ line_filled)) begin
-      spill_line_d = spill_line_down;
-    end
+    case ({
+      spill_sent, spill_dropped, line_filled
+    })
+      3'b100:                 spill_line_d = spill_line_up;
+      3'b001, 3'b010, 3'b111: spill_line_d = spill_line_down;
+      3'b011:                 spill_line_d = spill_line_down2;
+      default:                ;
+    endcase
 
     // Pop and push
     if (do_pop && !do_push) begin
@@ -310,7 +315,7 @@ module tpz_heap_stack
           state_d      = ST_IDLE;
           free_count_d = heap_pages_i;
           mem_lines_d  = init_lines;
-          spill_line_d = init_lines;
+          spill_line_d = init_lines + LPOS_W'(spills_q);
         end
       end
       default: ;
