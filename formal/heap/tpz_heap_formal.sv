@@ -606,6 +606,7 @@ module tpz_heap_formal
       assert (u_heap.u_stack.spills_q == '0);
       assert (u_heap.u_stack.clean_q == '0);
       assert (!u_heap.u_stack.fill_q);
+      assert (u_heap.u_stack.spill_line_q == u_heap.u_stack.mem_lines_q);
       assert (u_heap.u_stack.state_q != 2'd3);
       for (int p = 0; p < PAGES; p++) assert (ghost_pos_q[p] == 3'(PAGES - 1 - p));
 
@@ -662,6 +663,7 @@ module tpz_heap_formal
       // and only while no line is in memory
       assert (u_heap.u_stack.spills_q <= 1);
       assert (u_heap.u_stack.clean_q <= u_heap.u_stack.spills_q);
+      assert (u_heap.u_stack.spill_line_q == u_heap.u_stack.mem_lines_q + u_heap.u_stack.spills_q);
       assert (32'(stack_writes) == 32'(u_heap.u_stack.spills_q));
       if (u_heap.u_stack.spills_q != '0) begin
         assert (u_heap.u_stack.mem_lines_q == '0);
