@@ -134,6 +134,10 @@ module tpz_ldst_resolve
     end
   endfunction
 
+  function automatic logic [RAW_IDX_W-1:0] row_of(logic [1:0] m, logic e, logic e_log2, logic odd);
+    row_of = RAW_IDX_W'(((2 * 32'(m) + 32'(odd)) << e_log2) + 32'(e));
+  endfunction
+
   // Channel ch of one stored word as binary32
   // The RGB10A2 select reads a zero-extended word, so the alpha position of
   // the 10-bit select stays inside it.
@@ -210,20 +214,22 @@ module tpz_ldst_resolve
   // ---------------------------------------------------------------------------
   // Operation sequence
   // ---------------------------------------------------------------------------
-  logic              run_q;
-  phase_e            phase_q;
-  logic   [1:0]      m_q;
-  logic   [1:0]      ch_q;
-  logic              e_q;
-  logic   [3:0][3:0] pv_q;  // partial value present, per channel and slot
-  logic   [1:0]      ch_last;
-  logic   [1:0]      m_last;
-  logic              unorm;
-  logic              ready;
-  logic              issue;
-  logic              op_last;
-  phase_e            phase_next;
-  logic              out_busy;
+  logic                        run_q;
+  phase_e                      phase_q;
+  logic   [          1:0]      m_q;
+  logic   [          1:0]      ch_q;
+  logic                        e_q;
+  logic   [          3:0][3:0] pv_q;  // partial value present, per channel and slot
+  logic   [          1:0]      ch_last;
+  logic   [          1:0]      m_last;
+  logic                        unorm;
+  logic                        ready;
+  logic                        issue;
+  logic                        op_last;
+  phase_e                      phase_next;
+  logic                        out_busy;
+  logic   [RAW_IDX_W-1:0]      row_a_q;
+  logic   [RAW_IDX_W-1:0]      row_b_q;
 
   always_comb begin
     unique case (cfg_q.fmt)
@@ -269,12 +275,16 @@ module tpz_ldst_resolve
       m_q     <= '0;
       ch_q    <= '0;
       e_q     <= 1'b0;
+      row_a_q <= '0;
+      row_b_q <= '0;
     end else if (group_start) begin
       run_q   <= 1'b1;
       phase_q <= (in_cfg_q.s_log2 == '0) ? P_AVG : P_SUM1;
       m_q     <= '0;
       ch_q    <= '0;
       e_q     <= 1'b0;
+      row_a_q <= row_of(2'd0, 1'b0, in_cfg_q.e_log2, 1'b0);
+      row_b_q <= row_of(2'd0, 1'b0, in_cfg_q.e_log2, 1'b1);
     end else if (issue) begin
       if (phase_q == P_OUT) begin
         ch_q    <= '0;
@@ -282,13 +292,19 @@ module tpz_ldst_resolve
         phase_q <= phase_next;
         e_q     <= !e_q;
         run_q   <= (e_q != cfg_q.e_log2);
+        row_a_q <= row_of(2'd0, !e_q, cfg_q.e_log2, 1'b0);
+        row_b_q <= row_of(2'd0, !e_q, cfg_q.e_log2, 1'b1);
       end else if (op_last) begin
         ch_q    <= '0;
         m_q     <= '0;
         phase_q <= phase_next;
+        row_a_q <= row_of(2'd0, e_q, cfg_q.e_log2, 1'b0);
+        row_b_q <= row_of(2'd0, e_q, cfg_q.e_log2, 1'b1);
       end else if (ch_q == ch_last) begin
-        ch_q <= '0;
-        m_q  <= m_q + 1'b1;
+        ch_q    <= '0;
+        m_q     <= m_q + 1'b1;
+        row_a_q <= row_of(m_q + 2'd1, e_q, cfg_q.e_log2, 1'b0);
+        row_b_q <= row_of(m_q + 2'd1, e_q, cfg_q.e_log2, 1'b1);
       end else begin
         ch_q <= ch_q + 1'b1;
       end
@@ -298,16 +314,14 @@ module tpz_ldst_resolve
   // ---------------------------------------------------------------------------
   // Operand selection, one stage ahead of the units
   // ---------------------------------------------------------------------------
-  logic  [          3:0][ 3:0][LANES-1:0][31:0] psum_q;
-  logic                                         op_valid_q;
-  logic                                         op_mul_q;
-  logic  [    LANES-1:0][31:0]                  op_a_q;
-  logic  [    LANES-1:0][31:0]                  op_b_q;
-  dest_t [   OP_LAT-1:0]                        dest_q;
-  logic  [         31:0]                        avg_scale;
-  logic  [         31:0]                        unorm_scale;
-  logic  [RAW_IDX_W-1:0]                        row_a;
-  logic  [RAW_IDX_W-1:0]                        row_b;
+  logic  [       3:0][ 3:0][LANES-1:0][31:0] psum_q;
+  logic                                      op_valid_q;
+  logic                                      op_mul_q;
+  logic  [ LANES-1:0][31:0]                  op_a_q;
+  logic  [ LANES-1:0][31:0]                  op_b_q;
+  dest_t [OP_LAT-1:0]                        dest_q;
+  logic  [      31:0]                        avg_scale;
+  logic  [      31:0]                        unorm_scale;
 
   always_comb begin
     unique case (cfg_q.s_log2)
@@ -323,8 +337,6 @@ module tpz_ldst_resolve
     end else begin
       unorm_scale = SCALE_10;
     end
-    row_a = RAW_IDX_W'(((2 * 32'(m_q)) << cfg_q.e_log2) + 32'(e_q));
-    row_b = RAW_IDX_W'(((2 * 32'(m_q) + 1) << cfg_q.e_log2) + 32'(e_q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,8 +360,8 @@ module tpz_ldst_resolve
     for (int l = 0; l < LANES; l++) begin
       unique case (phase_q)
         P_SUM1: begin
-          op_a_q[l] <= channel_in(raw_q[row_a][l], cfg_q.fmt, ch_q);
-          op_b_q[l] <= channel_in(raw_q[row_b][l], cfg_q.fmt, ch_q);
+          op_a_q[l] <= channel_in(raw_q[row_a_q][l], cfg_q.fmt, ch_q);
+          op_b_q[l] <= channel_in(raw_q[row_b_q][l], cfg_q.fmt, ch_q);
         end
         P_SUM2: begin
           op_a_q[l] <= psum_q[ch_q][{m_q[0], 1'b0}][l];
@@ -495,8 +507,15 @@ module tpz_ldst_resolve
     end
   end
 
+  // The load is issue in P_OUT written out without the channel select, to
+  // keep ch_q off the wide enable.
+  logic out_load;
+
+  assign out_load = run_q && phase_q == P_OUT && pv_q[0][0] && pv_q[1][0] && pv_q[2][0]
+                 && pv_q[3][0] && !out_busy;
+
   always_ff @(posedge clk_i) begin
-    if (issue && phase_q == P_OUT) begin
+    if (out_load) begin
       out_row_q <= packed_row;
       out_end_q <= (e_q == cfg_q.e_log2);
       out_index_q <= L_LOG2'(32'(out_row_index) & ((1 << cfg_q.block_log2) - 1));
@@ -525,6 +544,9 @@ module tpz_ldst_resolve
       a_res_raw_rows,
       run_q && phase_q == P_SUM1 |-> ((((2 * 32'(m_q) + 1) << cfg_q.e_log2) + 32'(e_q)) < RAW_ROWS))
   `TPZ_ASSERT(a_res_wb_only, !wb.valid |-> (add_valid == '0 && mul_valid == '0))
+  `TPZ_ASSERT(a_res_row_a, run_q |-> row_a_q == row_of(m_q, e_q, cfg_q.e_log2, 1'b0))
+  `TPZ_ASSERT(a_res_row_b, run_q |-> row_b_q == row_of(m_q, e_q, cfg_q.e_log2, 1'b1))
+  `TPZ_ASSERT(a_res_out_load, out_load == (issue && phase_q == P_OUT))
   `TPZ_ASSERT(a_res_no_overwrite, issue && phase_q == P_OUT |-> !out_valid_q || out_take)
   `TPZ_ASSERT_KNOWN(a_res_out_known, out_row_o, out_valid_o)
 
