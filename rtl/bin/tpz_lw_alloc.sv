@@ -395,6 +395,15 @@ module tpz_lw_alloc
     end
   endfunction
 
+  function automatic logic writes_zero_after(logic [WRITES_W-1:0] count, logic up, logic down);
+    writes_zero_after = (count == '0);
+    if (up && !down) begin
+      writes_zero_after = (count == '1);
+    end else if (down && !up) begin
+      writes_zero_after = (count == WRITES_W'(1));
+    end
+  endfunction
+
   function automatic logic [WRITES_W-1:0] step_writes(logic [WRITES_W-1:0] count, logic up,
                                                       logic down);
     step_writes = count;
@@ -405,23 +414,22 @@ module tpz_lw_alloc
     end
   endfunction
 
-  function automatic logic writes_zero_after(logic [WRITES_W-1:0] count, logic up, logic down);
-    writes_zero_after = (count == '0);
-    if (up && !down) begin
-      writes_zero_after = (count == '1);
-    end else if (down && !up) begin
-      writes_zero_after = (count == WRITES_W'(1));
-    end
-  endfunction
+  logic [LW_CACHE_LINES-1:0]               pend_up;
+  logic [LW_CACHE_LINES-1:0]               pend_down;
+  logic [    LW_VICTIMS-1:0]               pin_up;
+  logic [    LW_VICTIMS-1:0]               pin_down;
+  logic [    LW_VICTIMS-1:0]               write_up;
+  logic [    LW_VICTIMS-1:0]               write_down;
+  logic [    LW_VICTIMS-1:0]               pins_zero;
+  logic [    LW_VICTIMS-1:0]               writes_zero;
 
-  logic [LW_CACHE_LINES-1:0] pend_up;
-  logic [LW_CACHE_LINES-1:0] pend_down;
-  logic [    LW_VICTIMS-1:0] pin_up;
-  logic [    LW_VICTIMS-1:0] pin_down;
-  logic [    LW_VICTIMS-1:0] write_up;
-  logic [    LW_VICTIMS-1:0] write_down;
-  logic [    LW_VICTIMS-1:0] pins_zero;
-  logic [    LW_VICTIMS-1:0] writes_zero;
+  // Both outcomes of the write count are formed before the miss is known,
+  // and take_miss selects between them last. Stepped by write_up, the plus
+  // and minus one were shared as one adder behind the tag compare.
+  logic [    LW_VICTIMS-1:0]               write_if_miss;
+  logic [    LW_VICTIMS-1:0][WRITES_W-1:0] writes_miss;
+  logic [    LW_VICTIMS-1:0][WRITES_W-1:0] writes_hold;
+  logic [    LW_VICTIMS-1:0][WRITES_W-1:0] writes_next;
 
   always_comb begin
     for (int line = 0; line < LW_CACHE_LINES; line++) begin
@@ -429,12 +437,16 @@ module tpz_lw_alloc
       pend_down[line] = done_cache && done_index == LW_CACHE_W'(line);
     end
     for (int slot = 0; slot < LW_VICTIMS; slot++) begin
-      pin_up[slot]      = take_miss && new_slot_hit && new_slot == LW_VICTIM_W'(slot);
-      pin_down[slot]    = unpin_valid_i && unpin_slot_i == LW_VICTIM_W'(slot);
-      write_up[slot]    = take_miss && evict && evict_slot == LW_VICTIM_W'(slot);
-      write_down[slot]  = release_valid_i && release_slot_i == LW_VICTIM_W'(slot);
-      pins_zero[slot]   = zero_after(vs_pins_q[slot], pin_up[slot], pin_down[slot]);
-      writes_zero[slot] = writes_zero_after(vs_writes_q[slot], write_up[slot], write_down[slot]);
+      pin_up[slot]        = take_miss && new_slot_hit && new_slot == LW_VICTIM_W'(slot);
+      pin_down[slot]      = unpin_valid_i && unpin_slot_i == LW_VICTIM_W'(slot);
+      write_up[slot]      = take_miss && evict && evict_slot == LW_VICTIM_W'(slot);
+      write_down[slot]    = release_valid_i && release_slot_i == LW_VICTIM_W'(slot);
+      pins_zero[slot]     = zero_after(vs_pins_q[slot], pin_up[slot], pin_down[slot]);
+      writes_zero[slot]   = writes_zero_after(vs_writes_q[slot], write_up[slot], write_down[slot]);
+      write_if_miss[slot] = evict && evict_slot == LW_VICTIM_W'(slot);
+      writes_miss[slot]   = step_writes(vs_writes_q[slot], write_if_miss[slot], write_down[slot]);
+      writes_hold[slot]   = step_writes(vs_writes_q[slot], 1'b0, write_down[slot]);
+      writes_next[slot]   = take_miss ? writes_miss[slot] : writes_hold[slot];
     end
   end
 
@@ -532,7 +544,7 @@ module tpz_lw_alloc
       // Victim slots
       for (int slot = 0; slot < LW_VICTIMS; slot++) begin
         vs_pins_q[slot]   <= step(vs_pins_q[slot], pin_up[slot], pin_down[slot]);
-        vs_writes_q[slot] <= step_writes(vs_writes_q[slot], write_up[slot], write_down[slot]);
+        vs_writes_q[slot] <= writes_next[slot];
         if (write_up[slot]) begin
           vs_valid_q[slot] <= 1'b1;
           vs_ctx_q[slot]   <= old_ctx;
