@@ -64,14 +64,18 @@ each step of the flow are listed in `tools/README.rst`.
   D24S8, D32F, S8) with per-tile minimum and maximum depth and early quad
   rejection, a 256-tag ordering buffer that retires in primitive order
   per sample position, binary32 blending (RGBA8, RGB10A2, RGBA16F, R32F) with
-  write masks, and load, store and box resolve with an AXI burst engine.
-- RAMs behind a 1R1W wrapper, mapped to ASAP7 register-file macros under
-  `TPZ_MACROS` (`syn/macros/`).
+  write masks, and load, store and box resolve with an AXI burst engine,
+  four resolve units that take the quad groups of a store in turn, and a
+  store record per tile, so a render starts before the write responses of
+  the one before it and a reload waits only for the stores of its own tile.
+- RAMs behind one-read one-write and one-port wrappers, mapped to ASAP7
+  register-file and SRAM macros under `TPZ_MACROS` (`syn/macros/`).
 
 ## Running
 
-`make ci` is the test command. It runs the targets below in this order, and
-`.ci/run` installs what it needs and calls it.
+`make ci` is the test command. It runs the six targets below side by side,
+each with its own share of the cores, and `.ci/run` installs what it needs and
+calls it.
 
 | Target | What it does |
 |---|---|
@@ -100,110 +104,116 @@ Outside CI:
 
 Every figure below names the make target that measured it. Rates are in the
 event simulator with the memory model at a 200-cycle latency unless stated.
-The RTL column says which RTL a figure is of: this release's, the previous
-release's (the row was not measured again), or this release's change on its
-own before the changes of this release were put together.
+The RTL column says which RTL a figure is of: this release's, this release's
+before its last timing changes (the heap's stack counts, the resolve units'
+row indices and the list writer's victim counts, which change no clock of
+the design), or the previous release's where the row was not measured
+again.
 
 | Measure | Target | Base | Wide | Make target | RTL |
 |---|---|---|---|---|---|
-| Back end, full-screen opaque pass, 32x32 tiles, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 92.0% | `make rates` | previous |
-| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.6% | `make rates` | previous |
+| Back end, full-screen opaque pass, 32x32 tiles, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 91.9% | `make rates` | this release before its last timing changes |
+| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.3% | `make rates` | this release before its last timing changes |
 | Back end, short full-screen pass of 512x256 | 90% of peak | 95.2% | 90.2% | `make test` | this release |
-| Back end in tiles below 32x32, share of the blend bound (recorded only) | none | 32x16 29.6%, 16x16 49.0%, 16x8 56.1% | 32x16 49.1%, 16x16 68.4%, 16x8 85.9%, 8x8 92.5% | `make rates` | previous |
-| Back end, 4,096 one-quad triangles (recorded only) | none | 0.248 tri/clk | 0.298 tri/clk | `make rates` | this release with the load and store change that was later withdrawn |
-| Back end, 1,024 triangles of 8 pixels (recorded only) | none | 0.119 tri/clk | 0.183 tri/clk | `make rates` | this release with the load and store change that was later withdrawn |
-| Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | previous |
+| Back end in tiles below 32x32, share of the blend bound (recorded only) | none | 32x16 72.2%, 16x16 75.3%, 16x8 77.6% | 32x16 77.8%, 16x16 74.0%, 16x8 87.9%, 8x8 88.2% | `make rates` | this release before its last timing changes |
+| Back end, 4,096 one-quad triangles (recorded only) | none | 0.248 tri/clk | 0.298 tri/clk | `make rates` | this release before its last timing changes |
+| Back end, 1,024 triangles of 8 pixels (recorded only) | none | 0.119 tri/clk | 0.183 tri/clk | `make rates` | this release before its last timing changes |
+| Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
 | Binning, one mesh and scattered single-tile triangles over 256 tiles, short scenes | 0.9 tri/clk | 1.000 each | 1.000 each | `make test` | this release |
-| Binning, scattered single-tile triangles over 256, 2,040 and 4,080 tiles | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | previous |
-| Binning, scattered single-tile triangles over 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 | 1.000 | `make rates` | this release |
-| Binning, scattered single-tile triangles over 10,240 tiles, above the tail store (recorded only) | none | 0.735 | 0.735 | `make rates` | this release (Base); Wide with the withdrawn load and store change |
-| Binning, distinct tiles of one of the 32 store banks, diagonals of a frame 32 tiles wide (recorded only) | none | 0.574, 0.996 entries/clk | not run | list-writer unit test in `make test` | this release's change |
-| Binning, eight short passes back to back (recorded only) | none | 0.014 tri/clk | 0.026 tri/clk | `make rates` | previous |
+| Binning, scattered single-tile triangles over 256, 2,040, 4,080, 5,120 and 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
+| Binning, scattered single-tile triangles over 10,240 tiles, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its last timing changes |
+| Binning, distinct tiles of one of the 32 store banks, diagonals of a frame 32 tiles wide | 0.9 tri/clk | 0.574 (miss), 0.996 entries/clk | 0.574 (miss), 0.996 entries/clk | list-writer unit test in `make test` | this release |
+| Binning, eight short passes back to back | 0.9 tri/clk | 0.014 (miss) | 0.026 (miss) | `make rates` | this release before its last timing changes |
 | Flush start with the back end idle, cycles from the fence to the first clear write or reload read, short scenes, first and later flushes | 300 | 29 to 230 | 29 to 230 | `make test` | this release |
-| Flush start with the back end idle, the scenes of `make rates` | 300 | 18 to 230 | 18 to 230 | `make rates` | previous |
-| Flush start with the back end busy at the fence (recorded only) | none | 226 to 1,413 | 226 to 741 | `make rates` | previous |
-| Partial render, cycles from the fence to the second and tenth tile's load job, flush_start and overflow_heap_half (recorded only) | none | flush_start: second 647 to 1,275, tenth 2,904 to 3,831; overflow_heap_half: 739 and 742, 6,714 and 7,011 | not run | `make rates` | this release |
-| Partial render, cycles from the fence to the second, tenth and last tile, 256 tiles and a 1920x1080 frame with ten touched tiles (recorded only) | none | 256 tiles: 651, 7,394, 72,830; 1920x1080: 675, 10,285, 10,285 | 256 tiles: 651, 7,072, 54,398; 1920x1080: 675, 10,126, 10,126 | `make rates` | this release |
+| Flush start with the back end idle, the flush scenes of `make rates` (standby, oldest and resident tiles, above and within the tail store) | 300 | 18 to 230 | 18 to 230 | `make rates` | this release before its last timing changes |
+| Flush start with the back end busy at the fence (recorded only) | none | 226 to 1,193 | 226 to 624 | `make rates` | this release before its last timing changes |
+| Partial render, cycles from the fence to the second, tenth and last tile of 256, 4,096 and 8,160 store tiles and of a 1920x1080 frame with ten touched tiles (recorded only) | none | 256 tiles: 651, 7,394, 72,830; 4,096: 652, 8,304, 1,100,323; 8,160: 652, 8,649, 2,192,929; 1920x1080: 675, 10,285, 10,285 | 256 tiles: 651, 7,072, 54,398; 4,096: 652, 7,148, 788,821; 8,160: 652, 7,382, 1,565,763; 1920x1080: 675, 10,126, 10,126 | `make rates` | this release before its last timing changes |
 | Render-target bytes across flushes equal to the model | exact | every scene of `make test` | every Wide scene of `make test` | `make test` | this release |
-| A pass of 8,160 tiles fenced after every touched tile: image and bytes equal to the model | exact | pass | pass | `make test-long` | this release (Wide); Base before the flush progress was merged |
+| Passes of 8,160 and 10,240 tiles fenced after every touched tile: image and bytes equal to the model | exact | pass | pass | `make test-long` (135 of 135 passed) | this release |
 | Rejected quads on the per-tile depth bounds equal to the model | exact | every bounds scene of `make test` | every bounds scene of `make test` | `make test` | this release |
+| Parameter-range scenes: every tile shape, sample count, format and target count of each build, 1x1 and frames that are not a multiple of the tile, images and bytes against the model | exact | pass | pass | `make test-range` without range_frame_16384_stored, 55 of 55 passed | this release |
 | 16384x16384 frame, RGBA8 cleared and stored (1 GB compared), D16 cleared and tested, fenced inside full-width triangles: image and bytes equal to the model | exact | pass, 136,407,223 clocks | pass, 69,024,842 clocks | `make test-range` | previous |
-| Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | 0 ps or more | +15 ps | 0 ps | `make synth` | previous |
-| Synthesis, netlist worst slack without layout buffering | 0 ps or more | -93 ps | -1,283 ps | `make synth` | previous |
-| Cells, registers and SRAM macros | none | 975,316, 225,828, 723 | 1,377,493, 317,972, 1,022 | `make synth` | previous |
-| Layout by unit at 3.0 ns with the port budgets counted from the unit's clock tree: every net routed, no router violation, no negative setup (WC) or hold (BC) slack | every unit | depth (+231.0 ps, +7.4 ps) and list writer at a 512-line tail store of 4,224-line RAM (+303.8 ps, +18.1 ps) sign off | depth (+284.3 ps, +4.0 ps) and blend (+128.0 ps, +9.4 ps) sign off | `make pnr` | previous |
-| Routed netlists proved equal to their RTL | every unit laid out | depth and list writer of the row above | depth; blend not run | `make pnr` | previous |
-| Synthesized netlist from unknown state, control outputs known through reset | all known | pass (13 outputs) | not run | `make gatesim` | previous |
-| Synthesized netlist, scene frame_1x1 against the model | pass | pass | not run | `make gatesim` | previous |
+| Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | +100 ps | +13.3 ps (miss) | +6.6 ps (miss) | `make synth` | this release |
+| Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -55.8 ps (miss) | -1,181.3 ps (miss) | `make synth` | this release |
+| Cells, registers and SRAM or register-file macros | none | 1,155,421, 261,493, 469 | 1,701,489, 380,647, 768 | `make synth` | this release |
+| Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC) slack, routed netlist proved equal to its RTL | every unit | 13 of 14 units sign off and are proved equal; the list writer was not laid out again (table below) | 9 of 14 units sign off (the heap on the RTL before its last timing change) and 8 are proved equal; five units not laid out (table below) | `make pnr` | this release |
+| Synthesized netlist from unknown state, control outputs known through reset, and scene frame_1x1 against the model | pass | pass | not run | `make gatesim` | this release |
 
-The other units of both builds were laid out on the previous release's RTL
-with the earlier port budgets, and signed off there except the three above
-(tools README). The list writer's tail store of 8,192 lines in one-port banks
-was laid out once at full size (Base, 279,178 cells, 74 macros): every net
-routed with no router violation, setup met by 44.6 ps at WC, hold missed by
-1.4 ps at WC, and the run stopped at its time limit before the GDS merge and
-the proof.
+The layout of each unit at 3.0 ns is listed in the table below as the worst
+setup slack at WC and hold slack at BC, in ps. Every unit listed has every
+net routed and no router violation. The port budgets count the unit's own
+clock tree, as `syn/constraints.sdc` states. Units marked "not laid out"
+were not run on this release's RTL, or their run ended when the disk filled
+and was not repeated in time.
+
+| Unit | Base setup, hold | Base proof | Wide setup, hold | Wide proof |
+|---|---|---|---|---|
+| registers | +885.4, +11.7 | equal | +749.3, +8.0 | equal |
+| setup | +384.3, +7.8 | equal | +354.5, +7.9 | equal |
+| walker | +451.6, +10.5 | equal | +461.8, +7.7 | equal |
+| list writer (512-line store) | not laid out | | not laid out | |
+| heap | +383.0, +5.2 | equal | +400.6, +7.1, on the RTL before the stack-count change | equal |
+| pass sequencer | +77.0, +6.3 | equal | +79.0, +10.8 | equal |
+| list reader | +123.2, +5.3 | equal | +125.2, +13.1 | equal |
+| rasterizer | +316.1, +10.0 | equal | not laid out | |
+| depth | +278.7, +1.9 | equal | not laid out | |
+| ordering buffer | +782.3, +5.2 | equal | +579.2, +10.9 | equal |
+| blend | +137.9, +5.0 | equal | not laid out | |
+| tile buffer | +526.9, +7.9 | equal | not laid out | |
+| load and store | +108.8, +4.9 | equal | +143.4, +6.7 | not run |
+| AXI fabric | +69.9, +1.6 | equal | +171.4, +2.4 | equal |
 
 Coverage, proofs and mutants:
 
 | Measure | Target | Figure | Make target |
 |---|---|---|---|
-| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | not measured on this release's RTL; previous release Base 98.2%, Wide 98.5% | `make coverage` |
-| RTL branches, after the exclusions | 90% | not measured on this release's RTL; previous release Base 96.8%, Wide 97.2% | `make coverage` |
-| Test-plan cover points | every one | not measured on this release's RTL; previous release 71 of 71 | `make coverage` |
-| No page held twice or lost, including after an abort (heap, 6 pages) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
-| The same with a stack cache that spills at 6 pages (`FILL_BELOW` of 1), a stale spill dropped after an abort | proof | unbounded (k-induction, depth 2), pass; its cover task reaches a spill by step 13 and a stale spill dropped after an abort by step 18 | `make formal` |
-| Each primitive-tile pair rasterized exactly once (2x2 tiles, 8 primitives, 6 pages) | proof | bounded, 31 steps, pass; no end-of-render check is reached within that depth | `make formal` |
+| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 98.1% (7,817 of 7,970), Wide 98.4% (7,849 of 7,979) | `make coverage` |
+| RTL branches, after the exclusions | 90% | Base 97.0% (2,966 of 3,058), Wide 97.3% (2,978 of 3,061) | `make coverage` |
+| Test-plan cover points | every one | 71 of 71 | `make coverage` |
+| No page held twice or lost, including after an abort (heap, 6 pages, with the freed-page slice) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
+| The same with a stack cache that spills at 6 pages (`FILL_BELOW` of 1), a stale spill dropped after an abort | proof | unbounded (k-induction, depth 2), pass; its cover task reaches a spill by step 14 and a stale spill dropped after an abort by step 19 | `make formal` |
+| Each primitive-tile pair rasterized exactly once (2x2 tiles, 8 primitives, 6 pages) | proof | bounded, 34 steps, pass; no end of render is covered within that depth | `make formal` |
+| The same in the short environment (one context, up to 3 primitives, every answer in the next clock) | proof | bounded, 38 steps, pass; holds the end of a partial render (step 35), a tile started ahead (36, 37) and the end of a final render (37); a second flush (49) and the end of a final render after a flush (54) lie beyond it | `make formal` |
 | Retire order follows sequence at each sample (ordering buffer, 4 tags, 2 positions) | proof | unbounded (k-induction, depth 4), pass | `make formal` |
-| A partial render never waits on the heap | proof | bounded, 28 steps, pass | `make formal` |
-| The same properties as assertions in the unit testbenches, each reaching the cases it counts | pass | pass on the branch of the proofs before the merge; the heap twin reaches one free of an aborted context holding pages, the order twin 5,439 (Base) and 5,205 (Wide) retires after an early result | `make formal` |
-| Mutants (deliberate test bugs on copies), 30 rows | 30, at most 2 waived | 29 killed, M12 waived, on the branch of the proofs before the merge; not run on this release's RTL | `make mutants` |
-
-The proof rows were measured on the branch of the proofs before the changes
-of this release were put together. On the merged RTL the two heap proofs
-failed their induction against the heap's new push slice, which was then
-withdrawn. On this release's RTL all ten proof tasks pass with the depths
-of the table (`formal/run.sh`, the heap proofs 997 s and 449 s of wall time
-beside other jobs); the simulation twins were not run again. On
-this release's RTL `make test` gave 114 passed, 0 failed, and `make lint`
-and `make elab` pass. The time of `make ci` with its six targets side by
-side has not been measured: its one run in the session, on the merged RTL
-before the withdrawals, shared the machine with other jobs and was stopped
-after lint, elab and 89 tests had passed and the heap induction had
-failed.
+| A partial render never waits on the heap (two sequencers) | proof | bounded, 31 steps, pass | `make formal` |
+| The same in the short environment | proof | bounded, 32 steps, pass; holds a whole partial render while the second copy sees overflow and no resume, free or heap ready (step 30) | `make formal` |
+| The same properties as assertions in the unit testbenches, each reaching the cases it counts | pass | pass in both builds; the heap twin reaches one free of an aborted context holding pages, the order twin 5,439 (Base) and 5,205 (Wide) retires after an early result, the sequencer twin 24 tiles started ahead, 42 final render ends after a flush and 21 second flushes of a pass | `make formal` |
+| Mutants (deliberate test bugs on copies), 40 rows | 30, at most 2 waived | 36 killed, M12 waived, M41 proved equivalent at a reduced tail store; M21 and M26 gone, their lines rewritten by this release's timing changes | `make mutants` |
+| Time of `bash .ci/run` on a clean clone, 8 cores | about half an hour | 1,110 s (lint 64 s, elab 6 s, test 489 s, mutants 372 s, coverage 990 s and formal 1,110 s side by side), with layout and rate runs at low priority beside it | `.ci/run` |
 
 The Murphi protocol models (`make model`) are described with their results
-in section 5 of the specification. The pipeline model was rerun this release
-with the newest depth row forwarded as the RTL does, at three early-depth
-stages where the RTL has five (946,228 states, 154 s, no error); the message
-model was not rerun.
+in section 5.10 of the specification. The pipeline model was rerun this
+release with the newest depth row forwarded as the RTL does, at three
+early-depth stages where the RTL has five (946,228 states, 154 s, no error);
+the message model was not rerun.
 
 ## Known issues
 
 Failing tests, missed targets and features not built, one line each:
 
-- Binning above the tail store: scattered single-tile triangles over 10,240 tiles bin at 0.735 triangles per clock (`make rates`), because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
-- A stream of single-tile triangles on distinct tail-store tiles that all map to one of the 32 banks bins at one triangle in two clocks (0.574 in the list-writer unit test), and one diagonal of frames 29, 31, 33 and 35 tiles wide at 0.74 to 0.79 by the review's cycle model (review finding T-1, section 3.4); no rate scene of `make rates` takes such a stream.
-- Review finding L-5 (medium, partly fixed): the partial render now takes each tail-store tile when the list writer's flush progress passes it, but a filled tile still costs a table read after that, and tiles above the store wait for the end of the tail flush (passes chapter, section 5.11).
+- Binning above the tail store: scattered single-tile triangles over 10,240 tiles bin at 0.735 triangles per clock against the 0.9 target (`make rates`), because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
+- A stream of single-tile triangles on distinct tail-store tiles that all map to one of the 32 banks bins at 0.574 triangles per clock (list-writer unit test in `make test`), because each entry's write-back waits for the bank that the next entry reads (review finding T-1, section 3.4). Diagonals of a frame 32 tiles wide bin at 0.996.
+- Back-to-back short passes bin at 0.014 (Base) and 0.026 (Wide) triangles per clock over eight passes against the 0.9 target (`make rates`), because each pass waits for the render of the pass two ahead before its context is free (section 3.6).
+- Review finding L-5 (medium, partly fixed): the partial render takes each tail-store tile when the list writer's flush progress passes it, but a filled tile still costs a table read after that, and tiles above the store wait for the end of the tail flush (passes chapter, section 5.11).
+- A flush with the back end busy starts its first tile about 215 cycles after the previous render completes, because the stored-bit word is read only then, so busy flushes start 226 to 1,193 (Base) and 226 to 624 (Wide) cycles after the fence (`make rates`, outside the target's condition of an idle back end).
+- Full-screen passes in tiles below 32x32 reach 72.2% to 88.2% of their blend bound (`make rates`), below the 90% design goal of that work. The Base 32x16 pass is bound by its slot round trip, in which the clear writes one row per clock; a clear of every slice at once is not built. The loss of the other shapes beyond their trip account was not located, and the Wide 8x8 pass fell from 92.6% to 88.2% with the four resolve units.
+- Small triangles: one-quad triangles render at 0.248 (Base) and 0.298 (Wide) triangles per clock and 8-pixel triangles at 0.119 and 0.183 (`make rates`). Every tile after the first is bounded by the rasterizer's walk (3.16 and 2.49 clocks per one-quad entry), and the first tile by its own list chain, one chunk per memory round trip, which cannot be shortened without a change of the chunk format (render chapter, sections 6.9 and 6.10).
+- Timing: `make synth` at 3.0 ns gives +13.3 ps (Base) and +6.6 ps (Wide) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, +13.3 ps), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
+- In the netlist report before layout buffering the Base build misses by 55.8 ps (load and store unit, store state into its next-row register, 3 endpoints, and the heap's grant input into the spill line, 9.2 ps) and the Wide build by 1,181.3 ps, on the store side's drain queue head into the write address of the staging register files, which fans out to every macro of the group (the load side's command queue into the read address misses in the same way); a registered address with one copy per macro group is not built.
+- `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines, and was not laid out again on this release's RTL; the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC and the run stopped before the GDS merge and the proof. In the Wide build the rasterizer, depth, blend and tile buffer were not laid out on this release's RTL (their runs ended when the disk filled and were not repeated in time), the heap was laid out on the RTL before its stack-count change, and the load and store unit's routed netlist was not proved.
+- `make gatesim` was run on the Base netlist only (reset check and frame_1x1 pass); the Wide netlist is not simulated at gate level.
+- Mutants M21 and M26 left the table because this release's timing changes rewrote their lines; no new rows were drawn for the rewritten lines of the heap's stack, the resolve units and the list writer's victim counts.
+- Exactly once and no heap wait are proved to bounded depths only (34 and 31 steps, 38 and 32 in the short environment of one context and three primitives), with no invariants for the sequencer harness. No proof reaches a final render after a flush (step 54 in the short environment) or a second flush of one pass (step 49), the end-of-render checks are made only in the short environment, and no cover reached a tile of a skip command taken on the flush progress before the tail flush ends, so that path of the harness may be vacuous (section 8.9.5).
+- The proof harness of the sequencer ties the load and store unit's `jobs_idle` to its old idle abstraction, so the proofs check the stricter render start of the previous release, not the start on `jobs_idle` of this one.
+- At 6 pages the page-ownership proof with spills reaches only a spill of line 0 and never fills the freed-page slice or makes it wait on the stack. Those states are reached only by the heap unit testbench.
+- The heap unit testbench's error phases depend on the random traffic leaving enough pages held: a new process in the testbench shifts its random streams, and seed 1 then misses the stack-spill error phase.
+- Review findings LS-3 (a pass found done on its own store records while the other context renders) and LS-4 (a store error returned after the next render of the other context has started) have no covering test, and a copy of the design that ignores the pass's own records was not caught by the pass-sequencer unit test.
+- Review finding TF-2 is caught only by the list-writer unit test: the top-level scene flush_start_oldest_above passes on a copy of the design whose chosen line moves the flush progress. No test is known to reach the case of review finding TM-1 (a walk reading a bank while a line of it is buffered).
 - Review finding P-2 is covered by an assertion and a list-writer unit phase, and no top-level scene holds a chunk beat at a fence with no chosen line.
-- The flush-start scenes of `make rates` that check a standby tile above the tail store (flush_start_evicted, flush_start_standby_resident, flush_start_store_at_fence, flush_start_oldest_evicted) were sized for the earlier store of 4,096 tiles. With 8,192 store lines they take the resident path and fail their path check, though their first tiles start 21 to 29 cycles after the fence (`dv/rates/run.sh --flush`). The standby path above the store is reached in CI by unit tests only.
-- A reloaded first tile waits for every render-target write response of the previous partial render, because the load and store unit gives no per-tile acknowledgement, so a flush with the back end busy starts its first tile 226 to 1,413 cycles after the fence (`make rates`, outside the target's condition). A per-tile store record was built this release and withdrawn, with its resolve units and slice clear, because it cost the Wide full-screen pass 90.2% to 73.3% of peak (`make test`).
-- Full-screen passes in tiles below 32x32 reach 29.6% to 92.5% of their blend bound (`make rates`). The resolve, at about 41 clocks per quad group, bounds every Base scene with a resolve.
-- Small triangles: one-quad triangles render at 0.248 (Base) and 0.298 (Wide) triangles per clock (`make rates`), because the first tile of a render advances by one chunk per memory round trip and the chunk format names no chunk ahead of its link other than the tail (render chapter, section 6.10).
-- Review finding LR-1 (medium, open): the specification gives no outcome for a failed read of a tail chunk fetched ahead, or for a tail read that returns after its tile ended on an earlier error (section 12 of the design review). Review findings LS-1 and LS-2 (low) are on the withdrawn load and store change.
-- Back-to-back short passes bin at 0.014 (Base) and 0.026 (Wide) triangles per clock over eight passes (`make rates`), because each pass waits for the render of the pass two ahead (section 3.6).
-- Timing: neither build was synthesized in full on this release's RTL (two Wide runs ended at a time-out and at the kernel's out-of-memory handler on a loaded machine), so the +100 ps estimate is not shown. The depth compare, the render-stream ready chain, the byte counters, the bind copy and the rasterizer walk were cut in the RTL and synthesized unit by unit (tools README); alone, the rasterizer and depth units miss by 397.7 and 222.2 ps from an input port that a register drives in the assembled core. The heap's page accounting path is not cut: a register slice between the log and the stack was built and withdrawn, because the induction invariants of the page-ownership proof do not cover pages held in it and `make formal` failed on it. The list writer's same-line compares and victim choice, the sequencer's stored-bitmap adds and the Wide load side's read address are not cut.
-- `make pnr` was not run on this release's RTL. On the previous release's RTL, with the port budgets counted from the unit's clock tree, the depth unit of both builds, the Base list writer and the Wide blend unit sign off; the Wide blend's routed netlist is not proved, and the other units were not laid out again with the new budgets.
-- The list writer is laid out with a 512-line tail store (`STORE_LINES=512`); the full store of 8,192 lines missed hold by 1.4 ps at WC in its one layout, which stopped before the GDS merge and the proof.
-- The list reader's eight list slots and chunk pool, and the list writer's one-port banks and flush progress, have no synthesis or layout figures of their own beyond the list writer's unit synthesis (180,475 cells, +56 ps by the estimate).
-- The Wide synthesized netlist is not simulated at gate level: `make gatesim` covers it, but its synthesis did not finish.
-- `fence_marker_after_wait` fails in both builds (`make test-known`): aimed from an event at the ports, a wait for the older pass that ends one clock before the last triangle commits fences at that triangle, and one clock later takes no fence, so no clock gives the fence with the marker oldest that section 5.4 allows. `cp_fence_marker_oldest` is reached in CI only by the fence of a context aborted while its marker flushes.
-- `low_mark_off_exit` is written to fail without the `low_mark_off` clear at the exit from BIN, but it has not been run against a copy of the design without that clear.
-- `bounds_counter_clear` and its early twin are timed by a delay from the last submission, because no port event falls a fixed number of clocks before the last rejected quad; the delay was set again on this release's RTL.
+- `low_mark_off_exit` passes whichever clear ends the `low_mark_off` flag, so it cannot show the clear at the exit from BIN; that clear is checked by the pass-sequencer unit test, which kills mutant M43.
+- `bounds_counter_clear` and its early twin are timed by a delay from the last submission, because no port event falls a fixed number of clocks before the last rejected quad.
 - `abort_fence_heap_grant` cannot show a move of its clock, because section 5.7 gives its error one outcome before the scan command, after it and in PARTIAL, so it checks only that such an abort completes.
 - The Wide back-end rate on the short scene of `make test` is 90.2%, so a small loss fails the test.
-- Exactly once and no heap wait are proved to 31 and 28 steps only, with no invariants for the sequencer harness, so no task of `make formal` reaches an end-of-render check, a final render after a flush, two flushes in one pass, or a partial render that would stall on the heap (section 8.9). The sequencer harness does not drive the flush progress or the group masks.
-- The page-ownership proof with spills reaches only a spill of line 0 at 6 pages; a second spill in flight is never reached.
-- No mutant rows were drawn for the lines of this release (the list writer's store and flush progress, the list reader, the sequencer's scan, the timing slices).
-- Mutant M12 is waived as equivalent (`dv/mutants/accepted.tsv`). On this release's RTL the text of M01's line stands twice in the list writer, so `make mutants` reports the row as gone; the twelve rows whose lines moved in the changed units (M01, M07 to M11, M13, M15, M24, M26, M30, M31) were run one by one: eleven were killed and M01 is gone. The full `make mutants` was not run on this RTL.
-- Release 1.0 is not stated, because `make synth` and `make pnr` were not run on this release's RTL, the synthesized netlists of the previous release have negative slack, the Wide netlist is not simulated at gate level, and the proofs of exactly once and no heap wait stay bounded below their checks.
+- Mutant M41 is accepted as equivalent by a proof at a reduced tail store of 64 lines (`dv/mutants/m41_equiv.sh`), not at the full 8,192, and with the open synthesis tool's equivalence passes rather than eqy, whose partition step did not finish.
+- `make test-range` was run on this release's RTL without its scene range_frame_16384_stored (55 of 55 passed); that scene, which compares 1 GB, was not run again.
+- Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully laid out or simulated at gate level, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
