@@ -200,7 +200,7 @@ Failing tests, missed targets and features not built, one line each:
 - Small triangles: one-quad triangles render at 0.248 (Base) and 0.298 (Wide) triangles per clock and 8-pixel triangles at 0.119 and 0.183 (`make rates`). Every tile after the first is bounded by the rasterizer's walk (3.16 and 2.49 clocks per one-quad entry), and the first tile by its own list chain, one chunk per memory round trip, which cannot be shortened without a change of the chunk format (render chapter, sections 6.9 and 6.10).
 - Timing: `make synth` at 3.0 ns gives +13.3 ps (Base) and +6.6 ps (Wide) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, +13.3 ps), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
 - In the netlist report before layout buffering the Base build misses by 55.8 ps (load and store unit, store state into its next-row register, 3 endpoints, and the heap's grant input into the spill line, 9.2 ps) and the Wide build by 1,181.3 ps, on the store side's drain queue head into the write address of the staging register files, which fans out to every macro of the group (the load side's command queue into the read address misses in the same way); a registered address with one copy per macro group is not built.
-- `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines, and was not laid out again on this release's RTL; the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC and the run stopped before the GDS merge and the proof. In the Wide build the rasterizer, depth, blend and tile buffer were not laid out on this release's RTL (their runs ended when the disk filled and were not repeated in time),
+- `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines, and was not laid out again on this release's RTL; the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC and the run stopped before the GDS merge and the proof. In the Wide build the rasterizer, depth, blend and tile buffer were not laid out on this release's RTL (their runs ended when the disk filled and were not repeated in time).
 - Mutants M21 and M26 left the table because this release's timing changes rewrote their lines; no new rows were drawn for the rewritten lines of the heap's stack, the resolve units and the list writer's victim counts.
 - Exactly once and no heap wait are proved to bounded depths only (34 and 31 steps, 38 and 32 in the short environment of one context and three primitives), with no invariants for the sequencer harness. No proof reaches a final render after a flush (step 54 in the short environment) or a second flush of one pass (step 49), the end-of-render checks are made only in the short environment, and no cover reached a tile of a skip command taken on the flush progress before the tail flush ends, so that path of the harness may be vacuous (section 8.9.5).
 - The proof harness of the sequencer ties the load and store unit's `jobs_idle` to its old idle abstraction, so the proofs check the stricter render start of the previous release, not the start on `jobs_idle` of this one.
