@@ -1223,56 +1223,45 @@ Figures
 -------
 
 The figures are listed in the table below. They come from ``make
-coverage`` on a clean clone of this release (97 test runs, every one
-passed), which took 1,665 s of wall time with 8 jobs on a machine of 8 cores
-shared with layout and synthesis runs. Every test-plan cover point was hit in both builds
-(71 of 71).
+coverage`` within ``make ci`` on a clean clone of this release (97 test
+runs, every one passed), which took 990 s of wall time with 8 jobs on a
+machine of 8 cores, beside the other CI targets and layout runs at low
+priority. Every test-plan cover point was hit in both builds (71 of 71).
 
 .. table:: Line and branch coverage
 
    ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
    Unit              Base lines       %       Base branches    %       Wide lines       %       Wide branches    %
    ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
-   registers         396 / 397        99.7    178 / 179        99.4    397 / 397        100.0   179 / 179        100.0
+   registers         418 / 418        100.0   182 / 182        100.0   418 / 418        100.0   182 / 182        100.0
    setup             319 / 319        100.0   132 / 132        100.0   319 / 319        100.0   132 / 132        100.0
    walker            271 / 271        100.0   79 / 80          98.8    271 / 271        100.0   80 / 80          100.0
-   list writer       747 / 762        98.0    286 / 298        96.0    747 / 762        98.0    286 / 298        96.0
-   heap manager      580 / 587        98.8    218 / 224        97.3    580 / 587        98.8    218 / 224        97.3
-   pass sequencer    1052 / 1107      95.0    423 / 454        93.2    1047 / 1107      94.6    420 / 454        92.5
-   list reader       375 / 375        100.0   134 / 136        98.5    375 / 375        100.0   134 / 136        98.5
-   rasterizer        608 / 608        100.0   277 / 278        99.6    608 / 608        100.0   277 / 278        99.6
-   depth             741 / 765        96.9    217 / 226        96.0    758 / 765        99.1    222 / 226        98.2
+   list writer       927 / 940        98.6    365 / 376        97.1    927 / 940        98.6    365 / 376        97.1
+   heap manager      601 / 609        98.7    224 / 230        97.4    601 / 609        98.7    224 / 230        97.4
+   pass sequencer    1073 / 1130      95.0    430 / 462        93.1    1068 / 1130      94.5    427 / 462        92.4
+   list reader       523 / 523        100.0   208 / 210        99.0    523 / 523        100.0   208 / 210        99.0
+   rasterizer        606 / 606        100.0   277 / 278        99.6    606 / 606        100.0   277 / 278        99.6
+   depth             770 / 794        97.0    229 / 238        96.2    787 / 794        99.1    234 / 238        98.3
    ordering buffer   343 / 345        99.4    101 / 104        97.1    345 / 345        100.0   104 / 104        100.0
    blend             427 / 441        96.8    145 / 152        95.4    437 / 441        99.1    148 / 152        97.4
    tile buffer       34 / 36          94.4    7 / 8            87.5    34 / 36          94.4    7 / 8            87.5
-   load and store    939 / 954        98.4    415 / 430        96.5    947 / 955        99.2    422 / 431        97.9
-   memory fabric     57 / 57          100.0   21 / 22          95.5    51 / 57          89.5    17 / 22          77.3
-   common            394 / 394        100.0   105 / 105        100.0   394 / 394        100.0   105 / 105        100.0
+   load and store    1024 / 1033      99.1    455 / 465        97.8    1030 / 1034      99.6    460 / 466        98.7
+   memory fabric     57 / 57          100.0   21 / 22          95.5    59 / 65          90.8    19 / 24          79.2
+   common            399 / 423        94.3    109 / 117        93.2    399 / 423        94.3    109 / 117        93.2
    top               25 / 25          100.0   2 / 2            100.0   25 / 25          100.0   2 / 2            100.0
-   total             7308 / 7443      98.2    2740 / 2830      96.8    7335 / 7444      98.5    2753 / 2831      97.2
+   total             7817 / 7970      98.1    2966 / 3058      97.0    7849 / 7979      98.4    2978 / 3061      97.3
    ================  ===============  ======  ===============  ======  ===============  ======  ===============  ======
 
-Both builds meet the 90% target in total and in the lines of every unit
-except the Wide memory fabric (89.5%). On their own, the branches of the
-tile buffer (87.5%, one of 8 missed) and the Wide memory fabric (77.3%) are
-below 90%.
-
-On this release's RTL, one run of ``make coverage`` within ``make ci``
-merged 79 of its 97 test runs, because 18 unit runs did not build for lack
-of disk space. It gave Base 97.2% of lines (7,599 of 7,819) and 95.6% of
-branches (2,868 of 2,999), Wide 97.3% of lines (7,612 of 7,820) and 95.7% of
-branches (2,872 of 3,000), and 71 of 71 cover points. Data left out can
-only lower a merged figure, so these bound the full figures from below. On its
-own, the pass sequencer is below 90% in branches (Base 88.7%, Wide 87.0%)
-and in Wide lines (89.4%) in that run, and its own unit test was among the
-runs that did not build.
+Both builds meet the 90% target in total and in the lines of every unit.
+On their own, the branches of the tile buffer (87.5%, one of 8 missed) and
+the Wide memory fabric (79.2%) are below 90%.
 
 Run time
 --------
 
-The time of ``make coverage`` has not been measured in full since the
-testbench builds were changed. The figures that were taken are listed in
-the table below. The 8 cores were shared with other jobs throughout, at a
+With the changed testbench builds, ``make coverage`` took 990 s within
+``make ci`` on a clean clone of this release (above). The figures taken
+before the change, during this release, are listed in the table below. The 8 cores were shared with other jobs throughout, at a
 load average of 40 to 50, so each wall time mostly shows the share of the
 machine that the step got, and the CPU time shows its work.
 
