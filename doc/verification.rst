@@ -1261,9 +1261,10 @@ Run time
 
 With the changed testbench builds, ``make coverage`` took 990 s within
 ``make ci`` on a clean clone of this release (above). The figures taken
-before the change, during this release, are listed in the table below. The 8 cores were shared with other jobs throughout, at a
-load average of 40 to 50, so each wall time mostly shows the share of the
-machine that the step got, and the CPU time shows its work.
+before the change, during this release, are listed in the table below.
+The 8 cores were shared with other jobs throughout, at a load average of 40
+to 50, so each wall time mostly shows the share of the machine that the
+step got, and the CPU time shows its work.
 
 .. table:: Coverage run time
 
