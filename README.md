@@ -136,7 +136,7 @@ again.
 | Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | +100 ps | +13.3 ps (miss) | +6.6 ps (miss) | `make synth` | this release |
 | Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -55.8 ps (miss) | -1,181.3 ps (miss) | `make synth` | this release |
 | Cells, registers and SRAM or register-file macros | none | 1,155,421, 261,493, 469 | 1,701,489, 380,647, 768 | `make synth` | this release |
-| Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC) slack, routed netlist proved equal to its RTL | every unit | 13 of 14 units sign off and are proved equal; the list writer was not laid out again (table below) | 10 of 14 units sign off and are proved equal; four units not laid out (table below) | `make pnr` | this release |
+| Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC) slack, routed netlist proved equal to its RTL | every unit | 14 of 14 units sign off and are proved equal, the list writer at a 512-line store (table below) | 12 of 14 units sign off and 11 are proved equal; two units not laid out (table below) | `make pnr` | this release |
 | Synthesized netlist from unknown state, control outputs known through reset, and scene frame_1x1 against the model | pass | pass | pass | `make gatesim` | this release |
 
 The layout of each unit at 3.0 ns is listed in the table below as the worst
@@ -151,14 +151,14 @@ and was not repeated in time.
 | registers | +885.4, +11.7 | equal | +749.3, +8.0 | equal |
 | setup | +384.3, +7.8 | equal | +354.5, +7.9 | equal |
 | walker | +451.6, +10.5 | equal | +461.8, +7.7 | equal |
-| list writer (512-line store) | not laid out | | not laid out | |
+| list writer (512-line store) | +312.7, +8.8 | equal | not laid out | |
 | heap | +383.0, +5.2 | equal | +383.0, +5.2 | equal |
 | pass sequencer | +77.0, +6.3 | equal | +79.0, +10.8 | equal |
 | list reader | +123.2, +5.3 | equal | +125.2, +13.1 | equal |
-| rasterizer | +316.1, +10.0 | equal | not laid out | |
+| rasterizer | +316.1, +10.0 | equal | +313.9, +7.2 | equal |
 | depth | +278.7, +1.9 | equal | +276.7, +6.2 | equal |
 | ordering buffer | +782.3, +5.2 | equal | +579.2, +10.9 | equal |
-| blend | +137.9, +5.0 | equal | not laid out | |
+| blend | +137.9, +5.0 | equal | +76.3, +5.6 | not finished |
 | tile buffer | +526.9, +7.9 | equal | not laid out | |
 | load and store | +108.8, +4.9 | equal | +143.4, +6.7 | equal |
 | AXI fabric | +69.9, +1.6 | equal | +171.4, +2.4 | equal |
@@ -200,7 +200,7 @@ Failing tests, missed targets and features not built, one line each:
 - Small triangles: one-quad triangles render at 0.248 (Base) and 0.298 (Wide) triangles per clock and 8-pixel triangles at 0.119 and 0.183 (`make rates`). Every tile after the first is bounded by the rasterizer's walk (3.16 and 2.49 clocks per one-quad entry), and the first tile by its own list chain, one chunk per memory round trip, which cannot be shortened without a change of the chunk format (render chapter, sections 6.9 and 6.10).
 - Timing: `make synth` at 3.0 ns gives +13.3 ps (Base) and +6.6 ps (Wide) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, +13.3 ps), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
 - In the netlist report before layout buffering the Base build misses by 55.8 ps (load and store unit, store state into its next-row register, 3 endpoints, and the heap's grant input into the spill line, 9.2 ps) and the Wide build by 1,181.3 ps, on the store side's drain queue head into the write address of the staging register files, which fans out to every macro of the group (the load side's command queue into the read address misses in the same way); a registered address with one copy per macro group is not built.
-- `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines, and was not laid out again on this release's RTL; the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC and the run stopped before the GDS merge and the proof. In the Wide build the rasterizer, blend and tile buffer were not laid out on this release's RTL (their runs ended when the disk filled and were not repeated in time).
+- `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines; the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC and the run stopped before the GDS merge and the proof. In the Wide build the tile buffer and the list writer were not laid out on this release's RTL (their first runs ended when the disk filled, and the repeated runs had not reached them when this release was landed), and the proof of the blend unit's routed netlist had not finished.
 - Mutants M21 and M26 left the table because this release's timing changes rewrote their lines; no new rows were drawn for the rewritten lines of the heap's stack, the resolve units and the list writer's victim counts.
 - Exactly once and no heap wait are proved to bounded depths only (34 and 31 steps, 38 and 32 in the short environment of one context and three primitives), with no invariants for the sequencer harness. No proof reaches a final render after a flush (step 54 in the short environment) or a second flush of one pass (step 49), the end-of-render checks are made only in the short environment, and no cover reached a tile of a skip command taken on the flush progress before the tail flush ends, so that path of the harness may be vacuous (section 8.9.5).
 - The proof harness of the sequencer ties the load and store unit's `jobs_idle` to its old idle abstraction, so the proofs check the stricter render start of the previous release, not the start on `jobs_idle` of this one.
@@ -215,4 +215,4 @@ Failing tests, missed targets and features not built, one line each:
 - The Wide back-end rate on the short scene of `make test` is 90.2%, so a small loss fails the test.
 - Mutant M41 is accepted as equivalent by a proof at a reduced tail store of 64 lines (`dv/mutants/m41_equiv.sh`), not at the full 8,192, and with the open synthesis tool's equivalence passes rather than eqy, whose partition step did not finish.
 - `make test-range` was run on this release's RTL without its scene range_frame_16384_stored (55 of 55 passed); that scene, which compares 1 GB, was not run again.
-- Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully laid out, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
+- Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully laid out or proved, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
