@@ -575,8 +575,10 @@ is cached on chip. One page is popped or pushed per clock, and a pop and a
 push in the same clock hand the freed page straight to the requester.
 Lines move between the cache and memory in 64-byte bursts. A spilled line
 stays in the cache until its write response is OKAY. Initialization, started
-by ``CTRL[0]``, writes the whole stack so that page 0 is allocated first and
-sets ``STATUS[3]`` when every write has its response.
+by ``CTRL[0]``, writes every whole 64-byte line of the stack, so that page 0
+is allocated first, and sets ``STATUS[3]`` when every write has its
+response. The pages above the last whole line stay in the stack cache until
+they are popped or spilled, so a heap of 1 to 15 pages writes nothing.
 
 Page logs and freeing
 ---------------------

@@ -46,7 +46,7 @@ quad_valid_o           out    1                         quad issue valid
 quad_ready_i           in     1                         quad issue ready
 quad_o                 out    115 / 230                 quads to the shader cores (shader_issue_t)
 result_valid_i         in     1                         shader result valid
-result_ready_o         out    1                         high except in reset
+result_ready_o         out    1                         high except in reset and in the first clock after it
 result_i               in     529 / 1058                shader results (shader_return_t)
 =====================  =====  ========================  ==================================================
 
@@ -92,7 +92,11 @@ are idle and unbound with epoch 0, the queue and fence log are empty, and no
 interrupt is enabled. Memory keeps its contents across a reset, and section
 5 gives the table clear that makes stale tile-table entries harmless.
 Transfers that were in flight on the AXI ports when the reset was asserted
-are abandoned, and the memory subsystem must be reset with the block.
+are abandoned, and the memory subsystem must be reset with the block. A page
+request or a quad in flight at a reset is abandoned in the same way: the
+request gets no response, and a result of a quad issued before the reset
+could complete a new quad that reuses its tag. The geometry stage and the
+shader cores must therefore be reset with the block.
 
 2.3 Triangle input
 ==================
@@ -120,8 +124,7 @@ no later than the page of any later triangle of the pass. The block never
 writes vertex pages.
 
 ``tri_ready_o`` is low while no pass is binning, so a beat presented before
-the first pass is bound, or before the heap is initialized, waits on the
-port.
+the first pass is bound waits on the port.
 
 2.4 Page port
 =============
@@ -181,7 +184,8 @@ the lane on which the quad was issued (the lane is also bit 0 of the tag). The s
 returns, for every quad, one result beat per colour target of the pass
 (``target`` 0 upwards) or one beat when the pass has none, in any order across
 quads and with any latency. Results are never refused: ``result_ready_o`` is
-high whenever the block is out of reset. The fields of ``shader_result_t`` are
+high except in reset and in the first clock after it, like
+``page_req_ready_o``. The fields of ``shader_result_t`` are
 listed in the table below.
 
 ==========  =========  ======================================================
@@ -241,7 +245,8 @@ and 64 in the Wide build. The list reader keeps at most 32 tile-table reads,
 The registers are 32 bits wide and word aligned. The slave registers each
 request in the setup phase and completes every transfer after one wait state. A write to an address not
 marked writable, or an access to an unmapped address, completes with
-``PSLVERR``. The registers are listed in the table below.
+``PSLVERR``. A read of the write-only registers ``CTRL`` and ``SUBMIT``
+completes with OKAY and reads zero. The registers are listed in the table below.
 
 =======  =================  ======  ==========================================================
 Offset   Name               Access  Contents
@@ -262,7 +267,10 @@ Offset   Name               Access  Contents
 0x024    ERR_ADDR_LO        RO      address of the failed burst, bits 31:0
 0x028    ERR_ADDR_HI        RO      bits 39:32
 0x02C    DONE_PASS          RO      [7:0] last finished pass, [8] it was aborted, [31:16] passes
-                                    finished since reset
+                                    finished since reset. Only the last pass is held, so the
+                                    status of a pass that finishes in the clock before another
+                                    is not kept (aborted passes after a heap error can finish
+                                    in consecutive clocks).
 0x040    HEAP_BASE_LO       RW      heap base bits 31:12 (bits 11:0 read zero)
 0x044    HEAP_BASE_HI       RW      heap base bits 39:32
 0x048    HEAP_PAGES         RW      [20:0] pages in the heap, at most 2^20, because list
@@ -312,7 +320,7 @@ Offset   Name            Access  Contents
 =======  ==============  ======  =================================================
 
 Software initializes the heap by writing the heap registers and then
-``CTRL[0]``, and waits for ``STATUS[3]``. A ``CTRL[0]`` write while
+``CTRL[0]``, and waits for ``STATUS[3]``, before its first submission. A ``CTRL[0]`` write while
 ``HEAP_PAGES`` is above 2^20 starts no initialization and sets ``STATUS[8]``,
 which is cleared by the next ``CTRL[0]`` write that starts one. A pass is staged in the descriptor
 registers and submitted by writing ``SUBMIT[0]``. A submission is refused when
@@ -339,7 +347,9 @@ starts in clock R+1 or later is accepted, and one whose access phase starts
 in clock R or earlier is refused with code 4.
 
 The first error report is held in ``ERR_INFO`` and the address registers
-until software clears ``IRQ_STATUS[1]``. When two units report in the same
+until software clears ``IRQ_STATUS[1]``. For a HEAP-class error while no
+context holds a pass (a free-stack fill that fails with both contexts idle)
+the pass and context fields of ``ERR_INFO`` are undefined. When two units report in the same
 clock the lowest-numbered source wins, in the order list writer, heap
 manager, pass sequencer, list reader and load/store.
 
@@ -373,7 +383,9 @@ Offset   Name                Fields
 0x45C    STENCIL_FRONT_MASK  [7:0] reference, [15:8] read mask, [23:16] write mask
 0x460    STENCIL_BACK        as STENCIL_FRONT
 0x464    STENCIL_BACK_MASK   as STENCIL_FRONT_MASK
-0x480    target 0            colour target block, below; target t at 0x480 + 0x40*t
+0x480    target 0            colour target block, below. Target t is at 0x480 + 0x40*t for t
+                             below the build's target limit. In the Base build the blocks of
+                             targets 4 to 7 are unmapped and answer ``PSLVERR``.
 =======  ==================  ==================================================================
 
 Each colour target block holds the fields listed in the table below.

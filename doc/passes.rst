@@ -599,7 +599,10 @@ aborted context has its marker and no transfer outstanding, and that returns
 every page. A rebuild before the markers lets the geometry stage write vertex
 records into pages that are free again (finding M1-6). The markers arrive
 because the geometry stage keeps presenting written beats while a page
-request is held (section 2.4). Binding resumes after the rebuild.
+request is held (section 2.4). A queued pass can still be bound to an idle
+context while the rebuild waits (``STATE[16]``, ``STATUS[6:5]`` and the
+queue count change), but the context stays IDLE, takes no page and no beat,
+and starts the pass after the rebuild.
 
 The outcome of a HEAP-class error for a context depends on the state the
 context is in when the error arrives, as listed in the table below. Input of
@@ -609,8 +612,10 @@ context that holds a pass, DONE included, reports its pass aborted.
 =================================  ==========================================
 State at the error                 Outcome
 =================================  ==========================================
-IDLE                               no pass is taken until the rebuild has
-                                   completed
+IDLE                               a queued pass can be bound, but the
+                                   context stays IDLE, takes no page and no
+                                   beat, and starts the pass after the
+                                   rebuild
 CLEAR, BOUND, BIN, ENDING,         input is dropped up to the marker and list
 WAIT_OLDER                         writes already issued complete, then
                                    REBUILD

@@ -562,7 +562,9 @@ passes chapter).
 
 The back-end target is 90% of peak pixels per clock on a full-screen opaque
 pass at one sample, with one RGBA8 target, a clear load action and a 200-cycle
-memory latency. It is measured on one pass with no other pass binning, with
+memory latency. The rate is the frame's pixels over the clocks from the first
+quad issued to the last render-target write, on a 1920x1080 frame. It is
+measured on one pass with no other pass binning, with
 the shader model returning every quad 50 clocks after issue, which is the
 shader latency of this specification. The figure at a 100-clock shader
 latency is recorded beside it. The random latency of 1 to 400 clocks belongs
