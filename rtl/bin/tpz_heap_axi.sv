@@ -241,12 +241,14 @@ module tpz_heap_axi
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
-  logic b_err;
-  logic r_err;
+  logic      b_err;
+  logic      r_err;
 
-  // A read burst is reported once, on its last beat
-  logic r_bad_q;
-  logic r_bad;
+  // A read burst is reported once, on its last beat, with the response of
+  // its first failing beat
+  logic      r_bad_q;
+  logic      r_bad;
+  axi_resp_e r_resp_q;
 
   assign r_bad   = r_fire && (axi_rsp_i.r.resp inside {RESP_SLVERR, RESP_DECERR});
   assign b_err   = axi_rsp_i.b_valid && (axi_rsp_i.b.resp inside {RESP_SLVERR, RESP_DECERR});
@@ -261,12 +263,20 @@ module tpz_heap_axi
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_resp_q <= RESP_OKAY;
+    end else if (r_bad && !r_bad_q) begin
+      r_resp_q <= axi_rsp_i.r.resp;
+    end
+  end
+
   always_comb begin
     err_o       = '0;
     err_o.valid = error_o;
     err_o.code  = ERR_BUS;
     err_o.cls   = CLS_HEAP;
-    err_o.resp  = b_err ? axi_rsp_i.b.resp : (r_bad ? axi_rsp_i.r.resp : RESP_SLVERR);
+    err_o.resp  = b_err ? axi_rsp_i.b.resp : (r_bad_q ? r_resp_q : axi_rsp_i.r.resp);
     err_o.addr  = b_err ? wt_out.addr : rt_out.addr;
   end
 

@@ -491,9 +491,10 @@ module tpz_lw_mem
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
-  logic r_bad;
-  logic b_err;
-  logic r_err;
+  logic      r_bad;
+  logic      b_err;
+  logic      r_err;
+  axi_resp_e r_resp_q;
 
   assign r_bad = r_fire && (axi_rsp_i.r.resp inside {RESP_SLVERR, RESP_DECERR});
   assign b_err = b_fire && (axi_rsp_i.b.resp inside {RESP_SLVERR, RESP_DECERR});
@@ -507,12 +508,21 @@ module tpz_lw_mem
     end
   end
 
+  // The first failing beat of a read gives the reported response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_resp_q <= RESP_OKAY;
+    end else if (r_bad && !r_bad_q) begin
+      r_resp_q <= axi_rsp_i.r.resp;
+    end
+  end
+
   always_comb begin
     err_o = '0;
     err_o.valid = b_err || r_err;
     err_o.code = ERR_BUS;
     err_o.cls = CLS_LIST_WRITE;
-    err_o.resp = b_err ? axi_rsp_i.b.resp : (r_bad ? axi_rsp_i.r.resp : RESP_SLVERR);
+    err_o.resp = b_err ? axi_rsp_i.b.resp : (r_bad_q ? r_resp_q : axi_rsp_i.r.resp);
     err_o.ctx = b_err ? wt_head.ctx : rt_head.ctx;
     err_o.addr = b_err ? wt_head.addr :
         table_addr(table_base_q, rt_head.ctx, rt_head.tile);

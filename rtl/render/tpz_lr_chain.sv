@@ -275,6 +275,17 @@ module tpz_lr_chain
     end
   end
 
+  // The first failing beat of a read gives the reported response
+  axi_resp_e beat_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_resp_q <= RESP_OKAY;
+    end else if (r_valid_i && rsp_error && !beat_err_q) begin
+      beat_resp_q <= r_i.resp;
+    end
+  end
+
   tpz_ram_1r1w #(
       .WIDTH(HP_DATA_W),
       .DEPTH(POOL_ROWS)
@@ -295,7 +306,7 @@ module tpz_lr_chain
     err_o.valid = rsp_done && rsp_any_err;
     err_o.code  = ERR_BUS;
     err_o.cls   = CLS_LIST_READ;
-    err_o.resp  = rsp_error ? r_i.resp : RESP_SLVERR;
+    err_o.resp  = beat_err_q ? beat_resp_q : r_i.resp;
     err_o.ctx   = ctx_i;
     err_o.addr  = order_tail ? tail_addr_q[order_list] : fetch_addr_q[order_list];
   end
