@@ -343,6 +343,11 @@ until software clears ``IRQ_STATUS[1]``. When two units report in the same
 clock the lowest-numbered source wins, in the order list writer, heap
 manager, pass sequencer, list reader and load/store.
 
+For a read, ``ERR_INFO[8:7]`` holds the response of the first beat of the
+burst that returned ``SLVERR`` or ``DECERR``, whatever the later beats return.
+A burst answered ``DECERR`` on beat 0 and ``OKAY`` on the others is therefore
+reported as ``DECERR`` (3).
+
 2.8 Descriptor
 ==============
 

@@ -147,6 +147,9 @@ module tb_heap;
   );
   bit          run_traffic;
   bit          manual;
+  // First error report since the test cleared err_taken
+  bit          err_taken;
+  err_report_t err_kept;
   string       phase;
   int unsigned req_pct;
   int unsigned lpage_pct;
@@ -344,6 +347,10 @@ module tb_heap;
         check(overflow == '1, "overflow below the low watermark");
       if (ready) check(resume_ok == (free_count >= heap_cfg.resume_mark), "resume_ok");
       if (err.valid) check(err.cls == CLS_HEAP && err.code == ERR_BUS, "error report class");
+      if (err.valid && !err_taken) begin
+        err_taken = 1'b1;
+        err_kept  = err;
+      end
     end
   end
 
@@ -624,6 +631,41 @@ module tb_heap;
     model_reset();
   endtask
 
+  // A read error on one beat of a stack fill or a log read. The report must
+  // carry the response of the first failing beat.
+  task automatic beat_error(bit log_read, int beat, axi_resp_e resp, axi_resp_e after);
+    string what;
+    what = $sformatf("%s error on beat %0d, response %0d then %0d",
+                     log_read ? "log read" : "stack fill", beat, resp, after);
+    u_mem.err_resp     = resp;
+    u_mem.err_rd_beat  = beat;
+    u_mem.err_rd_after = after;
+    err_taken          = 1'b0;
+    if (log_read) begin
+      traffic(800, 50, 5);
+      grant_list(0, 40);
+      wait_cycles(300);
+      u_mem.err_rd_lo    = LOG_BASE;
+      u_mem.err_rd_hi    = LOG_BASE + 40'h100_0000;
+      u_mem.err_rd_count = 1;
+      ctx_abort          = 2'b01;
+      do_free(0, FREE_CONTEXT, 0);
+      ctx_abort = '0;
+    end else begin
+      u_mem.err_rd_lo    = STACK_BASE;
+      u_mem.err_rd_hi    = STACK_BASE + 40'h10_0000;
+      u_mem.err_rd_count = 1;
+      traffic(1500, 60, 10);
+    end
+    error_and_rebuild(what);
+    check(err_taken && err_kept.resp == resp,
+          $sformatf("%s reported with response %0d", what, err_kept.resp));
+    u_mem.err_rd_count = 0;
+    u_mem.err_resp     = RESP_SLVERR;
+    u_mem.err_rd_beat  = -1;
+    u_mem.err_rd_after = RESP_OKAY;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -902,6 +944,16 @@ module tb_heap;
     do_free(0, FREE_CONTEXT, 0);
     ctx_abort = '0;
     error_and_rebuild("log read");
+
+    // A read error on one beat keeps the response of the first failing beat
+    phase = "A read error on one beat keeps the response of the first failing beat";
+    beat_error(1'b0, 0, RESP_DECERR, RESP_OKAY);
+    beat_error(1'b0, 1, RESP_DECERR, RESP_OKAY);
+    beat_error(1'b0, 3, RESP_DECERR, RESP_OKAY);
+    beat_error(1'b0, 0, RESP_DECERR, RESP_SLVERR);
+    beat_error(1'b0, 1, RESP_SLVERR, RESP_DECERR);
+    beat_error(1'b1, 0, RESP_DECERR, RESP_OKAY);
+    beat_error(1'b1, 1, RESP_DECERR, RESP_OKAY);
 
     // A failed rebuild leaves the heap faulted until it is initialized
     phase = "A failed rebuild leaves the heap faulted until it is initialized";

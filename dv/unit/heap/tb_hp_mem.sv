@@ -20,6 +20,8 @@ module tb_hp_mem
     axi_ax_t     ax;
     int unsigned due;
     axi_resp_e   resp;
+    int          err_beat;
+    axi_resp_e   resp_after;
     longint      order;
     axi_hp_w_t   beats[MAX_BEATS];
   } burst_t;
@@ -37,6 +39,10 @@ module tb_hp_mem
   longint err_rd_lo, err_rd_hi;
   int unsigned  err_rd_count;
   axi_resp_e    err_resp = RESP_SLVERR;
+  // A failing read answers err_resp on beat err_rd_beat alone, OKAY before it
+  // and err_rd_after after it. A negative beat fails every beat.
+  int           err_rd_beat = -1;
+  axi_resp_e    err_rd_after = RESP_OKAY;
   // Write bursts whose address lies in [hold_wr_lo, hold_wr_hi) get no
   // response while hold_wr is set
   longint       hold_wr_lo, hold_wr_hi;
@@ -155,12 +161,16 @@ module tb_hp_mem
       if (req_i.w_valid && rsp_o.w_ready) w_q.push_back(req_i.w);
       if (req_i.ar_valid && rsp_o.ar_ready) begin
         burst_t burst;
-        burst.ax    = req_i.ar;
-        burst.due   = now + latency();
-        burst.order = order_count++;
-        burst.resp  = RESP_OKAY;
+        burst.ax         = req_i.ar;
+        burst.due        = now + latency();
+        burst.order      = order_count++;
+        burst.resp       = RESP_OKAY;
+        burst.err_beat   = -1;
+        burst.resp_after = RESP_OKAY;
         if (err_rd_count != 0 && hit(req_i.ar.addr, err_rd_lo, err_rd_hi)) begin
-          burst.resp = err_resp;
+          burst.resp       = err_resp;
+          burst.err_beat   = err_rd_beat;
+          burst.resp_after = err_rd_after;
           err_rd_count--;
           errors_given++;
         end
@@ -237,7 +247,11 @@ module tb_hp_mem
           rsp_o.r_valid <= 1'b1;
           rsp_o.r.id    <= r_cur.ax.id;
           rsp_o.r.data  <= data;
-          rsp_o.r.resp  <= r_cur.resp;
+          if (r_cur.err_beat < 0 || r_beat == r_cur.err_beat) begin
+            rsp_o.r.resp <= r_cur.resp;
+          end else begin
+            rsp_o.r.resp <= (r_beat < r_cur.err_beat) ? RESP_OKAY : r_cur.resp_after;
+          end
           rsp_o.r.last  <= (r_beat == r_cur.ax.len);
           read_beats++;
           if (r_beat == r_cur.ax.len) r_active = 1'b0;

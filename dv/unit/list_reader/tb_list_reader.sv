@@ -567,6 +567,9 @@ module tb_list_reader;
             err.code == ERR_BUS && int'(err.cls) == exp_err_cls && err.ctx == CTX_W'(scene_ctx)
               && (err.resp == RESP_SLVERR || err.resp == RESP_DECERR),
             $sformatf("error report class %0d", err.cls));
+        check(err.resp == (int'(err.cls) == int'(CLS_VERTEX) ? u_vtx_port.last_err_resp
+                                                             : u_list_port.last_err_resp),
+              $sformatf("error response %0d, not that of the first failing beat", err.resp));
         check(
             longint'(err.addr) == (int'(err.cls) == int'(CLS_VERTEX) ? u_vtx_port.last_err_addr
                                                                      : u_list_port.last_err_addr),
@@ -1081,6 +1084,7 @@ module tb_list_reader;
   initial begin
     int scenes;
     int before_tail;
+    int beat_errors;
     mem                = new();
     u_list_port.mem    = mem;
     u_vtx_port.mem     = mem;
@@ -1248,6 +1252,26 @@ module tb_list_reader;
     check(!idle, "reset test did not catch the scan in flight");
     apply_reset();
     run_scan(1'b0, 0, ERR_NONE_INJ);
+
+    // An error on one beat of a chunk or record read, OKAY on the others
+    beat_errors = 0;
+    for (int s = 0; s < 8; s++) begin
+      u_list_port.max_lat  = 60;
+      u_vtx_port.max_lat   = 60;
+      u_list_port.min_lat  = 1;
+      u_vtx_port.min_lat   = 1;
+      u_list_port.err_beat = s % 2;
+      u_vtx_port.err_beat  = s % 2;
+      u_list_port.err_resp = (s % 4 < 2) ? RESP_DECERR : RESP_SLVERR;
+      u_vtx_port.err_resp  = u_list_port.err_resp;
+      build_scene(s % NUM_CTX, 30);
+      run_scan(1'b0, 0, (s < 4) ? ERR_CHUNK_INJ : ERR_VERTEX_INJ);
+      beat_errors += (exp_err_cls >= 0);
+      u_list_port.err_beat = -1;
+      u_vtx_port.err_beat  = -1;
+      run_scan(1'b0, 0, ERR_NONE_INJ);
+    end
+    check(beat_errors == 8, $sformatf("%0d of 8 scenes had an error on one beat", beat_errors));
 
     check(u_list_port.rule_errors == 0 && u_vtx_port.rule_errors == 0, "AXI rule violations");
     $display("tb_list_reader: %0d passed, %0d failed", passed, failed);

@@ -18,6 +18,7 @@ module tb_lr_axi_port
     int              beat;
     longint          due;
     bit              err;
+    bit              failed;
   } burst_t;
 
   // ---------------------------------------------------------------------------
@@ -36,6 +37,12 @@ module tb_lr_axi_port
   int              err_count = 0;
   int              rule_errors = 0;
   longint unsigned last_err_addr = 0;
+  // A failing burst answers a random error on every beat, or, with err_beat
+  // set, err_resp on that beat alone and OKAY on the others. last_err_resp
+  // is the response of its first failing beat.
+  int              err_beat = -1;
+  axi_resp_e       err_resp = RESP_DECERR;
+  axi_resp_e       last_err_resp = RESP_OKAY;
 
   // A held burst is answered hold_delay clocks after the last beat of the
   // burst at ref_addr is taken, and never earlier
@@ -45,7 +52,7 @@ module tb_lr_axi_port
   int              hold_delay = 0;
   longint          ref_cycle = -1;
 
-  burst_t          pend              [$];
+  burst_t          pend                      [$];
   longint          cycle = 0;
   int              cur;
 
@@ -68,6 +75,7 @@ module tb_lr_axi_port
   function automatic void present(int k);
     logic            [HP_DATA_W-1:0] data;
     longint unsigned                 base;
+    axi_resp_e                       resp;
     base = pend[k].addr + longint'(pend[k].beat) * (HP_DATA_W / 8);
     for (int i = 0; i < HP_DATA_W / 8; i++) begin
       data[8*i+:8] = mem.rd(base + longint'(i));
@@ -75,9 +83,17 @@ module tb_lr_axi_port
     rsp_o.r_valid <= 1'b1;
     rsp_o.r.id <= AXI_ID_W'(pend[k].id);
     rsp_o.r.data <= data;
-    rsp_o.r.resp <= pend[k].err ? (($urandom_range(
-        1
-    ) != 0) ? RESP_SLVERR : RESP_DECERR) : RESP_OKAY;
+    resp = RESP_OKAY;
+    if (pend[k].err && err_beat < 0) begin
+      resp = ($urandom_range(1) != 0) ? RESP_SLVERR : RESP_DECERR;
+    end else if (pend[k].err && pend[k].beat == err_beat) begin
+      resp = err_resp;
+    end
+    if (resp != RESP_OKAY && !pend[k].failed) begin
+      pend[k].failed = 1'b1;
+      last_err_resp  = resp;
+    end
+    rsp_o.r.resp <= resp;
     rsp_o.r.last <= (pend[k].beat == pend[k].len);
     cur = k;
   endfunction
@@ -115,6 +131,7 @@ module tb_lr_axi_port
           rule_errors++;
           $error("%m: read at %h crosses 4 KB", b.addr);
         end
+        b.failed = 1'b0;
         pend.push_back(b);
         ar_count++;
       end

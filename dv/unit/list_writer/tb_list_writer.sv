@@ -1826,6 +1826,58 @@ module tb_list_writer #(
     check(errors_seen == 1 && err_last.ctx == 1
           && err_last.addr >= TABLE1 && err_last.addr < TABLE1 + 32 * FRAME_TILES,
           "table write error reported for its context and address");
+
+    // A table read error on one beat keeps the response of the first failing
+    // beat. Tile T is evicted by 400 other tiles, so touching it again reads
+    // its entry, and only that read fails.
+    phase = "table read error on one beat";
+    begin
+      typedef struct {
+        int        beat;
+        axi_resp_e resp;
+        axi_resp_e after;
+      } beat_case_t;
+      beat_case_t cases[$];
+      int tiles[$];
+      int tile;
+      cases = '{
+          '{0, RESP_DECERR, RESP_OKAY},
+          '{1, RESP_DECERR, RESP_OKAY},
+          '{0, RESP_DECERR, RESP_SLVERR},
+          '{0, RESP_SLVERR, RESP_DECERR}
+      };
+      foreach (cases[c]) begin
+        tile = CACHE_TILE0 + 20 + c;
+        new_epoch(1);
+        errors_seen        = 0;
+        u_mem.err_resp     = cases[c].resp;
+        u_mem.err_rd_beat  = cases[c].beat;
+        u_mem.err_rd_after = cases[c].after;
+        u_mem.err_rd_lo    = TABLE1 + 32 * tile;
+        u_mem.err_rd_hi    = TABLE1 + 32 * (tile + 1);
+        u_mem.err_rd_count = 1;
+        tiles              = '{tile};
+        send_prim(1, tiles);
+        for (int k = 0; k < 400; k++) begin
+          tiles = '{CACHE_TILE0 + 1000 + k};
+          send_prim(1, tiles);
+        end
+        while (!idle) step();
+        tiles = '{tile};
+        send_prim(1, tiles);
+        end_pass(1);
+        while (!idle) step();
+        check(u_mem.err_rd_count == 0, $sformatf("table read of tile %0d issued", tile));
+        check(errors_seen == 1 && err_last.cls == CLS_LIST_WRITE && err_last.ctx == 1
+              && err_last.addr == TABLE1 + 32 * tile && err_last.resp == cases[c].resp,
+              $sformatf("table read error on beat %0d reported as %0d, %0d reports",
+                        cases[c].beat, err_last.resp, errors_seen));
+      end
+      u_mem.err_rd_count = 0;
+      u_mem.err_resp     = RESP_SLVERR;
+      u_mem.err_rd_beat  = -1;
+      u_mem.err_rd_after = RESP_OKAY;
+    end
     expect_err = 1'b0;
     new_epoch(1);
     new_epoch(0);
