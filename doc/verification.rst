@@ -1087,18 +1087,17 @@ page-ownership proofs are stated on the 4-tag and 6-page harnesses and
 are not run in simulation.
 
 The runs are listed in the table below, as measured by ``formal/sim.sh``.
-The tb_heap rows were measured again on the RTL with the freed-page slice
-and the directed slice phase of the heap testbench, and the other rows were
-not rerun.
+The tb_heap rows were measured again with the heap testbench's phases that
+fail one beat of a read, and the other rows were not rerun.
 
 .. table:: Simulation runs
 
    ===========  =====  ===================================================================  ======
    Testbench    Build  Checked and reached                                                  Result
    ===========  =====  ===================================================================  ======
-   tb_heap      base   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
+   tb_heap      base   7080 grants, 6727 returns, 90 free requests, 1 free of an aborted    PASS
                        context holding pages
-   tb_heap      wide   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
+   tb_heap      wide   7080 grants, 6727 returns, 90 free requests, 1 free of an aborted    PASS
                        context holding pages
    tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
    tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
