@@ -4,6 +4,7 @@
 # =============================================================================
 import json
 import os
+import random
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -423,6 +424,36 @@ def scattered(tiles_x, tiles_y, rounds):
     return result
 
 
+# Every tile of the frame once per round, each round in its own random order
+def random_rounds(tiles_x, tiles_y, rounds, seed):
+    generator = random.Random(seed)
+    result = []
+    for round_index in range(rounds):
+        order = list(range(tiles_x * tiles_y))
+        generator.shuffle(order)
+        for i, tile in enumerate(order):
+            result.append(small_triangle(tile % tiles_x, tile // tiles_x, i + round_index))
+    return result
+
+
+# Tail-store bank of store line L: the low five bits of L exclusive-ORed with
+# the five-bit fold of its row, rotated left by one bit
+def store_bank(line):
+    row, fold = line // 32, 0
+    while row:
+        fold ^= row & 31
+        row >>= 5
+    return (line & 31) ^ (((fold << 1) | (fold >> 4)) & 31)
+
+
+# The 256 store tiles of bank 0 in a frame 32 tiles wide, in line order, for
+# each round. No tile repeats within four entries.
+def one_bank(rounds):
+    tiles = [line for line in range(STORE_TILES) if store_bank(line) == 0]
+    return [small_triangle(tile % 32, tile // 32, i + round_index)
+            for round_index in range(rounds) for i, tile in enumerate(tiles)]
+
+
 # -----------------------------------------------------------------------------
 # Scenes
 # -----------------------------------------------------------------------------
@@ -461,6 +492,12 @@ def scenes():
         "rate_bin_scattered_10240": large_binning_scene(
             "rate_bin_scattered_10240", "Two shuffled rounds of one triangle in each of 10,240 tiles, "
             "above the tail store", 4096, 2560, scattered(128, 80, 2)),
+        "rate_bin_random_10240": large_binning_scene(
+            "rate_bin_random_10240", "Two rounds of one triangle in each of 10,240 tiles, "
+            "each round in a random order", 4096, 2560, random_rounds(128, 80, 2, 10240)),
+        "rate_bin_one_bank": large_binning_scene(
+            "rate_bin_one_bank", "Four rounds over the 256 tail-store tiles of one bank, "
+            "in a frame 32 tiles wide", 1024, 8192, one_bank(4)),
         "rate_bin_passes": passes_scene(
             "rate_bin_passes", "Eight passes back to back, each of three shuffled rounds over 64 tiles",
             256, 256, [scattered(8, 8, 3) for _ in range(8)]),

@@ -25,6 +25,8 @@ SCENES = {
     "rate_bin_scattered_5120": ("bin", 0.90, "scattered over 5,120 tiles, within the store"),
     "rate_bin_scattered_8160": ("bin", 0.90, "scattered over 8,160 tiles, within the store"),
     "rate_bin_scattered_10240": ("bin", 0.90, "scattered over 10,240 tiles, above the store, a listed miss"),
+    "rate_bin_random_10240": ("bin", 0.90, "10,240 tiles in a random order, above the store, a listed miss"),
+    "rate_bin_one_bank":   ("bin",    0.90, "256 store tiles of one bank, a listed miss"),
     "rate_bin_passes":     ("passes", 0.90, "eight short passes back to back, a listed miss"),
     # Tile shapes below 32x32 take more bytes per pixel, and the blend cost of
     # those bytes bounds them, so they are recorded against that bound

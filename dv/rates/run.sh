@@ -97,7 +97,8 @@ all=0
 if [ ${#scenes[@]} -eq 0 ]; then
   scenes=(rate_backend rate_backend_lat100 rate_bin_mesh rate_bin_overdraw rate_bin_abab
     rate_bin_abcabc rate_bin_scattered rate_bin_scattered_2040 rate_bin_scattered_4080
-    rate_bin_scattered_5120 rate_bin_scattered_8160 rate_bin_scattered_10240 rate_bin_passes
+    rate_bin_scattered_5120 rate_bin_scattered_8160 rate_bin_scattered_10240 rate_bin_random_10240
+    rate_bin_one_bank rate_bin_passes
     rate_one_quad rate_eight_pixel
     rate_shape_base_32x16 rate_shape_base_16x16 rate_shape_base_16x8
     rate_shape_wide_32x16 rate_shape_wide_16x16 rate_shape_wide_16x8 rate_shape_wide_8x8)

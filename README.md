@@ -121,8 +121,10 @@ again.
 | Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
 | Binning, one mesh and scattered single-tile triangles over 256 tiles, short scenes | 0.9 tri/clk | 1.000 each | 1.000 each | `make test` | this release |
 | Binning, scattered single-tile triangles over 256, 2,040, 4,080, 5,120 and 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
-| Binning, scattered single-tile triangles over 10,240 tiles, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its last timing changes |
-| Binning, distinct tiles of one of the 32 store banks, diagonals of a frame 32 tiles wide | 0.9 tri/clk | 0.574 (miss), 0.996 entries/clk | 0.574 (miss), 0.996 entries/clk | list-writer unit test in `make test` | this release |
+| Binning, two rounds of single-tile triangles over 10,240 tiles in the stride-97 order, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its last timing changes |
+| Binning, two rounds of single-tile triangles over 10,240 tiles, each in a random order, above the tail store (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.718 (miss), 0.828 over the whole pass | 0.718 (miss), 0.828 over the whole pass | `make rates` | this release |
+| Binning in the list writer alone, a stream on distinct tiles of one of the 32 store banks, and diagonals of a frame 32 tiles wide | 0.9 tri/clk | 0.574 (miss), 0.996 entries/clk | 0.574 (miss), 0.996 entries/clk | list-writer unit test in `make test` | this release |
+| Binning, four rounds over the 256 tail-store tiles of one bank in a frame 32 tiles wide (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.505 (miss), 0.786 over the whole pass | 0.505 (miss), 0.786 over the whole pass | `make rates` | this release |
 | Binning, eight short passes back to back | 0.9 tri/clk | 0.014 (miss) | 0.026 (miss) | `make rates` | this release before its last timing changes |
 | Flush start with the back end idle, cycles from the fence to the first clear write or reload read, short scenes, first and later flushes | 300 | 29 to 230 | 29 to 230 | `make test` | this release |
 | Flush start with the back end idle, the flush scenes of `make rates` (standby, oldest and resident tiles, above and within the tail store) | 300 | 18 to 230 | 18 to 230 | `make rates` | this release before its last timing changes |
@@ -191,8 +193,8 @@ the message model was not rerun.
 
 Failing tests, missed targets and features not built, one line each:
 
-- Binning above the tail store: scattered single-tile triangles over 10,240 tiles bin at 0.735 triangles per clock against the 0.9 target (`make rates`), because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
-- A stream of single-tile triangles on distinct tail-store tiles that all map to one of the 32 banks bins at 0.574 triangles per clock (list-writer unit test in `make test`), because each entry's write-back waits for the bank that the next entry reads (review finding T-1, section 3.4). Diagonals of a frame 32 tiles wide bin at 0.996.
+- Binning above the tail store: two rounds of single-tile triangles over 10,240 tiles bin at 0.718 triangles per clock in a random order (0.828 over the whole pass) and at 0.735 in the stride-97 order, against the 0.9 target (`make rates`), close to the 0.7 that section 3.6 derives, because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
+- A stream of single-tile triangles on distinct tail-store tiles that all map to one of the 32 banks bins at 0.505 triangles per clock at the top level (four rounds over the 256 tiles of one bank, 0.786 over the whole pass, `make rates`) and at 0.574 in the list-writer unit stream (`make test`), near the one entry in two clocks that section 3.4 derives, because each entry's write-back waits for the bank that the next entry reads (review finding T-1). Diagonals of a frame 32 tiles wide bin at 0.996 in the unit stream.
 - Back-to-back short passes bin at 0.014 (Base) and 0.026 (Wide) triangles per clock over eight passes against the 0.9 target (`make rates`), because each pass waits for the render of the pass two ahead before its context is free (section 3.6).
 - Review finding L-5 (medium, partly fixed): the partial render takes each tail-store tile when the list writer's flush progress passes it, but a filled tile still costs a table read after that, and tiles above the store wait for the end of the tail flush (passes chapter, section 5.11).
 - A flush with the back end busy starts its first tile about 215 cycles after the previous render completes, because the stored-bit word is read only then, so busy flushes start 226 to 1,193 (Base) and 226 to 624 (Wide) cycles after the fence (`make rates`, outside the target's condition of an idle back end).
