@@ -80,16 +80,26 @@ module tpz_heap_log
   logic [NUM_LOGS*2-1:0][LPOS_W-1:0] wline_q;
   logic [NUM_LOGS-1:0][LPOS_W-1:0] head_line_d, head_line_q;
   logic [NUM_LOGS-1:0][LINE_LOG-1:0] head_off_d, head_off_q;
+  logic [NUM_LOGS-1:0] head_lap_d, head_lap_q;
   logic [NUM_LOGS-1:0][LPOS_W-1:0] base_line_d, base_line_q;
   logic [NUM_LOGS-1:0][LINE_LOG-1:0] base_off_d, base_off_q;
+  logic [NUM_LOGS-1:0] base_lap_d, base_lap_q;
 
-  // One spare line keeps a full ring distinguishable from an empty one
+  // Ring of whole lines in the log region
+  // A lap bit beside each line position tells a ring whose head has come
+  // round to its base line from an empty one. A log never holds more live
+  // entries than the heap has pages, so the head never writes over a live
+  // entry of its base line.
   logic [LPOS_W-1:0] log_lines;
-  assign log_lines = LPOS_W'((heap_pages_i + PAGE_W'(LINE_PAGES - 1)) >> LINE_LOG) + 1'b1;
+  assign log_lines = LPOS_W'((heap_pages_i + PAGE_W'(LINE_PAGES - 1)) >> LINE_LOG);
+
+  function automatic logic last_line(logic [LPOS_W-1:0] line, logic [LPOS_W-1:0] lines);
+    last_line = (line + 1'b1 == lines);
+  endfunction
 
   function automatic logic [LPOS_W-1:0] next_line(logic [LPOS_W-1:0] line,
                                                   logic [LPOS_W-1:0] lines);
-    next_line = (line + 1'b1 == lines) ? '0 : line + 1'b1;
+    next_line = last_line(line, lines) ? '0 : line + 1'b1;
   endfunction
 
   function automatic logic [ADDR_W-1:0] log_base(ctx_cfg_t [NUM_CTX-1:0] cfg,
@@ -116,10 +126,12 @@ module tpz_heap_log
   // Next head line of every log, formed from registers ahead of the append
   // select, because the log index of an append settles late in the grant
   logic [NUM_LOGS-1:0][LPOS_W-1:0] head_next;
+  logic [NUM_LOGS-1:0]             head_wraps;
 
   for (genvar log = 0; log < NUM_LOGS; log++) begin : g_can_append
     assign can_append_o[log] = !busy_q[log][head_line_q[log][0]];
     assign head_next[log]    = next_line(head_line_q[log], log_lines);
+    assign head_wraps[log]   = last_line(head_line_q[log], log_lines);
   end
 
   // ---------------------------------------------------------------------------
@@ -169,8 +181,10 @@ module tpz_heap_log
   logic [LPOS_W-1:0] cons_cnt_d, cons_cnt_q;
   logic [LPOS_W-1:0] cons_line_d, cons_line_q;
   logic [LINE_LOG-1:0] cons_off_d, cons_off_q;
+  logic cons_lap_d, cons_lap_q;
   logic [LPOS_W-1:0] stop_line_d, stop_line_q;
   logic [LINE_LOG-1:0] stop_off_d, stop_off_q;
+  logic stop_lap_d, stop_lap_q;
   logic [READ_W-1:0] inflight_d, inflight_q;
 
   logic                  fifo_in_ready;
@@ -271,8 +285,10 @@ module tpz_heap_log
     wreq_d            = wreq_q;
     head_line_d       = head_line_q;
     head_off_d        = head_off_q;
+    head_lap_d        = head_lap_q;
     base_line_d       = base_line_q;
     base_off_d        = base_off_q;
+    base_lap_d        = base_lap_q;
     fs_d              = fs_q;
     req_d             = req_q;
     second_d          = second_q;
@@ -282,8 +298,10 @@ module tpz_heap_log
     cons_cnt_d        = cons_cnt_q;
     cons_line_d       = cons_line_q;
     cons_off_d        = cons_off_q;
+    cons_lap_d        = cons_lap_q;
     stop_line_d       = stop_line_q;
     stop_off_d        = stop_off_q;
+    stop_lap_d        = stop_lap_q;
     inflight_d        = inflight_q;
     rd_addr_d         = rd_addr_q;
     free_done_o       = 1'b0;
@@ -297,6 +315,7 @@ module tpz_heap_log
         wreq_d[append_log_i][head_line_q[append_log_i][0]] = 1'b1;
         head_line_d[append_log_i] = head_next[append_log_i];
         head_off_d[append_log_i] = '0;
+        head_lap_d[append_log_i] = head_lap_q[append_log_i] ^ head_wraps[append_log_i];
       end else begin
         head_off_d[append_log_i] = head_off_q[append_log_i] + 1'b1;
       end
@@ -328,6 +347,7 @@ module tpz_heap_log
         cons_cnt_d  = cons_cnt_q + 1'b1;
         cons_line_d = next_line(cons_line_q, log_lines);
         cons_off_d  = '0;
+        cons_lap_d  = cons_lap_q ^ last_line(cons_line_q, log_lines);
       end else begin
         cons_off_d = cons_off_q + 1'b1;
       end
@@ -345,7 +365,9 @@ module tpz_heap_log
         // Log lines still being written are read back only once acknowledged
         if (busy_q[flog] == 2'b00 && wreq_q[flog] == 2'b00) begin
           span = head_line_q[flog] - base_line_q[flog];
-          if (head_line_q[flog] < base_line_q[flog]) begin
+          if (head_line_q[flog] < base_line_q[flog]
+              || (head_line_q[flog] == base_line_q[flog]
+                  && head_lap_q[flog] != base_lap_q[flog])) begin
             span = span + log_lines;
           end
           mem_total_d = span;
@@ -355,6 +377,7 @@ module tpz_heap_log
           cons_cnt_d  = '0;
           cons_line_d = base_line_q[flog];
           cons_off_d  = '0;
+          cons_lap_d  = base_lap_q[flog];
           fs_d        = FS_RUN;
         end
       end
@@ -362,6 +385,7 @@ module tpz_heap_log
         if (!halt_i && entry_valid && keep_hit) begin
           stop_line_d = cons_line_q;
           stop_off_d  = cons_off_q;
+          stop_lap_d  = cons_lap_q;
           fs_d        = FS_DRAIN;
         end
       end
@@ -372,14 +396,18 @@ module tpz_heap_log
       if (fs_q == FS_DRAIN) begin
         base_line_d[flog] = stop_line_q;
         base_off_d[flog]  = stop_off_q;
+        base_lap_d[flog]  = stop_lap_q;
       end else if (vertex_to) begin
         base_line_d[flog] = head_line_q[flog];
         base_off_d[flog]  = head_off_q[flog];
+        base_lap_d[flog]  = head_lap_q[flog];
       end else begin
         head_line_d[flog] = '0;
         head_off_d[flog]  = '0;
+        head_lap_d[flog]  = 1'b0;
         base_line_d[flog] = '0;
         base_off_d[flog]  = '0;
+        base_lap_d[flog]  = 1'b0;
         free_vertex_all_o = flog[0];
       end
       if (req_q.kind == FREE_CONTEXT && !second_q) begin
@@ -398,8 +426,10 @@ module tpz_heap_log
       inflight_d  = '0;
       head_line_d = '0;
       head_off_d  = '0;
+      head_lap_d  = '0;
       base_line_d = '0;
       base_off_d  = '0;
+      base_lap_d  = '0;
     end
   end
 
@@ -417,13 +447,17 @@ module tpz_heap_log
       cons_cnt_q  <= '0;
       cons_line_q <= '0;
       cons_off_q  <= '0;
+      cons_lap_q  <= 1'b0;
       stop_line_q <= '0;
       stop_off_q  <= '0;
+      stop_lap_q  <= 1'b0;
       inflight_q  <= '0;
       head_line_q <= '0;
       head_off_q  <= '0;
+      head_lap_q  <= '0;
       base_line_q <= '0;
       base_off_q  <= '0;
+      base_lap_q  <= '0;
     end else begin
       busy_q      <= busy_d;
       wreq_q      <= wreq_d;
@@ -437,13 +471,17 @@ module tpz_heap_log
       cons_cnt_q  <= cons_cnt_d;
       cons_line_q <= cons_line_d;
       cons_off_q  <= cons_off_d;
+      cons_lap_q  <= cons_lap_d;
       stop_line_q <= stop_line_d;
       stop_off_q  <= stop_off_d;
+      stop_lap_q  <= stop_lap_d;
       inflight_q  <= inflight_d;
       head_line_q <= head_line_d;
       head_off_q  <= head_off_d;
+      head_lap_q  <= head_lap_d;
       base_line_q <= base_line_d;
       base_off_q  <= base_off_d;
+      base_lap_q  <= base_lap_d;
     end
   end
 
@@ -470,5 +508,24 @@ module tpz_heap_log
                                             + (ADDR_W'(rd_line_q) << (LINE_LOG + 2)))
   `TPZ_ASSERT(a_log_no_append_while_freed,
               append_i && (fs_q != FS_IDLE) |-> append_log_i[LOG_W-1:1] != req_q.ctx)
+  `TPZ_ASSERT(a_log_wr_region, wr_valid_o |-> wline_q[{wr_log, wr_buf}] < log_lines)
+  `TPZ_ASSERT(a_log_rd_region, rd_valid_o |-> rd_line_q < log_lines)
+
+`ifndef SYNTHESIS
+  // Live entries of a log, from its base to its head
+  function automatic longint live_entries(int unsigned log);
+    longint lines;
+    lines = longint'(head_line_q[log]) - longint'(base_line_q[log]);
+    if (lines < 0 || (lines == 0 && head_lap_q[log] != base_lap_q[log])) begin
+      lines += longint'(log_lines);
+    end
+    return lines * LINE_PAGES + longint'(head_off_q[log]) - longint'(base_off_q[log]);
+  endfunction
+
+  for (genvar log = 0; log < NUM_LOGS; log++) begin : g_live_checks
+    `TPZ_ASSERT(a_log_live_pages, live_entries(log) >= 0
+                                  && live_entries(log) <= longint'(heap_pages_i))
+  end
+`endif
 
 endmodule
