@@ -110,6 +110,7 @@ module tpz_heap
   logic                 running;
 
   logic                 stack_init_busy;
+  logic [     PAGE_W:0] heap_pages;
   logic                 stack_can_pop;
   logic [   PAGE_W-1:0] stack_pop_page;
   logic                 stack_can_push;
@@ -644,7 +645,9 @@ module tpz_heap
       .rst_ni         (rst_ni),
       .stack_base_i   (cfg_q.stack_base),
       .heap_pages_i   (cfg_q.heap_pages),
+      .heap_pages_o   (heap_pages),
       .start_i        (stack_start),
+      .adopt_i        (init_pend_q),
       .halt_i         (stack_halt),
       .init_busy_o    (stack_init_busy),
       .pop_i          (pop_fire),
@@ -676,7 +679,7 @@ module tpz_heap
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .ctx_cfg_i        (ctx_cfg_i),
-      .heap_pages_i     (cfg_q.heap_pages),
+      .heap_pages_i     (heap_pages),
       .clear_i          (clear),
       .halt_i           (log_halt),
       .append_i         (append),
@@ -745,7 +748,7 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_one_pass_ctx, $onehot0(pass_match))
   `TPZ_ASSERT(a_heap_one_pop, !(lp_grant && pp_grant))
   `TPZ_ASSERT(a_heap_pop_avail, pop_fire |-> pop_avail)
-  `TPZ_ASSERT(a_heap_page_range, pop_fire |-> (PAGE_W + 1)'(stack_pop_page) < cfg_q.heap_pages)
+  `TPZ_ASSERT(a_heap_page_range, pop_fire |-> (PAGE_W + 1)'(stack_pop_page) < heap_pages)
   `TPZ_ASSERT(a_heap_no_grant_held, pp_grant |-> !ctx_hold_i[req_ctx])
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cap_checks
     `TPZ_ASSERT(a_heap_window_cap, $stable(cfg_q.vertex_cap) |->
@@ -759,7 +762,7 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_no_free_done_error, (state_q inside {HS_ERROR, HS_FAULT}) |-> !free_done_o)
   `TPZ_ASSERT(
       a_heap_count_total,
-      running && axi_idle && !free_busy |-> free_count + list_pages_q[0] + list_pages_q[1] + vertex_pages_q[0] + vertex_pages_q[1] == cfg_q.heap_pages)
+      running && axi_idle && !free_busy |-> free_count + list_pages_q[0] + list_pages_q[1] + vertex_pages_q[0] + vertex_pages_q[1] == heap_pages)
   `TPZ_ASSERT_HANDSHAKE(a_heap_rsp_hold, page_rsp_valid_o, page_rsp_ready_i, page_rsp_o)
   `TPZ_ASSERT(a_heap_rsp_addr, pp_grant |=> page_rsp_o.addr ==
               {cfg_q.heap_base[ADDR_W-1:PAGE_SHIFT] + PAGE_ADDR_W'($past(rsp_page)),

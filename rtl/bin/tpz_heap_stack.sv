@@ -16,8 +16,10 @@ module tpz_heap_stack
     input  logic                 rst_ni,
     input  logic [   ADDR_W-1:0] stack_base_i,
     input  logic [     PAGE_W:0] heap_pages_i,
+    output logic [     PAGE_W:0] heap_pages_o,
     // Control
     input  logic                 start_i,
+    input  logic                 adopt_i,
     input  logic                 halt_i,
     output logic                 init_busy_o,
     // Allocation and freeing
@@ -69,6 +71,8 @@ module tpz_heap_stack
   } state_e;
 
   state_e state_d, state_q;
+  logic [ADDR_W-1:0] base_q;
+  logic [POS_W-1:0] pages_q;
   logic [CACHE-1:0][PAGE_W-1:0] cache_q;
   logic [POS_W-1:0] free_count_d, free_count_q;
   logic [LPOS_W-1:0] mem_lines_d, mem_lines_q;
@@ -99,11 +103,29 @@ module tpz_heap_stack
   assign occupancy  = free_count_q - mem_pos;
   assign low_pos    = mem_pos - (fill_q ? POS_W'(LINE_PAGES) : '0);
   assign unspilled  = free_count_q - (POS_W'(spill_line_q) << LINE_LOG);
-  assign init_lines = LPOS_W'(heap_pages_i >> LINE_LOG);
+  assign init_lines = LPOS_W'(pages_q >> LINE_LOG);
 
   // Cache position of the first word of the line being filled
   logic [POS_W-1:0] fill_base;
   assign fill_base = POS_W'(CACHE_LOG'((POS_W'(mem_lines_q) - POS_W'(1)) << LINE_LOG));
+
+  // ---------------------------------------------------------------------------
+  // Size and base of the last initialization
+  // ---------------------------------------------------------------------------
+  // An initialization adopts HEAP_PAGES and STACK_BASE, and a rebuild keeps
+  // them. The stack in memory stays where it was written when software
+  // changes the registers ahead of its next initialization.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q  <= '0;
+      pages_q <= '0;
+    end else if (start_i && adopt_i) begin
+      base_q  <= stack_base_i;
+      pages_q <= heap_pages_i;
+    end
+  end
+
+  assign heap_pages_o = pages_q;
 
   // ---------------------------------------------------------------------------
   // Pop and push
@@ -132,13 +154,13 @@ module tpz_heap_stack
 
   assign wr_valid_o = init_issue || spill_issue;
   assign rd_valid_o = fill_issue;
-  assign rd_addr_o = stack_base_i + (ADDR_W'(mem_lines_q - 1'b1) << (LINE_LOG + 2));
+  assign rd_addr_o = base_q + (ADDR_W'(mem_lines_q - 1'b1) << (LINE_LOG + 2));
 
   always_comb begin
-    wr_addr_o = stack_base_i + (ADDR_W'(spill_line_q) << (LINE_LOG + 2));
+    wr_addr_o = base_q + (ADDR_W'(spill_line_q) << (LINE_LOG + 2));
     wr_data_o = '0;
     if (state_q == ST_INIT_LINES) begin
-      wr_addr_o = stack_base_i + (ADDR_W'(init_line_q) << (LINE_LOG + 2));
+      wr_addr_o = base_q + (ADDR_W'(init_line_q) << (LINE_LOG + 2));
       for (int unsigned slot = 0; slot < LINE_PAGES; slot++) begin
         wr_data_o[slot*32+:PAGE_W] = PAGE_W'(init_top_q - POS_W'(slot));
       end
@@ -313,7 +335,7 @@ module tpz_heap_stack
       ST_INIT_WAIT: begin
         if (init_out_d == '0) begin
           state_d      = ST_IDLE;
-          free_count_d = heap_pages_i;
+          free_count_d = pages_q;
           mem_lines_d  = init_lines;
           spill_line_d = init_lines + LPOS_W'(spills_q);
         end
@@ -330,7 +352,7 @@ module tpz_heap_stack
       clean_d      = '0;
       fill_d       = 1'b0;
       init_line_d  = '0;
-      init_top_d   = heap_pages_i - 1'b1;
+      init_top_d   = (adopt_i ? heap_pages_i : pages_q) - 1'b1;
       init_out_d   = '0;
     end
   end
@@ -373,10 +395,10 @@ module tpz_heap_stack
   always_ff @(posedge clk_i) begin
     if (cache_init) begin
       for (int unsigned slot = 0; slot < LINE_PAGES; slot++) begin
-        if (POS_W'(slot) < POS_W'(heap_pages_i[LINE_LOG-1:0])) begin
+        if (POS_W'(slot) < POS_W'(pages_q[LINE_LOG-1:0])) begin
           cache_q[{
             CLINE_LOG'(init_lines), LINE_LOG'(slot)
-          }] <= PAGE_W'(POS_W'(heap_pages_i[LINE_LOG-1:0]) - POS_W'(slot) - 1'b1);
+          }] <= PAGE_W'(POS_W'(pages_q[LINE_LOG-1:0]) - POS_W'(slot) - 1'b1);
         end
       end
     end
@@ -399,7 +421,7 @@ module tpz_heap_stack
   `TPZ_ASSERT(a_stack_cache_span,
               (state_q == ST_IDLE) |-> (free_count_q - low_pos) <= POS_W'(CACHE))
   `TPZ_ASSERT(a_stack_mem_below_top, mem_pos <= free_count_q || state_q != ST_IDLE)
-  `TPZ_ASSERT(a_stack_count_range, free_count_q <= heap_pages_i || state_q != ST_IDLE)
+  `TPZ_ASSERT(a_stack_count_range, free_count_q <= pages_q || state_q != ST_IDLE)
   `TPZ_ASSERT(a_stack_one_kind, !(fill_q && spills_q != '0))
   `TPZ_ASSERT(a_stack_spill_line, spill_line_q == mem_lines_q + LPOS_W'(spills_q))
 
