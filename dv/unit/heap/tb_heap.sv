@@ -133,9 +133,11 @@ module tb_heap;
   int free_log[2];
   int unsigned stall_cycles[NUM_CTX];
   int unsigned open_pass[$];  // passes of accepted requests not yet answered
+  int unsigned log_sizes[3] = '{17, 16, 19};
   bind tpz_heap tpz_heap_props u_props (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .init_i      (init_i),
       .clear_i     (clear),
       .running_i   (running),
       .grant_i     (pop_fire),
@@ -143,7 +145,9 @@ module tb_heap;
       .push_i      (push_fire),
       .push_page_i (push_page),
       .free_count_i(free_count),
-      .heap_pages_i(heap_cfg_i.heap_pages)
+      .heap_cfg_i  (heap_cfg_i),
+      .ctx_cfg_i   (ctx_cfg_i),
+      .axi_req_i   (axi_req_o)
   );
   bit          run_traffic;
   bit          manual;
@@ -625,6 +629,90 @@ module tb_heap;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Page logs at the size of their regions
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] GUARD = 32'h5a5a_c3c3;
+
+  function automatic longint region_bytes(int unsigned size);
+    return ((longint'(size) * 4 + 63) / 64) * 64;
+  endfunction
+
+  // Each log is placed at its region size with a guard line after it
+  function automatic logic [ADDR_W-1:0] packed_log_base(int log, int unsigned size);
+    return LOG_BASE + ADDR_W'(log * (region_bytes(size) + 64));
+  endfunction
+
+  task automatic place_logs(int unsigned size);
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      ctx_cfg[ctx].list_log_base   = packed_log_base(ctx * 2, size);
+      ctx_cfg[ctx].vertex_log_base = packed_log_base(ctx * 2 + 1, size);
+    end
+    for (int log = 0; log < 2 * NUM_CTX; log++) begin
+      for (int word = 0; word < 16; word++) begin
+        u_mem.write_word(packed_log_base(log, size) + region_bytes(size) + word * 4, GUARD);
+      end
+    end
+  endtask
+
+  function automatic int unsigned guards_hit(int unsigned size);
+    int unsigned hits = 0;
+    for (int log = 0; log < 2 * NUM_CTX; log++) begin
+      for (int word = 0; word < 16; word++) begin
+        if (u_mem.read_word(packed_log_base(log, size) + region_bytes(size) + word * 4) != GUARD)
+          hits++;
+      end
+    end
+    return hits;
+  endfunction
+
+  // One page request, answered before the task returns
+  task automatic vertex_page(int ctx);
+    int unsigned grants_seen = grants;
+    request_page(ctx_pass[ctx]);
+    for (int unsigned t = 0; t < 2000 && grants == grants_seen; t++) @(posedge clk);
+    check(grants != grants_seen, $sformatf("vertex page granted to ctx %0d", ctx));
+  endtask
+
+  // A context's vertex-page log is run round its ring by grants and fence
+  // frees, and is filled once with every page of the heap while its base
+  // lies inside a line. The list-page log of the other context is filled
+  // whole as well.
+  task automatic log_ring_rounds(int unsigned size, int unsigned target);
+    int unsigned vertex_grants = 0;
+    int unsigned got;
+    bit          full_seen = 1'b0;
+    set_bin(0);
+    while (vertex_grants < target || !full_seen) begin
+      int unsigned held;
+      int unsigned room;
+      int unsigned keep;
+      held = plog[1].size();
+      room = size - held;
+      if (vertex_grants >= target / 2 && !full_seen && (vertex_grants - held) % 16 != 0) begin
+        // Fill the ring up to the heap size with the base inside a line
+        repeat (room) vertex_page(0);
+        vertex_grants += room;
+        check(plog[1].size() == size && free_count == 0,
+              $sformatf("vertex log holds all %0d pages (%0d)", size, plog[1].size()));
+        full_seen = 1'b1;
+        keep      = rand_range(1, size - 1);
+      end else begin
+        int unsigned count = rand_range(1, room);
+        repeat (count) vertex_page(0);
+        vertex_grants += count;
+        keep = (plog[1].size() > 1) ? rand_range(1, plog[1].size() - 1) : 0;
+      end
+      do_free(0, FREE_VERTEX_TO, plog[1][keep]);
+    end
+    do_free(0, FREE_CONTEXT, 0);
+    take_list(1, size + 1, got);
+    check(got == size, $sformatf("list log holds all %0d pages (%0d)", size, got));
+    do_free(1, FREE_LIST_ALL, 0);
+    check(free_count == size, $sformatf("every page back after the log rounds (%0d of %0d)",
+                                        free_count, size));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -865,6 +953,11 @@ module tb_heap;
     // Errors on a stack spill, a stack fill, a log write and a log read
     phase = "Errors on a stack spill, a stack fill, a log write and a log read";
     traffic(600, 50, 5);
+    begin
+      // Enough pages held that their free spills a stack line
+      int unsigned got;
+      take_list(0, pages / 2, got);
+    end
     u_mem.err_wr_lo    = STACK_BASE;
     u_mem.err_wr_hi    = STACK_BASE + 40'h10_0000;
     u_mem.err_wr_count = 1;
@@ -986,6 +1079,89 @@ module tb_heap;
       join
       u_mem.hold_wr = 1'b0;
       check(free_count == pages, "every page back after the slice waited on the stack");
+    end
+
+    // Page logs at the size of their regions, the heap a multiple of 16
+    // pages and not. A burst outside a region fires the region properties,
+    // and the guard line after each region must be left as written.
+    phase = "Page logs at the size of their regions";
+    begin
+      int unsigned kept_pages;
+      int unsigned kept_cap;
+      kept_pages = pages;
+      kept_cap   = heap_cfg.vertex_cap;
+      foreach (log_sizes[i]) begin
+        int unsigned size = log_sizes[i];
+        resize_heap(size);
+        heap_cfg.low_mark    = (PAGE_W + 1)'(2);
+        heap_cfg.resume_mark = (PAGE_W + 1)'(2);
+        heap_cfg.vertex_cap  = 8'd255;
+        place_logs(size);
+        log_ring_rounds(size, 70);
+        wait_cycles(200);
+        check(guards_hit(size) == 0, $sformatf("%0d guard words written after the logs of a %0d-page heap",
+                                               guards_hit(size), size));
+      end
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        ctx_cfg[ctx].list_log_base   = LOG_BASE + ADDR_W'(2 * ctx * LOG_STRIDE);
+        ctx_cfg[ctx].vertex_log_base = LOG_BASE + ADDR_W'((2 * ctx + 1) * LOG_STRIDE);
+      end
+      heap_cfg.vertex_cap = 8'(kept_cap);
+      resize_heap(kept_pages);
+    end
+
+    // Heap registers written on an idle, initialized heap take effect only
+    // with the next initialization, and a rebuild keeps the old heap
+    phase = "Heap registers written on an idle, initialized heap";
+    begin
+      int unsigned got;
+      int unsigned new_pages;
+      new_pages = pages + 36;
+
+      heap_cfg.heap_pages = (PAGE_W + 1)'(new_pages);
+      wait_cycles(20);
+      check(free_count == pages, "free count kept after a larger HEAP_PAGES");
+      take_list(0, pages + 1, got);
+      check(got == pages, $sformatf("larger HEAP_PAGES: %0d of %0d pages drawn", got, pages));
+      do_free(0, FREE_LIST_ALL, 0);
+
+      heap_cfg.heap_pages = (PAGE_W + 1)'(pages - 40);
+      wait_cycles(20);
+      check(free_count == pages, "free count kept after a smaller HEAP_PAGES");
+
+      heap_cfg.stack_base = STACK_BASE + 40'h4_0000;
+      take_list(1, pages + 1, got);
+      check(got == pages, $sformatf("new STACK_BASE: %0d of %0d pages drawn", got, pages));
+      do_free(1, FREE_LIST_ALL, 0);
+      check(free_count == pages, "every page back with the registers changed");
+
+      // Log bases of unbound contexts move with no log open
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        ctx_cfg[ctx].list_log_base   = LOG_BASE + ADDR_W'((2 * ctx + 8) * LOG_STRIDE);
+        ctx_cfg[ctx].vertex_log_base = LOG_BASE + ADDR_W'((2 * ctx + 9) * LOG_STRIDE);
+      end
+      traffic(600, 50, 5);
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+
+      // A rebuild restores the heap of the last initialization
+      u_mem.err_wr_lo    = LOG_BASE;
+      u_mem.err_wr_hi    = LOG_BASE + 40'h100_0000;
+      u_mem.err_wr_count = 1;
+      traffic(800, 50, 5);
+      error_and_rebuild("log write with the heap registers changed");
+      check(u_mem.read_word(STACK_BASE) == pages - 1, "rebuild writes the old stack");
+
+      // The next initialization takes the new registers
+      heap_cfg.heap_pages = (PAGE_W + 1)'(new_pages);
+      do_init();
+      pages = new_pages;
+      model_reset();
+      check(free_count == pages, "free count after the initialization with the new registers");
+      check(u_mem.read_word(STACK_BASE + 40'h4_0000) == pages - 1, "new stack written");
+      take_list(0, pages + 1, got);
+      check(got == pages, $sformatf("new heap: %0d of %0d pages drawn", got, pages));
+      do_free(0, FREE_LIST_ALL, 0);
+      check(free_count == pages, "every page of the new heap back");
     end
 
     $display("tb_heap: slice full %0d clocks, waiting on a full stack cache %0d, %0d grants from it",
