@@ -6,6 +6,7 @@ bind tpz_heap tpz_heap_fprops #(
 ) u_fprops (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .init_i      (init_i),
     .clear_i     (clear),
     .running_i   (running),
     .grant_i     (pop_fire),

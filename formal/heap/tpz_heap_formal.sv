@@ -36,6 +36,18 @@ module tpz_heap_formal
   localparam int unsigned WORDS = 64;
   localparam int unsigned ERR_MAX = 1;
 
+  // Memory regions
+  // The harness line is 16 bytes (4 pages), so each region is 4 bytes per
+  // page rounded up to a 16-byte line, 32 bytes at 6 pages. A 16-byte gap
+  // follows every region.
+  localparam int unsigned LINE_BYTES = 16;
+  localparam int unsigned REGION_BYTES = (PAGES * 4 + LINE_BYTES - 1) / LINE_BYTES * LINE_BYTES;
+  localparam int unsigned REGIONS = 5;
+  localparam logic [ADDR_W-1:0] STACK_BASE = 40'h000;
+  localparam logic [REGIONS-1:0][ADDR_W-1:0] REGION_BASE = {
+    40'h0c0, 40'h090, 40'h060, 40'h030, STACK_BASE
+  };
+
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -78,15 +90,15 @@ module tpz_heap_formal
     heap_cfg                   = '0;
     heap_cfg.heap_base         = '0;
     heap_cfg.heap_pages        = (PAGE_W + 1)'(PAGES);
-    heap_cfg.stack_base        = 40'h000;
+    heap_cfg.stack_base        = STACK_BASE;
     heap_cfg.low_mark          = (PAGE_W + 1)'(1);
     heap_cfg.resume_mark       = (PAGE_W + 1)'(3);
     heap_cfg.vertex_cap        = 8'd3;
     ctx_cfg                    = '0;
-    ctx_cfg[0].list_log_base   = 40'h040;
-    ctx_cfg[0].vertex_log_base = 40'h070;
-    ctx_cfg[1].list_log_base   = 40'h0a0;
-    ctx_cfg[1].vertex_log_base = 40'h0d0;
+    ctx_cfg[0].list_log_base   = REGION_BASE[1];
+    ctx_cfg[0].vertex_log_base = REGION_BASE[2];
+    ctx_cfg[1].list_log_base   = REGION_BASE[3];
+    ctx_cfg[1].vertex_log_base = REGION_BASE[4];
     page_req.pass              = any_page_pass ? 8'd2 : 8'd1;
   end
 
@@ -146,6 +158,7 @@ module tpz_heap_formal
   ) u_fprops (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .init_i      (init_i),
       .clear_i     (clear),
       .running_i   (running),
       .grant_i     (pop_fire),
@@ -279,11 +292,25 @@ module tpz_heap_formal
     end
   end
 
-  // The harness memory only covers the regions above
+  // Every burst inside one region
+  function automatic logic in_region(axi_ax_t ax, int region);
+    logic [ADDR_W:0] last;
+    last = (ADDR_W + 1)'(ax.addr) + (ADDR_W + 1)'((32'(ax.len) + 1) * LINE_BYTES);
+    in_region = ax.addr >= REGION_BASE[region]
+             && last <= (ADDR_W + 1)'(REGION_BASE[region]) + (ADDR_W + 1)'(REGION_BYTES);
+  endfunction
+
+  function automatic logic in_any_region(axi_ax_t ax);
+    in_any_region = 1'b0;
+    for (int region = 0; region < REGIONS; region++) begin
+      if (in_region(ax, region)) in_any_region = 1'b1;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (axi_req.aw_valid) assume (axi_req.aw.addr < 40'h100);
-      if (axi_req.ar_valid) assume (axi_req.ar.addr < 40'h100);
+      if (axi_req.aw_valid) assert (in_any_region(axi_req.aw));
+      if (axi_req.ar_valid) assert (in_any_region(axi_req.ar));
     end
   end
 
@@ -345,7 +372,7 @@ module tpz_heap_formal
   // buffers, the transfers in flight and the free engine to that map. Each is
   // proved with the properties and none is assumed.
   localparam int unsigned LOGS = 4;
-  localparam int unsigned LOG_LINES = 3;
+  localparam int unsigned LOG_LINES = 2;
   localparam int unsigned LINE_SLOTS = 4;
   localparam int unsigned LINE_POS_W = PAGE_W - 1;
   localparam int unsigned WRITE_TRACK = 10;
@@ -377,10 +404,10 @@ module tpz_heap_formal
   // First memory word of each log, as the configuration above places them
   function automatic int log_word(int log);
     case (log)
-      0:       log_word = 16;
-      1:       log_word = 28;
-      2:       log_word = 40;
-      default: log_word = 52;
+      0:       log_word = 12;
+      1:       log_word = 24;
+      2:       log_word = 36;
+      default: log_word = 48;
     endcase
   endfunction
 
@@ -412,7 +439,9 @@ module tpz_heap_formal
   logic [           7:0][      PAGE_W-1:0]        stack_entry;
   logic [    LOGS-1:0][LOG_LINES-1:0][LINE_SLOTS-1:0][PAGE_W-1:0] log_entry;
   logic [    LOGS-1:0][LOG_LINES-1:0][LINE_SLOTS-1:0]             log_live;
+  logic [    LOGS-1:0][           4:0]            head_lines;
   logic [    LOGS-1:0][           4:0]            head_index;
+  logic [           4:0]                          slot_index;
   logic [    LOGS-1:0][           4:0]            low_index;
   logic [    LOGS-1:0][           4:0]            live_count;
   logic [           5:0]                          live_total;
@@ -441,6 +470,14 @@ module tpz_heap_formal
     rel_line = (line >= base) ? 5'(line - base) : 5'(line + LOG_LINES - base);
   endfunction
 
+  // Lines from the base of a log to a position with its lap bit, 0 to
+  // 2 * LOG_LINES - 1
+  function automatic logic [4:0] lap_line(logic [LINE_POS_W-1:0] line, logic lap,
+                                          logic [LINE_POS_W-1:0] base, logic base_lap);
+    lap_line = rel_line(line, base);
+    if ((lap != base_lap) != (line < base)) lap_line = lap_line + 5'(LOG_LINES);
+  endfunction
+
   always_comb begin
     heap_ready = (u_heap.state_q == HEAP_READY);
     heap_init  = (u_heap.state_q == HEAP_INIT);
@@ -456,8 +493,9 @@ module tpz_heap_formal
     consuming = (u_heap.u_log.fs_q == FREE_RUN) || (u_heap.u_log.fs_q == FREE_DRAIN);
     live_total = '0;
     for (int log = 0; log < LOGS; log++) begin
-      head_index[log] = 5'(rel_line(u_heap.u_log.head_line_q[log], u_heap.u_log.base_line_q[log])
-                         * LINE_SLOTS) + 5'(u_heap.u_log.head_off_q[log]);
+      head_lines[log] = lap_line(u_heap.u_log.head_line_q[log], u_heap.u_log.head_lap_q[log],
+                                 u_heap.u_log.base_line_q[log], u_heap.u_log.base_lap_q[log]);
+      head_index[log] = 5'(head_lines[log] * LINE_SLOTS) + 5'(u_heap.u_log.head_off_q[log]);
       low_index[log] = 5'(u_heap.u_log.base_off_q[log]);
       if (consuming && free_log == 2'(log)
           && 5'(u_heap.u_log.cons_cnt_q * LINE_SLOTS) + 5'(u_heap.u_log.cons_off_q) > low_index[log]) begin
@@ -467,18 +505,23 @@ module tpz_heap_formal
       live_total = live_total + 6'(live_count[log]);
       for (int line = 0; line < LOG_LINES; line++) begin
         for (int slot = 0; slot < LINE_SLOTS; slot++) begin
-          if (LINE_POS_W'(line) == u_heap.u_log.head_line_q[log]
+          // A head line that has come round to its base line holds the
+          // new lap below the head offset in the buffer and the old lap
+          // above it in memory
+          if ((LINE_POS_W'(line) == u_heap.u_log.head_line_q[log]
+               && 2'(slot) < u_heap.u_log.head_off_q[log])
               || ((u_heap.u_log.busy_q[log][line%2] || u_heap.u_log.wreq_q[log][line%2])
                   && u_heap.u_log.wline_q[log*2+line%2] == LINE_POS_W'(line))) begin
             log_entry[log][line][slot] = u_heap.u_log.buf_q[log*8+(line%2)*4+slot];
           end else begin
             log_entry[log][line][slot] = PAGE_W'(mem_q[log_word(log)+line*4+slot]);
           end
+          slot_index = 5'(rel_line(LINE_POS_W'(line), u_heap.u_log.base_line_q[log]) * LINE_SLOTS)
+                     + 5'(slot);
           log_live[log][line][slot] =
-              5'(rel_line(LINE_POS_W'(line), u_heap.u_log.base_line_q[log]) * LINE_SLOTS) + 5'(slot)
-              >= low_index[log]
-              && 5'(rel_line(LINE_POS_W'(line), u_heap.u_log.base_line_q[log]) * LINE_SLOTS) + 5'(slot)
-              < head_index[log];
+              (slot_index >= low_index[log] && slot_index < head_index[log])
+              || (slot_index + 5'(LOG_LINES * LINE_SLOTS) >= low_index[log]
+                  && slot_index + 5'(LOG_LINES * LINE_SLOTS) < head_index[log]);
         end
       end
     end
@@ -528,6 +571,19 @@ module tpz_heap_formal
   endfunction
 
   always @(*) begin
+    // First clock after reset, every unit idle
+    if (rst_n && cycle_q == 4'd1) begin
+      assert (u_heap.state_q == 3'd0);
+      assert (!u_heap.init_pend_q && !u_heap.rebuild_pend_q);
+      assert (u_heap.u_log.fs_q == FREE_IDLE);
+      assert (u_heap.u_log.busy_q == '0 && u_heap.u_log.wreq_q == '0);
+      assert (u_heap.u_stack.state_q == STACK_IDLE);
+      assert (!u_heap.u_stack.fill_q && u_heap.u_stack.spills_q == '0);
+      assert (!u_heap.u_axi.ar_busy_q && !u_heap.u_axi.wr_busy_q);
+      assert (u_heap.u_axi.u_wr_track.count_q == '0 && u_heap.u_axi.u_rd_track.count_q == '0);
+      assert (wq_count_q == '0 && rq_count_q == '0);
+    end
+
     if (rst_n && cycle_q > 4'd1) begin
       // Harness memory and FIFO bookkeeping
       assert (u_heap.state_q <= 3'd4);
@@ -576,6 +632,14 @@ module tpz_heap_formal
         assert (u_heap.u_slice.head_q == u_heap.u_slice.mem_q[u_heap.u_slice.rd_ptr_q]);
       end
 
+      // Heap of the initialization, in the stack and in the properties
+      assert (u_heap.u_fprops.init_seen_q == u_heap.init_pend_q);
+      if (u_heap.state_q != 3'd0) begin
+        assert (u_heap.u_stack.pages_q == 21'(PAGES));
+        assert (u_heap.u_stack.base_q == STACK_BASE);
+        assert (u_heap.u_fprops.heap_pages_q == 21'(PAGES));
+      end
+
       // Log bases and the log read engine's own FIFO
       for (int log = 0; log < LOGS; log++) begin
         assert (u_heap.u_log.base_addr_q[log] == line_addr(log, '0));
@@ -599,6 +663,8 @@ module tpz_heap_formal
       assert (u_heap.u_log.head_off_q == '0);
       assert (u_heap.u_log.base_line_q == '0);
       assert (u_heap.u_log.base_off_q == '0);
+      assert (u_heap.u_log.head_lap_q == '0);
+      assert (u_heap.u_log.base_lap_q == '0);
       assert (u_heap.u_log.u_beats.count_q == '0);
       assert (slice_count == '0);
       assert (u_heap.u_axi.u_rd_track.count_q == '0);
@@ -774,9 +840,8 @@ module tpz_heap_formal
           if (u_heap.u_log.busy_q[log][half]) begin
             assert (u_heap.u_log.wline_q[log*2+half] < LOG_LINES);
             assert (u_heap.u_log.wline_q[log*2+half][0] == half[0]);
-            assert (u_heap.u_log.wline_q[log*2+half] != u_heap.u_log.head_line_q[log]);
             assert (rel_line(u_heap.u_log.wline_q[log*2+half], u_heap.u_log.base_line_q[log])
-                    < rel_line(u_heap.u_log.head_line_q[log], u_heap.u_log.base_line_q[log]));
+                    < head_lines[log]);
           end
         end
       end
@@ -833,6 +898,8 @@ module tpz_heap_formal
           assert (u_heap.u_log.head_off_q[{u_heap.u_log.req_q.ctx, 1'b0}] == '0);
           assert (u_heap.u_log.base_line_q[{u_heap.u_log.req_q.ctx, 1'b0}] == '0);
           assert (u_heap.u_log.base_off_q[{u_heap.u_log.req_q.ctx, 1'b0}] == '0);
+          assert (!u_heap.u_log.head_lap_q[{u_heap.u_log.req_q.ctx, 1'b0}]);
+          assert (!u_heap.u_log.base_lap_q[{u_heap.u_log.req_q.ctx, 1'b0}]);
         end
       end
       if (!consuming) begin
@@ -842,17 +909,17 @@ module tpz_heap_formal
       if (consuming) begin
         assert (u_heap.u_log.busy_q[free_log] == '0);
         assert (u_heap.u_log.wreq_q[free_log] == '0);
-        assert (u_heap.u_log.mem_total_q
-                == LINE_POS_W'(rel_line(u_heap.u_log.head_line_q[free_log], u_heap.u_log.base_line_q[free_log])));
+        assert (u_heap.u_log.mem_total_q == LINE_POS_W'(head_lines[free_log]));
         assert (u_heap.u_log.cons_cnt_q <= u_heap.u_log.mem_total_q);
         assert (u_heap.u_log.issued_q <= u_heap.u_log.mem_total_q);
         assert (u_heap.u_log.cons_cnt_q <= u_heap.u_log.issued_q);
         assert (u_heap.u_log.cons_line_q < LOG_LINES);
         assert (u_heap.u_log.rd_line_q < LOG_LINES);
-        assert (5'(rel_line(u_heap.u_log.cons_line_q, u_heap.u_log.base_line_q[free_log]))
+        assert (lap_line(u_heap.u_log.cons_line_q, u_heap.u_log.cons_lap_q,
+                         u_heap.u_log.base_line_q[free_log], u_heap.u_log.base_lap_q[free_log])
                 == 5'(u_heap.u_log.cons_cnt_q));
         assert (5'(rel_line(u_heap.u_log.rd_line_q, u_heap.u_log.base_line_q[free_log]))
-                == 5'(u_heap.u_log.issued_q));
+                == 5'(u_heap.u_log.issued_q % LOG_LINES));
         assert (u_heap.u_log.rd_addr_q == line_addr(int'(free_log), u_heap.u_log.rd_line_q));
         if (u_heap.u_log.cons_cnt_q == u_heap.u_log.mem_total_q) begin
           assert (u_heap.u_log.cons_off_q <= u_heap.u_log.head_off_q[free_log]);
@@ -871,6 +938,7 @@ module tpz_heap_formal
           assert (low_index[free_log] < head_index[free_log]);
           assert (u_heap.u_log.stop_line_q == u_heap.u_log.cons_line_q);
           assert (u_heap.u_log.stop_off_q == u_heap.u_log.cons_off_q);
+          assert (u_heap.u_log.stop_lap_q == u_heap.u_log.cons_lap_q);
         end
 
         // A line read in flight or waiting is the line being consumed

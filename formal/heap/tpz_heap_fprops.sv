@@ -8,6 +8,7 @@ module tpz_heap_fprops
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
+    input logic                          init_i,
     input logic                          clear_i,
     input logic                          running_i,
     input logic                          grant_i,
@@ -26,6 +27,26 @@ module tpz_heap_fprops
 
   localparam int unsigned CNT_W = PAGE_W + 1;
   localparam int unsigned LOG_W = CTX_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Heap size of the last initialization
+  // ---------------------------------------------------------------------------
+  // A start of the heap adopts HEAP_PAGES only when CTRL[0] came before it,
+  // and a rebuild keeps the size.
+  logic             init_seen_q;
+  logic [CNT_W-1:0] heap_pages_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_seen_q  <= 1'b0;
+      heap_pages_q <= '0;
+    end else if (clear_i) begin
+      init_seen_q <= 1'b0;
+      if (init_seen_q) heap_pages_q <= heap_pages_i;
+    end else if (init_i) begin
+      init_seen_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shadow owner of every page
@@ -129,7 +150,7 @@ module tpz_heap_fprops
     if (rst_ni) begin
       // No page held twice, none freed twice or by another log, none lost
       if (grant_i) begin
-        assert (CNT_W'(grant_page_i) < heap_pages_i);
+        assert (CNT_W'(grant_page_i) < heap_pages_q);
       end
       if (grant_i && !bypass && grant_page_i < PAGES) begin
         assert (!held_q[grant_page_i]);
@@ -141,13 +162,13 @@ module tpz_heap_fprops
         assert (log_q[push_page_i] == push_log_i);
       end
       if (push_i) begin
-        assert (CNT_W'(push_page_i) < heap_pages_i);
+        assert (CNT_W'(push_page_i) < heap_pages_q);
       end
       if (running_i) begin
-        assert (heap_pages_i <= CNT_W'(PAGES));
+        assert (heap_pages_q <= CNT_W'(PAGES));
       end
       if (running_i) begin
-        assert (free_count_i + held_count_q == heap_pages_i);
+        assert (free_count_i + held_count_q == heap_pages_q);
       end
 
       // A finished free, after an abort too, has returned every page it names
@@ -164,7 +185,7 @@ module tpz_heap_fprops
   // Properties, concurrent form for simulation
   // ---------------------------------------------------------------------------
   a_grant_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_i |-> CNT_W'(grant_page_i) < heap_pages_i)
+      grant_i |-> CNT_W'(grant_page_i) < heap_pages_q)
     else $error("%m: page %0d granted out of range", grant_page_i);
 
   a_grant_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -181,17 +202,17 @@ module tpz_heap_fprops
                 log_q[push_page_i]);
 
   a_push_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i |-> CNT_W'(push_page_i) < heap_pages_i)
+      push_i |-> CNT_W'(push_page_i) < heap_pages_q)
     else $error("%m: page %0d freed out of range", push_page_i);
 
   a_shadow_size : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      running_i |-> heap_pages_i <= CNT_W'(PAGES))
-    else $error("%m: %0d heap pages, shadow holds %0d", heap_pages_i, PAGES);
+      running_i |-> heap_pages_q <= CNT_W'(PAGES))
+    else $error("%m: %0d heap pages, shadow holds %0d", heap_pages_q, PAGES);
 
   a_none_lost : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      running_i |-> free_count_i + held_count_q == heap_pages_i)
+      running_i |-> free_count_i + held_count_q == heap_pages_q)
     else $error("%m: %0d free and %0d held of %0d pages", free_count_i, held_count_q,
-                heap_pages_i);
+                heap_pages_q);
 
   a_free_complete : assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_done_i && free_busy_q && !clear_i |-> left_behind == '0)
