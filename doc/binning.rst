@@ -582,13 +582,16 @@ Page logs and freeing
 ---------------------
 
 Every page granted to a context is appended to one of its two logs, and the
-logs are written to memory in 64-byte lines. A log line is read back only
-after its write response. Free requests are served one at a time. A request
-reads its log in line bursts, four in flight, and pushes the pages onto the
-stack, and ``free_done`` is pulsed when every page is on the stack and every
-write of the request has its response. ``FREE_VERTEX_TO`` stops at the first
-log entry equal to the kept page. A list-page log is freed before the
-vertex-page log when a request frees both.
+logs are written to memory in 64-byte lines. Each log is a ring of the whole
+lines of its region (section 2.9), and its head and base carry a lap bit
+that tells a full ring from an empty one. A log never holds more entries
+than the heap has pages, so the ring never overruns its base. A log line is
+read back only after its write response. Free requests are served one at a
+time. A request reads its log in line bursts, four in flight, and pushes the
+pages onto the stack, and ``free_done`` is pulsed when every page is on the
+stack and every write of the request has its response. ``FREE_VERTEX_TO``
+stops at the first log entry equal to the kept page. A list-page log is
+freed before the vertex-page log when a request frees both.
 
 Freed-page slice
 ----------------
@@ -629,15 +632,19 @@ Accounting and watermarks
 -------------------------
 
 The manager keeps the free count and each context's count of list and vertex
-pages, which ``HEAP_FREE`` and ``CTXn_PAGES`` show. The free count plus the
-four page counts always equals ``HEAP_PAGES`` when no free and no transfer
-is in progress, and a page in the freed-page slice counts as held. ``overflow[ctx]`` is high while the free count is below
+pages, which ``HEAP_FREE`` and ``CTXn_PAGES`` show. While the heap is ready
+and no free and no transfer is in progress, the free count plus the four
+page counts equals the page count of the last initialization (section 2.7),
+whatever ``HEAP_PAGES`` holds now, and a page in the freed-page slice counts
+as held. ``overflow[ctx]`` is high while the free count is below
 ``LOW_MARK`` and ``low_mark_off`` is low, or after an allocation for that
 context found the stack empty, until pages are next freed. The rules that
-use these signals are those of section 5.3. The manager takes ``HEAP_BASE``,
-``HEAP_PAGES``, ``STACK_BASE``, ``LOW_MARK``, ``RESUME_MARK`` and
-``VERTEX_CAP`` through a register of its own, so a write reaches it one clock
-after the register changes.
+use these signals are those of section 5.3. The manager takes the heap
+registers through a register of its own, one clock after they change, and
+keeps the page count and stack base of each initialization in a second
+register (section 2.7). A context's logs are empty whenever the context is
+unbound, because every pass ends with a context free and a rebuild empties
+every log, so a log base written then moves no entry.
 
 Page port
 ---------
@@ -651,8 +658,9 @@ grants, which the manager uses to count the pages held beyond the context's
 anchor page, and a request waits while the window is full.
 
 An error on a heap transfer is fatal to the heap (section 5.7). Allocation
-and freeing stop, and the manager rebuilds the stack from ``HEAP_PAGES`` when
-the sequencer asks for it and every transfer of the manager has completed.
+and freeing stop, and the manager rebuilds the stack with the page count and
+stack base of the last initialization when the sequencer asks for it and
+every transfer of the manager has completed.
 
 3.6 Binning Budget
 ==================

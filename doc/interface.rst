@@ -314,7 +314,13 @@ Offset   Name            Access  Contents
 Software initializes the heap by writing the heap registers and then
 ``CTRL[0]``, and waits for ``STATUS[3]``. A ``CTRL[0]`` write while
 ``HEAP_PAGES`` is above 2^20 starts no initialization and sets ``STATUS[8]``,
-which is cleared by the next ``CTRL[0]`` write that starts one. A pass is staged in the descriptor
+which is cleared by the next ``CTRL[0]`` write that starts one. An
+initialization takes ``HEAP_PAGES`` and ``STACK_BASE`` as they are when it
+starts, and the heap keeps that page count and stack base, through a rebuild
+after a heap error too, until the next initialization. A write of either
+register to an initialized heap therefore takes effect only with the next
+``CTRL[0]``. ``HEAP_BASE``, ``LOW_MARK``, ``RESUME_MARK`` and ``VERTEX_CAP``
+are used from one clock after they are written. A pass is staged in the descriptor
 registers and submitted by writing ``SUBMIT[0]``. A submission is refused when
 the queue already holds four passes (code 4) or when the descriptor is not
 legal (code 5), and ``IRQ_STATUS[2]`` is set. The oldest queued pass is bound
@@ -413,8 +419,10 @@ free stack        4 bytes per heap page                64 bytes      heap manage
 tile table        32 bytes per tile, per context       64 bytes      list writer, sequencer
 stored bitmap     one bit per tile, rounded up to      64 bytes      pass sequencer
                   64 bytes, per context
-list-page log     4 bytes per heap page, per context   64 bytes      heap manager
-vertex-page log   4 bytes per heap page, per context   64 bytes      heap manager
+list-page log     4 bytes per heap page, rounded up    64 bytes      heap manager
+                  to 64 bytes, per context
+vertex-page log   4 bytes per heap page, rounded up    64 bytes      heap manager
+                  to 64 bytes, per context
 render targets    pitch times height                   64 bytes      load/store
 ================  ===================================  ============  ==========================
 
@@ -456,10 +464,15 @@ number, ``L[59:32]`` record index bits 27:0 and ``L[63:60]`` zero.
 holds x0, y0, x1, y1, x2, y2 as 24-bit fields from byte 0 (16.8 signed fixed
 point), then z0, z1, z2 as binary32 from byte 18, and two reserved bytes.
 
-**Page logs and free stack.** A log is an array of 32-bit heap-relative page
-numbers in allocation order. The free stack is an array of 32-bit page
-numbers that grows upward from ``stack_base``. Heap initialization pushes
-pages from ``HEAP_PAGES - 1`` down to 0, so page 0 is allocated first.
+**Page logs and free stack.** A log is a ring of 32-bit heap-relative page
+numbers in allocation order. It is written and read in whole 64-byte lines,
+so a heap whose page count is not a multiple of 16 also uses the last,
+partly filled line of its log region. The free stack is an array of 32-bit
+page numbers that grows upward from ``stack_base``. Only whole lines of it
+are written, so it stays within 4 bytes per heap page. Heap initialization
+pushes pages from ``HEAP_PAGES - 1`` down to 0, so page 0 is allocated
+first. Every page-log and free-stack access lies inside its region for the
+page count of the last initialization (section 2.7).
 
 **Stored bitmap.** Bit ``t mod 8`` of byte ``t div 8`` is the stored bit of
 tile ``t``.

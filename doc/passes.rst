@@ -593,10 +593,10 @@ The other context continues. A HEAP-class error aborts every context that
 holds a pass, including a BOUND pass, and stops allocation and freeing. The
 heap-too-small error is the exception: it is reported in the HEAP class but
 aborts only its own pass, which frees its pages as any aborted pass does,
-because the heap is sound and is not rebuilt. The
-manager rebuilds the free stack from the configured page count once every
-aborted context has its marker and no transfer outstanding, and that returns
-every page. A rebuild before the markers lets the geometry stage write vertex
+because the heap is sound and is not rebuilt. The manager rebuilds the free
+stack with the page count of the last initialization once every aborted
+context has its marker and no transfer outstanding, and that returns every
+page. A rebuild before the markers lets the geometry stage write vertex
 records into pages that are free again (finding M1-6). The markers arrive
 because the geometry stage keeps presenting written beats while a page
 request is held (section 2.4). Binding resumes after the rebuild.

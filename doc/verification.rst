@@ -720,9 +720,10 @@ nothing past it.
    ==============  ====================  ======  =====  =====================================
    Property        Kind                  Result  CPU s  Unit and size
    ==============  ====================  ======  =====  =====================================
-   page ownership  unbounded, induction  PASS    159    heap manager, 6 pages, two contexts,
-                   of depth 2                           a 64-word memory with one bus error
-   page ownership  unbounded, induction  PASS    84     as above, with a fill watermark of
+   page ownership  unbounded, induction  PASS    157    heap manager, 6 pages, two contexts,
+                   of depth 2                           a 64-word memory with one bus error,
+                                                        every burst inside its region
+   page ownership  unbounded, induction  PASS    161    as above, with a fill watermark of
    with spills     of depth 2                           one page, so that the stack spills
    exactly once    bounded, 34 steps     PASS    131    pass sequencer, 2x2 tiles, up to 8
                                                         primitives a pass, 6 pages, one bus
@@ -779,11 +780,13 @@ each is asserted and proved with the properties, never assumed:
   read from the harness memory and every other one from the stack cache;
 - every held page lies in a live slot of its own log or in the freed-page
   slice, and every live slot holds a held page of that log whose ghost slot
-  it is. A slot is live
-  between the log's base and head, and above the slot being consumed while
-  a free runs on that log. A slot of the open line, or of a line whose
-  write is not yet acknowledged, is read from the line buffer and every
-  other one from the harness memory;
+  it is. A slot is live between the log's base and head, counted round the
+  ring of two lines with the lap bits of both, and above the slot being
+  consumed while a free runs on that log. A slot below the head offset of
+  the open line, or of a line whose write is not yet acknowledged, is read
+  from the line buffer and every other one from the harness memory, so the
+  old lap of a head line that has come round to its base line is read from
+  memory;
 - the free count, the live slots and the slice together count every page;
 - the slice holds distinct held pages of the log being freed, none of them
   in a live slot, and is empty while no log is being read. Its pointers and
@@ -796,20 +799,32 @@ each is asserted and proved with the properties, never assumed:
   flight or waiting in the free engine's FIFO holds the line being
   consumed, whose words match memory;
 - the free engine's counters (lines issued, consumed and in flight, the
-  read line and address, the stop slot of a drain) agree with the log
-  ring, the log being freed is neither written nor appended, a drain only
-  follows a kept page of a vertex free, and the second half of a context
-  free finds its list log empty;
+  read line and address, the consumer's lap, the stop slot and lap of a
+  drain) agree with the log ring, the log being freed is neither written
+  nor appended, a drain only follows a kept page of a vertex free, and the
+  second half of a context free finds its list log empty;
 - the trackers of the bus unit and the harness memory queues agree entry
   by entry;
 - while the heap is initialized, no page is held, the logs are empty, and
-  the stack line and the two cached pages hold pages 5 to 0 once written.
+  the stack line and the two cached pages hold pages 5 to 0 once written;
+- in the first clock after reset every unit is idle, and once the heap has
+  started, the stack and the properties hold the page count and stack base
+  of the initialization.
+
+The harness places the free stack and the four logs in memory regions of
+4 bytes per page rounded up to one harness line of 16 bytes, 32 bytes each
+at 6 pages, with a 16-byte gap after each region. Every AW and AR burst of
+the heap, its whole length included, is asserted to lie inside one region.
+The bound is proved with the properties and never assumed. The heap unit
+testbench checks the same bound as concurrent assertions, at 64-byte lines
+and the page count of its own initializations.
 
 Induction passes at depth 2. The heap rows of the two tables in this
-section come from ``formal/run.sh`` with the four heap tasks alone, run
-together on the RTL with the freed-page slice on a host at a load of about
-45. The ``prove`` task took 758 s of wall time and 159 s of processor time,
-``prove_spill`` 429 s and 84 s, and ``cover`` 413 s and 80 s. The other
+section come from ``formal/run.sh`` with the four heap tasks alone, the
+``prove`` task first and the other three two at a time, on this release's
+heap RTL on a host at a load of about 60. The ``prove`` task took 517 s of
+wall time and 157 s of processor time, ``prove_spill`` 598 s and 161 s,
+``cover`` 649 s and 182 s, and ``cover_spill`` 241 s and 73 s. The other
 tasks of ``make formal`` were not rerun.
 
 The same task ends with no proof on three copies of the RTL with the
@@ -818,8 +833,16 @@ free ends after the list log) and in a copy whose log finishes while the
 slice still holds pages, the free-complete property fails in the induction
 step. In a copy whose stack hands out the page below the top, the
 property that a granted page lies in range fails there, with invariants of
-the free stack. The bounded task (20 steps) is kept in
-``heap.sby`` and is no longer run by ``make formal``.
+the free stack. A copy whose log ring has one line more than its region (a
+deliberate test bug), run with the ring invariants rewritten for three
+lines, also ends with no proof: the region assertion fails in the induction
+step on a read of the third line of a list-page log, 32 bytes past its
+base. That line is written only after twelve grants to one vertex-page log
+and at least two fence frees, and bounded runs of the copy restricted to
+vertex grants and frees of one context stopped without reaching it, at step
+23 with ``smtbmc`` after 9 minutes and at step 20 with ``abc bmc3`` after 5
+minutes. The bounded task (20 steps)
+is kept in ``heap.sby`` and is no longer run by ``make formal``.
 
 At 6 pages the free stack of the ``prove`` task never spills a line. Its
 lines hold four pages, the least that fills one 128-bit beat of a stack
@@ -883,7 +906,7 @@ Page ownership is checked against a shadow owner for every page, set by a
 grant and cleared by a return. A grant must take a page in range that no log
 holds, and a return must give back a page held by the log that returns it.
 While the heap runs, the free count plus the pages held must equal the page
-count. When a free of a whole list log, vertex log or context completes, no
+count of the last initialization. When a free of a whole list log, vertex log or context completes, no
 page of the named logs may still be held. This includes a context that was
 aborted when its free was accepted. A rebuild clears the shadow.
 
@@ -1087,18 +1110,17 @@ page-ownership proofs are stated on the 4-tag and 6-page harnesses and
 are not run in simulation.
 
 The runs are listed in the table below, as measured by ``formal/sim.sh``.
-The tb_heap rows were measured again on the RTL with the freed-page slice
-and the directed slice phase of the heap testbench, and the other rows were
-not rerun.
+The tb_heap rows were measured again on this release's heap RTL and heap
+testbench, and the other rows were not rerun.
 
 .. table:: Simulation runs
 
    ===========  =====  ===================================================================  ======
    Testbench    Build  Checked and reached                                                  Result
    ===========  =====  ===================================================================  ======
-   tb_heap      base   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
+   tb_heap      base   6858 grants, 6578 returns, 128 free requests, 1 free of an aborted   PASS
                        context holding pages
-   tb_heap      wide   6868 grants, 6667 returns, 88 free requests, 1 free of an aborted    PASS
+   tb_heap      wide   6858 grants, 6578 returns, 128 free requests, 1 free of an aborted   PASS
                        context holding pages
    tb_order     base   16236 retire beats, 5439 retires after an early result               PASS
    tb_order     wide   22530 retire beats, 5205 retires after an early result               PASS
@@ -1135,9 +1157,9 @@ The proofs leave the following out:
   6 pages, so a second spill in flight is not reached.
 - At 6 pages the stack cache always has room, so the freed-page slice never
   holds two pages and never waits on the stack in the proofs. Those states
-  are reached only by the heap unit testbench, whose last phase frees every
-  page with the stack writes held until a freed page waits on the full
-  stack cache.
+  are reached only by the heap unit testbench, one of whose phases frees
+  every page with the stack writes held until a freed page waits on the
+  full stack cache.
 - No proof checks exactly-once rendering through a final render after a
   flush or through two flushes of one pass. The short environment reaches
   them at steps 54 and 49, far beyond the 38 steps of ``short_bmc``, whose

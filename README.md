@@ -170,7 +170,7 @@ Coverage, proofs and mutants:
 | RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 98.1% (7,817 of 7,970), Wide 98.4% (7,849 of 7,979) | `make coverage` |
 | RTL branches, after the exclusions | 90% | Base 97.0% (2,966 of 3,058), Wide 97.3% (2,978 of 3,061) | `make coverage` |
 | Test-plan cover points | every one | 71 of 71 | `make coverage` |
-| No page held twice or lost, including after an abort (heap, 6 pages, with the freed-page slice) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
+| No page held twice or lost, including after an abort, and every heap burst inside the free stack or one page log (heap, 6 pages, with the freed-page slice) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
 | The same with a stack cache that spills at 6 pages (`FILL_BELOW` of 1), a stale spill dropped after an abort | proof | unbounded (k-induction, depth 2), pass; its cover task reaches a spill by step 14 and a stale spill dropped after an abort by step 19 | `make formal` |
 | Each primitive-tile pair rasterized exactly once (2x2 tiles, 8 primitives, 6 pages) | proof | bounded, 34 steps, pass; no end of render is covered within that depth | `make formal` |
 | The same in the short environment (one context, up to 3 primitives, every answer in the next clock) | proof | bounded, 38 steps, pass; holds the end of a partial render (step 35), a tile started ahead (36, 37) and the end of a final render (37); a second flush (49) and the end of a final render after a flush (54) lie beyond it | `make formal` |
@@ -205,7 +205,7 @@ Failing tests, missed targets and features not built, one line each:
 - Exactly once and no heap wait are proved to bounded depths only (34 and 31 steps, 38 and 32 in the short environment of one context and three primitives), with no invariants for the sequencer harness. No proof reaches a final render after a flush (step 54 in the short environment) or a second flush of one pass (step 49), the end-of-render checks are made only in the short environment, and no cover reached a tile of a skip command taken on the flush progress before the tail flush ends, so that path of the harness may be vacuous (section 8.9.5).
 - The proof harness of the sequencer ties the load and store unit's `jobs_idle` to its old idle abstraction, so the proofs check the stricter render start of the previous release, not the start on `jobs_idle` of this one.
 - At 6 pages the page-ownership proof with spills reaches only a spill of line 0 and never fills the freed-page slice or makes it wait on the stack. Those states are reached only by the heap unit testbench.
-- The heap unit testbench's error phases depend on the random traffic leaving enough pages held: a new process in the testbench shifts its random streams, and seed 1 then misses the stack-spill error phase.
+- The heap unit testbench's stack-fill and log-write error phases rely on its random traffic to reach a stack fill and a full log line before their errors are injected. The stack-spill phase takes half the heap before its frees, so it no longer depends on the seed.
 - Review findings LS-3 (a pass found done on its own store records while the other context renders) and LS-4 (a store error returned after the next render of the other context has started) have no covering test, and a copy of the design that ignores the pass's own records was not caught by the pass-sequencer unit test.
 - Review finding TF-2 is caught only by the list-writer unit test: the top-level scene flush_start_oldest_above passes on a copy of the design whose chosen line moves the flush progress. No test is known to reach the case of review finding TM-1 (a walk reading a bank while a line of it is buffered).
 - Review finding P-2 is covered by an assertion and a list-writer unit phase, and no top-level scene holds a chunk beat at a fence with no chosen line.
