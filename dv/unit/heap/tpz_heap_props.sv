@@ -6,19 +6,19 @@ module tpz_heap_props
 #(
     parameter int unsigned MAX_PAGES = 1024
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       init_i,
-    input logic                       clear_i,
-    input logic                       running_i,
-    input logic                       grant_i,
-    input logic        [  PAGE_W-1:0] grant_page_i,
-    input logic                       push_i,
-    input logic        [  PAGE_W-1:0] push_page_i,
-    input logic        [    PAGE_W:0] free_count_i,
-    input heap_cfg_t                  heap_cfg_i,
-    input ctx_cfg_t    [ NUM_CTX-1:0] ctx_cfg_i,
-    input axi_hp_req_t                axi_req_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      init_i,
+    input logic                      clear_i,
+    input logic                      running_i,
+    input logic                      grant_i,
+    input logic        [ PAGE_W-1:0] grant_page_i,
+    input logic                      push_i,
+    input logic        [ PAGE_W-1:0] push_page_i,
+    input logic        [   PAGE_W:0] free_count_i,
+    input heap_cfg_t                 heap_cfg_i,
+    input ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg_i,
+    input axi_hp_req_t               axi_req_i
 );
 
   localparam int unsigned CNT_W = PAGE_W + 1;
@@ -100,8 +100,8 @@ module tpz_heap_props
   // one of these five regions.
   localparam int unsigned REGIONS = 1 + NUM_CTX * 2;
 
-  logic [REGIONS-1:0][ADDR_W-1:0] region_base;
-  longint                         region_bytes;
+  logic   [REGIONS-1:0][ADDR_W-1:0] region_base;
+  longint                           region_bytes;
 
   assign region_base[0] = stack_base_q;
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_region
@@ -127,16 +127,22 @@ module tpz_heap_props
     return found;
   endfunction
 
+  logic aw_inside;
+  logic ar_inside;
+
+  // Evaluated in always_comb, which follows the region bases read inside the
+  // function, where a continuous assignment would not
+  always_comb begin
+    aw_inside = in_any_region(axi_req_i.aw);
+    ar_inside = in_any_region(axi_req_i.ar);
+  end
+
   p_aw_region :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.aw_valid |-> in_any_region(axi_req_i.aw))
-  else $error("%m: write burst at %h, %0d beats, outside every region", axi_req_i.aw.addr,
-              axi_req_i.aw.len + 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_i.aw_valid |-> aw_inside)
+  else $error("%m: write burst at %h outside every region", axi_req_i.aw.addr);
 
   p_ar_region :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_req_i.ar_valid |-> in_any_region(axi_req_i.ar))
-  else $error("%m: read burst at %h, %0d beats, outside every region", axi_req_i.ar.addr,
-              axi_req_i.ar.len + 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_i.ar_valid |-> ar_inside)
+  else $error("%m: read burst at %h outside every region", axi_req_i.ar.addr);
 
 endmodule
