@@ -3,6 +3,9 @@
 // =============================================================================
 module tb_ram;
 
+  import tpz_pkg::*;
+  import tpz_lw_pkg::*;
+
   // ---------------------------------------------------------------------------
   // Shapes
   // ---------------------------------------------------------------------------
@@ -57,8 +60,26 @@ module tb_ram;
       585
   };
 
+  // 1RW shapes of the list writer's tail store, whose sizes do not depend on
+  // the build: a bank and the head array at the full store, the same at the
+  // 512 lines of the list writer's layout, and one grid of several rows and
+  // columns with a spare row, which the store's own shapes do not reach
+  localparam int unsigned LAYOUT_STORE_LINES = 512;
+  localparam int unsigned STORE_WORD_W = $bits(lw_store_word_t);
+  localparam int unsigned NUM_1RW = 5;
+  localparam int unsigned WIDTH_1RW[NUM_1RW] = '{STORE_WORD_W, CHUNK_W, STORE_WORD_W, CHUNK_W, 300};
+  localparam int unsigned DEPTH_1RW[NUM_1RW] = '{
+      LW_STORE_LINES / LW_BANKS,
+      LW_STORE_LINES,
+      LAYOUT_STORE_LINES / LW_BANKS,
+      LAYOUT_STORE_LINES,
+      600
+  };
+  localparam bit MACROS_1RW[NUM_1RW] = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b1};
+
+  // The deepest fill takes 8,192 clocks before its random traffic
   localparam int unsigned CYCLES = 4000;
-  localparam int unsigned WATCHDOG = 8000;
+  localparam int unsigned WATCHDOG = 16000;
 
   localparam int unsigned RESET_AT = 2600;
   localparam int unsigned RESET_CYCLES = 5;
@@ -69,6 +90,9 @@ module tb_ram;
   logic        done_1r1w  [NUM_1R1W];
   int unsigned passed_1r1w[NUM_1R1W];
   int unsigned failed_1r1w[NUM_1R1W];
+  logic        done_1rw   [ NUM_1RW];
+  int unsigned passed_1rw [ NUM_1RW];
+  int unsigned failed_1rw [ NUM_1RW];
 
   // ---------------------------------------------------------------------------
   // Pairs
@@ -87,6 +111,21 @@ module tb_ram;
     );
   end
 
+  for (genvar i = 0; i < NUM_1RW; i++) begin : g_1rw
+    tb_ram_1rw_pair #(
+        .WIDTH        (WIDTH_1RW[i]),
+        .DEPTH        (DEPTH_1RW[i]),
+        .CYCLES       (CYCLES),
+        .EXPECT_MACROS(MACROS_1RW[i])
+    ) u_pair (
+        .clk_i   (clk),
+        .rst_ni  (rst_n),
+        .done_o  (done_1rw[i]),
+        .passed_o(passed_1rw[i]),
+        .failed_o(failed_1rw[i])
+    );
+  end
+
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
   // ---------------------------------------------------------------------------
@@ -97,6 +136,7 @@ module tb_ram;
 
   function automatic bit all_done();
     foreach (done_1r1w[i]) if (done_1r1w[i] !== 1'b1) return 1'b0;
+    foreach (done_1rw[i]) if (done_1rw[i] !== 1'b1) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -126,6 +166,14 @@ module tb_ram;
       if (passed_1r1w[i] == 0) begin
         failed++;
         $error("tb_ram: 1R1W pair %0d made no check", i);
+      end
+    end
+    foreach (passed_1rw[i]) begin
+      passed += passed_1rw[i];
+      failed += failed_1rw[i];
+      if (passed_1rw[i] == 0) begin
+        failed++;
+        $error("tb_ram: 1RW pair %0d made no check", i);
       end
     end
     if (!all_done()) begin
