@@ -90,7 +90,7 @@ mutants:
 # -----------------------------------------------------------------------------
 .PHONY: coverage
 coverage:
-	@bash $(TPZ_ROOT)/dv/coverage/run.sh $(if $(COVERAGE_STRICT),--strict)
+	@bash $(TPZ_ROOT)/dv/coverage/run.sh
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -1211,12 +1211,13 @@ The terms are used as follows:
 
 The run fails (exit status 1) when a build, a test, the merge or the report
 fails, including a line of the data that the report cannot parse, a cover
-point missing from the data and an exclusion that matches no point. A test
+point missing from the data, an exclusion that matches no point and an
+exclusion without a written reason. A test
 marked ``known`` in the list is on the known-issues list, and its failure
-leaves its data out without failing the run. A figure below the target or a
-cover point that was not hit is printed on a ``coverage SHORTFALL`` line and
-leaves the exit status at 0. ``make coverage COVERAGE_STRICT=1`` exits with
-3 on a shortfall. The missed lines and branches of each file are written to
+leaves its data out without failing the run. A figure below the target in
+either build or a cover point that was not hit is printed on a ``coverage
+SHORTFALL`` line and fails the run with exit status 3. The missed lines and
+branches of each file are written to
 ``build/coverage/missed.base`` and ``build/coverage/missed.wide``.
 
 Figures

@@ -129,6 +129,9 @@ def read_exclusions(path, root, build):
                 raise ReportError(f"exclusion on line {number} of {path} needs a file, "
                                   f"a place and a reason")
             pattern, where, reason = match.groups()
+            # A stray second place must not pass for a reason
+            if len(reason.split()) < 2 or reason.startswith(('"', "last:")):
+                raise ReportError(f"exclusion on line {number} of {path} needs a written reason")
             only, _, rest = pattern.rpartition(":")
             if only:
                 if only not in BUILDS:

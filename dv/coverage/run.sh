@@ -2,10 +2,10 @@
 # =============================================================================
 # run.sh : line, branch and cover point coverage of both builds
 # =============================================================================
-# usage: dv/coverage/run.sh [--strict] [--list FILE] [--build base|wide] [--report]
+# usage: dv/coverage/run.sh [--list FILE] [--build base|wide] [--report]
 # --report merges and reports the data left by earlier runs without running.
-# Exit 0 when every build, test, merge and figure succeeded, 1 when one did
-# not, and 3 under --strict when a figure falls short of its target.
+# Exit 0 when every build, test, merge and report succeeded and every figure
+# met its target, 1 when one of them failed, and 3 on a shortfall.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 export TPZ_ROOT=$root
@@ -13,13 +13,11 @@ here=$root/dv/coverage
 out=$root/build/coverage
 list=$here/tests.list
 builds=(base wide)
-strict=0
 report_only=0
 jobs=${JOBS:-$(nproc)}
 target=90
 while [ $# -gt 0 ]; do
   case $1 in
-    --strict) strict=1; shift ;;
     --list) list=$2; shift 2 ;;
     --build) builds=("$2"); shift 2 ;;
     --report) report_only=1; shift ;;
@@ -325,7 +323,14 @@ if [ $failed -ne 0 ] || { [ $code -ne 0 ] && [ $code -ne 3 ]; }; then
   echo "coverage: FAIL"
   exit 1
 fi
-if [ $code -eq 3 ] && [ $strict = 1 ]; then
+if [ $code -eq 3 ]; then
+  echo "coverage: FAIL, shortfall"
   exit 3
+fi
+
+# A pass needs the report's own verdict, not only its exit status
+if ! grep -q -x "coverage target met" "$out/report.txt"; then
+  echo "coverage: FAIL, no verdict in the report"
+  exit 1
 fi
 exit 0

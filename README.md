@@ -82,8 +82,8 @@ calls it.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `syn/lint/waivers.vlt` with their reasons |
 | `make test` | the tests of `dv/tests/ci.list`: unit tests, top-level scenes checked against the Python model in both builds, and the model self-test |
 | `make elab` | the synthesis tool's structural check of both builds (no latch, loop, undriven or multiply driven net) |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against its test |
-| `make coverage` | line, branch and test-plan cover-point coverage in Verilator, both builds |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against its test, where a survivor fails unless `dv/mutants/accepted.tsv` waives it with a reason or names the proof of its equivalence, which is run again, and more than two waived rows fail |
+| `make coverage` | line, branch and test-plan cover-point coverage in Verilator, both builds, failing below 90% of lines or branches in either build, on a cover point not hit and on an exclusion without a reason |
 | `make formal` | the SymbiYosys proofs of `formal/`, and the same properties as concurrent assertions in the unit testbenches |
 
 Outside CI:
