@@ -190,6 +190,26 @@ def check_rejects(report, scene, last, counters):
                      "the model rejects none in pass %d" % scene.counter_clear.pass_id)
 
 
+def check_flushes(report, scene, flushes, logged, modelled):
+    """FLUSHES against the logged fences and the model's partial renders that start a tile.
+
+    Fences past the log's depth are dropped, and the byte count needs all of
+    them. A fence is logged before its partial render starts, so the count
+    exceeds the log only when fences were dropped. A partial render with no
+    tile below N is not counted. The model renders no pass that an error or
+    the heap-too-small abort ends, so with such a pass the model's count is
+    only a lower bound.
+    """
+    if scene.error or scene.too_small:
+        complete = modelled <= flushes <= logged
+    else:
+        complete = modelled == flushes <= logged
+    if not complete or flushes != logged or scene.fence_cover:
+        report.check(complete, "fence log complete",
+                     "%d partial renders started, %d in the model, %d fences logged"
+                     % (flushes, modelled, logged))
+
+
 def check_traffic(report, directory, scene, expected):
     try:
         last, fences = parse_log(directory)
@@ -204,13 +224,11 @@ def check_traffic(report, directory, scene, expected):
     if not report.check(not unknown, "fence log", "fence for unknown pass %s" % unknown if unknown else ""):
         return
     logged = sum(len(points) for points in fences.values())
-    flushes = last.get(REG_FLUSHES)
-    if flushes is not None and (flushes != logged or scene.fence_cover):
-        # Fences past the log's depth are dropped, and the byte count needs all of them
-        report.check(flushes == logged, "fence log complete", "%d partial renders, %d fences logged"
-                     % (flushes, logged))
     check_fence_cover(report, scene, fences)
     memory, counters = program.run(scene, fences)
+    flushes = last.get(REG_FLUSHES)
+    if flushes is not None:
+        check_flushes(report, scene, flushes, logged, counters.flushes)
     read_bytes = last[REG_RT_RD_HI] << 32 | last[REG_RT_RD_LO]
     write_bytes = last[REG_RT_WR_HI] << 32 | last[REG_RT_WR_LO]
     summary = ", ".join("pass %d at %s" % (p, fences[p]) for p in sorted(fences)) or "no fence"

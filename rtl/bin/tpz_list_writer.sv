@@ -35,6 +35,7 @@ module tpz_list_writer
     input  logic                                      tail_flush_i,
     input  logic                                      first_line_i,
     input  logic                                      first_wait_i,
+    input  logic           [NUM_CTX-1:0]              resume_i,
     output logic                                      tail_flush_done_o,
     output logic                                      first_ready_o,
     output logic                                      evicted_valid_o,
@@ -270,6 +271,7 @@ module tpz_list_writer
       .lpage_i      (lpage_i),
       .spare_ok_i   (spare_ok_q),
       .pages_freed_i(pages_freed_i),
+      .resume_i     (resume_i),
       .busy_o       (append_busy),
       .buffered_o   (append_buffered)
   );

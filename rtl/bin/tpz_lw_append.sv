@@ -49,6 +49,7 @@ module tpz_lw_append
     input  logic                                    lpage_gnt_i,
     input  logic                                    lpage_fail_i,
     input  logic                                    pages_freed_i,
+    input  logic     [    NUM_CTX-1:0]              resume_i,
     input  logic     [     PAGE_W-1:0]              lpage_i,
     output logic                                    busy_o,
     output logic                                    buffered_o
@@ -457,11 +458,11 @@ module tpz_lw_append
           failed_q[index]  <= 1'b0;
           started_q[index] <= 1'b0;
         end
-        // Freed pages end the wait, as for the heap's own empty flag,
-        // because a context may resume after an older pass with no fence.
-        // An idle pipeline keeps the flag, so that the frees of an aborted
-        // pass do not draw a page into a context that has nothing to bin.
-        if (flush_i || (pages_freed_i && busy_o)) begin
+        // The wait also ends when the context resumes binning after an older
+        // pass, or when pages are freed while entries wait in the loop. A free
+        // alone leaves an idle loop's flag set, so that the frees of an aborted
+        // pass draw no page into a context that has nothing to bin.
+        if (flush_i || resume_i[index] || (pages_freed_i && busy_o)) begin
           failed_q[index] <= 1'b0;
         end
         cur_valid_q[index]   <= cur_valid;

@@ -44,6 +44,7 @@ module tpz_pass_ctx
     output logic                                         pipe_flush_o,
     output logic                                         epoch_change_o,
     output logic                                         tail_flush_o,
+    output logic        [   NUM_CTX-1:0]                 resume_o,
     input  logic                                         tail_flush_done_i,
     input  logic                                         eop_done_i,
     input  logic                                         lw_idle_i,
@@ -72,6 +73,7 @@ module tpz_pass_ctx
     input  logic                                         render_done_i,
     input  logic                                         render_reads_done_i,
     input  logic        [     CTX_W-1:0]                 render_ctx_i,
+    input  logic                                         tile_start_i,
     output logic                                         render_start_o,
     output logic        [     CTX_W-1:0]                 render_ctx_o,
     output logic                                         render_partial_o,
@@ -208,7 +210,7 @@ module tpz_pass_ctx
   logic [     CTX_W-1:0] clear_ctx_q;
   logic [TILE_CNT_W-1:0] clear_end_q;
   logic                  clear_err_q;
-  logic                  clear_full_q;
+  logic                  clear_wrap_q;
   logic [   NUM_CTX-1:0] bin_role;
   logic [   NUM_CTX-1:0] done_binning;
   logic                  bin_busy;
@@ -220,6 +222,7 @@ module tpz_pass_ctx
   logic [   NUM_CTX-1:0] fence_log_now;
   logic [   NUM_CTX-1:0] replay_now;
   logic [   NUM_CTX-1:0] tail_flush_now;
+  logic [   NUM_CTX-1:0] resume_now;
   logic [   NUM_CTX-1:0] epoch_step;
   logic [   NUM_CTX-1:0] overflow_fence;
   logic [   NUM_CTX-1:0] first_committed;
@@ -301,6 +304,7 @@ module tpz_pass_ctx
     fence_log_now    = '0;
     replay_now       = '0;
     tail_flush_now   = '0;
+    resume_now       = '0;
     epoch_step       = '0;
     too_small        = 1'b0;
 
@@ -347,7 +351,7 @@ module tpz_pass_ctx
         CS_CLEAR: begin
           if (clear_done_i && (clear_ctx_q == CTX_W'(c))) begin
             clean_d[c] = clear_err_q ? '0 : clear_end_q;
-            if (clear_full_q) begin
+            if (clear_wrap_q) begin
               epoch_d[c] = '0;
             end
             state_d[c] = (step_q[c] == 3'd4) ? CS_FREEING : CS_BOUND;
@@ -455,7 +459,8 @@ module tpz_pass_ctx
             state_d[c] = CS_ENDING;
           end else if (head_ctx == CTX_W'(c)) begin
             if (resume_ok_i) begin
-              state_d[c] = marker_in[c] ? CS_ENDING : CS_BIN;
+              resume_now[c] = 1'b1;
+              state_d[c]    = marker_in[c] ? CS_ENDING : CS_BIN;
             end else begin
               state_d[c] = CS_FENCE;
             end
@@ -678,11 +683,13 @@ module tpz_pass_ctx
         step_d[c]     = '0;
       end
 
-      // Epoch written by software. Any write clears the table before its next
-      // use, and epoch zero is never current.
+      // Epoch written by software. A value at or below the current epoch may
+      // match stale entries, so the table is cleared before its next use.
       if (epoch_wr_i && (epoch_wr_ctx_i == CTX_W'(c))) begin
         epoch_d[c] = (epoch_wr_data_i == '0) ? EPOCH_W'(1) : epoch_wr_data_i;
-        clean_d[c] = '0;
+        if (epoch_wr_data_i <= epoch_q[c]) begin
+          clean_d[c] = '0;
+        end
       end
     end
 
@@ -768,10 +775,10 @@ module tpz_pass_ctx
       clear_ctx_q  <= '0;
       clear_end_q  <= '0;
       clear_err_q  <= 1'b0;
-      clear_full_q <= 1'b0;
+      clear_wrap_q <= 1'b0;
     end else begin
       if (clear_start_o) begin
-        clear_full_q <= (clear_first_o == '0);
+        clear_wrap_q <= wrap_clear[clear_ctx_o];
         clear_ctx_q  <= clear_ctx_o;
         clear_end_q  <= clear_end_o;
         clear_err_q  <= 1'b0;
@@ -806,13 +813,15 @@ module tpz_pass_ctx
   // The fence goes out twice, from two registers. The setup unit's copy
   // feeds its input ready, and keeping the flush of the walker and list
   // writer apart leaves that copy a light load.
-  logic fence_q;
-  logic pipe_flush_q;
-  logic replay_q;
-  logic tail_flush_q;
-  logic epoch_change_q;
-  logic flush_q;
-  logic fence_event_q;
+  logic               fence_q;
+  logic               pipe_flush_q;
+  logic               replay_q;
+  logic               tail_flush_q;
+  logic               epoch_change_q;
+  logic [NUM_CTX-1:0] resume_q;
+  logic               flush_wait_q;
+  logic               flush_q;
+  logic               fence_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -821,6 +830,8 @@ module tpz_pass_ctx
       replay_q        <= 1'b0;
       tail_flush_q    <= 1'b0;
       epoch_change_q  <= 1'b0;
+      resume_q        <= '0;
+      flush_wait_q    <= 1'b0;
       flush_q         <= 1'b0;
       fence_event_q   <= 1'b0;
       fence_pass_o    <= '0;
@@ -831,8 +842,18 @@ module tpz_pass_ctx
       replay_q       <= |replay_now;
       tail_flush_q   <= |tail_flush_now;
       epoch_change_q <= |epoch_step;
-      flush_q        <= partial_start;
+      resume_q       <= resume_now;
       fence_event_q  <= 1'b0;
+
+      // A partial render is counted at its first tile, and not at all when
+      // no tile has entries below N
+      flush_q <= flush_wait_q && tile_start_i;
+      if (render_start_o) begin
+        flush_wait_q <= partial_start;
+      end else if (tile_start_i) begin
+        flush_wait_q <= 1'b0;
+      end
+
       for (int c = 0; c < NUM_CTX; c++) begin
         if (fence_log_now[c]) begin
           fence_event_q   <= 1'b1;
@@ -847,6 +868,7 @@ module tpz_pass_ctx
   assign pipe_flush_o   = pipe_flush_q;
   assign replay_o       = replay_q;
   assign tail_flush_o   = tail_flush_q;
+  assign resume_o       = resume_q;
   assign epoch_change_o = epoch_change_q;
   assign flush_o        = flush_q;
   assign fence_event_o  = fence_event_q;
@@ -919,6 +941,7 @@ module tpz_pass_ctx
                 epoch_wr_i && (epoch_wr_ctx_i == CTX_W'(c)) |-> (state_q[c] == CS_IDLE))
     `TPZ_ASSERT(a_ctx_partial_head, (state_q[c] == CS_PARTIAL) |-> (head_ctx == CTX_W'(c)))
     `TPZ_ASSERT(a_ctx_early_fence, early_q[c] |-> (state_q[c] == CS_FENCE))
+    `TPZ_ASSERT(a_ctx_resume_binning, resume_q[c] |-> (state_q[c] inside {CS_BIN, CS_ENDING}))
     `TPZ_ASSERT(a_ctx_bin_no_marker, (state_q[c] == CS_BIN) |-> !marker_q[c])
     `TPZ_ASSERT(a_ctx_bin_no_eop_done, (state_q[c] == CS_BIN) |-> !eop_done_i)
     `TPZ_ASSERT(a_ctx_abort_leaves_binning,

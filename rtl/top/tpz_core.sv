@@ -114,6 +114,7 @@ module tpz_core
   logic                               tail_flush_done;
   logic                               first_line;
   logic                               first_wait;
+  logic [NUM_CTX-1:0]                 bin_resume;
   logic                               first_ready;
   logic                               evicted_valid;
   logic [TILE_IDX_W-1:0]              evicted_tile;
@@ -376,6 +377,7 @@ module tpz_core
     .tail_flush_i      (tail_flush),
     .first_line_i      (first_line),
     .first_wait_i      (first_wait),
+    .resume_i          (bin_resume),
     .tail_flush_done_o (tail_flush_done),
     .first_ready_o     (first_ready),
     .evicted_valid_o   (evicted_valid),
@@ -485,6 +487,7 @@ module tpz_core
     .tail_flush_o        (tail_flush),
     .first_line_o        (first_line),
     .first_wait_o        (first_wait),
+    .resume_o            (bin_resume),
     .tail_flush_done_i   (tail_flush_done),
     .first_ready_i       (first_ready),
     .evicted_valid_i     (evicted_valid),

@@ -100,6 +100,7 @@ class Counters:
         self.read_bytes = 0
         self.write_bytes = 0
         self.renders = 0
+        self.flushes = 0
         self.depth_rejects = 0
         self.cleared_rejects = 0
 
@@ -478,6 +479,9 @@ class PassRenderer:
         if plain is not None:
             self._plain_tiles(plain)
         self.counters.renders += 1
+        # FLUSHES counts a partial render at its first tile
+        if not final and visit:
+            self.counters.flushes += 1
 
     def _plain_in_bulk(self):
         """No attachment of the pass resolves, so a plain tile's store needs no arithmetic."""

@@ -41,6 +41,7 @@ module tb_list_writer #(
   logic                                      tail_flush_done;
   logic                                      first_line;
   logic                                      first_wait;
+  logic           [NUM_CTX-1:0]              resume;
   logic                                      first_ready;
   logic                                      evicted_valid;
   logic           [TILE_IDX_W-1:0]           evicted_tile;
@@ -56,6 +57,7 @@ module tb_list_writer #(
   logic                                      lpage_gnt;
   logic                                      lpage_fail;
   logic           [ PAGE_W-1:0]              lpage;
+  logic                                      pages_freed;
   axi_hp_req_t                               axi_req;
   axi_hp_rsp_t                               axi_rsp;
   err_report_t                               err;
@@ -81,6 +83,7 @@ module tb_list_writer #(
       .tail_flush_i     (tail_flush),
       .first_line_i     (first_line),
       .first_wait_i     (first_wait),
+      .resume_i         (resume),
       .first_ready_o    (first_ready),
       .evicted_valid_o  (evicted_valid),
       .evicted_tile_o   (evicted_tile),
@@ -99,7 +102,7 @@ module tb_list_writer #(
       .lpage_gnt_i      (lpage_gnt),
       .lpage_fail_i     (lpage_fail),
       .lpage_i          (lpage),
-      .pages_freed_i    (1'b0),
+      .pages_freed_i    (pages_freed),
       .axi_req_o        (axi_req),
       .axi_rsp_i        (axi_rsp),
       .err_o            (err)
@@ -690,6 +693,8 @@ module tb_list_writer #(
     watch_slow            = 1'b0;
     first_line            = 1'b0;
     first_wait            = 1'b0;
+    resume                = '0;
+    pages_freed           = 1'b0;
     page_budget           = -1;
     expect_err            = 1'b0;
     seq_q                 = 0;
@@ -1967,6 +1972,67 @@ module tb_list_writer #(
       check(staged_count > 0, "a standby tile's chunk beat waits behind others at the request");
       $display("tb_list_writer: %0d standby rounds staged", staged_count);
     end
+
+    // Resume after the wait for an older pass. The second context's first
+    // page of the epoch, or its spare page, is refused while its append loop
+    // is empty. The older pass's frees alone must not draw a page into it,
+    // and its resume must let it ask again.
+    for (int round = 0; round < 2; round++) begin
+      int unsigned granted;
+      int          tiles   [$];
+      bit          finished;
+      phase        = round == 0 ? "resume after a refused first page"
+                                : "resume after a refused spare page";
+      page_budget  = round;
+      pages_failed = 0;
+      new_epoch(1);
+      prims_sent   = 0;
+      commits      = 0;
+      commit_base  = 0;
+
+      // Tileless primitive, then 40 new lists in the second round, so the
+      // spare page is asked for once the primitives have committed
+      tiles = '{};
+      send_prim(1, tiles);
+      for (int k = 0; k < 40 * round; k += 2) begin
+        tiles = '{k * 7, k * 7 + 3};
+        send_prim(1, tiles);
+      end
+      wait_cycles(300);
+      check(commits == prims_sent, "primitives ahead of the refused page commit");
+      check(pages_failed == 1 && !lpage_req && !u_dut.u_append.busy_o,
+            "one page request refused with the append loop empty");
+
+      granted     = pages_granted;
+      page_budget = -1;
+      pages_freed = 1'b1;
+      step();
+      pages_freed = 1'b0;
+      wait_cycles(100);
+      check(pages_granted == granted && !lpage_req,
+            "frees alone draw no page into a context with an empty append loop");
+
+      resume[1] = 1'b1;
+      step();
+      resume[1] = 1'b0;
+      finished  = 1'b0;
+      fork
+        begin
+          random_prims(1, 400, 0, 1000, 3);
+          end_pass(1);
+          finished = 1'b1;
+        end
+        wait_cycles(100_000);
+      join_any
+      disable fork;
+      check(finished, $sformatf("pass ends after the resume (%0d of %0d primitives committed)",
+                                commits - commit_base, prims_sent));
+      if (!finished) break;
+      check(commits == prims_sent, $sformatf("%0d commits for %0d primitives", commits,
+                                             prims_sent));
+      compare_all(1, 1'b0, 0);
+    end
+    page_budget = -1;
 
     $display("tb_list_writer: %0d pages granted, %0d write beats, %0d read beats", pages_granted,
              u_mem.write_beats, u_mem.read_beats);

@@ -81,6 +81,7 @@ module tb_pass_seq;
   logic                                       tail_flush_done;
   logic                                       first_line;
   logic                                       first_wait;
+  logic        [  NUM_CTX-1:0]                resume;
   logic                                       first_ready;
   logic                                       sb_valid;
   logic        [ TILE_IDX_W-1:0]              sb_tile;
@@ -184,6 +185,7 @@ module tb_pass_seq;
       .tail_flush_o       (tail_flush),
       .first_line_o       (first_line),
       .first_wait_o       (first_wait),
+      .resume_o           (resume),
       .tail_flush_done_i  (tail_flush_done),
       .first_ready_i      (first_ready),
       .evicted_valid_i    (sb_valid),
@@ -341,6 +343,17 @@ module tb_pass_seq;
   int free_wait[NUM_CTX];
   longint bind_cycle[NUM_CTX];
 
+  // An error that names the context in the clock of its release may or may
+  // not reach the pass
+  function automatic bit error_names(int c);
+    bit named;
+    named = heap_error;
+    for (int k = 0; k < NUM_ERR; k++) begin
+      named |= err_in[k].valid && (int'(err_in[k].ctx) == c);
+    end
+    return named;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_bound <= '0;
@@ -357,6 +370,7 @@ module tb_pass_seq;
           if (p >= 0) begin
             check(pass_done.valid && pass_done.pass == PASS_ID_W'(p), "pass_done with the release");
             check(p == next_done, $sformatf("pass %0d done, expected %0d", p, next_done));
+            if (error_names(c)) p_abort_race[p] = 1'b1;
             check(p_abort_race[p] || (pass_done.aborted == p_abort_exp[p]), $sformatf(
                   "pass %0d aborted %0d, expected %0d", p, pass_done.aborted, p_abort_exp[p]));
             check(p_abort_exp[p] || p_abort_race[p] || p_rendered[p], $sformatf(
@@ -486,6 +500,39 @@ module tb_pass_seq;
   int fl_phase[NUM_CTX];
   int unsigned fl_epoch[NUM_CTX];
 
+  // Epoch and clean-count model. The epoch advances by one at BIN and at
+  // each flush, and from 0xFFFFFFFF to one. The clean count is zero after
+  // reset, a new table base or an EPOCH write at or below the current epoch,
+  // and is the end of the last clear otherwise. The memory model never
+  // answers a clear write with an error.
+  int unsigned m_epoch      [NUM_CTX];
+  int unsigned m_clean      [NUM_CTX];
+  longint      m_base       [NUM_CTX];
+  bit          m_wrote_above[NUM_CTX];
+  bit          m_cleared    [NUM_CTX];
+  int          m_clear_ctx;
+  int unsigned m_clear_end;
+  int          wraps_seen   [NUM_CTX];
+  int          wrap_clears;
+  int          clears_checked;
+  int          write_no_clear;
+
+  task automatic write_epoch(int c, int unsigned value);
+    epoch_wr      <= 1'b1;
+    epoch_wr_ctx  <= CTX_W'(c);
+    epoch_wr_data <= value;
+    @(posedge clk);
+    epoch_wr <= 1'b0;
+    if (value <= m_epoch[c]) begin
+      m_clean[c] = 0;
+    end
+    m_wrote_above[c] = (value > m_epoch[c]);
+    m_cleared[c]     = 1'b0;
+    m_epoch[c]       = value;
+    @(posedge clk);
+    check(epoch[c] == value, $sformatf("EPOCH %h after a write of %h", epoch[c], value));
+  endtask
+
   task automatic check_epoch_change();
     if (rst_n && epoch_change) begin
       int p;
@@ -494,9 +541,29 @@ module tb_pass_seq;
       p = bound_pass[c];
       check(p >= 0, $sformatf("epoch change of unbound context %0d", c));
       if (p >= 0) begin
+        int unsigned expected;
         check(epoch[c] != 0, "epoch zero in use");
+        expected = (m_epoch[c] == 32'hFFFF_FFFF) ? 32'd1 : m_epoch[c] + 1;
+        check(epoch[c] == expected, $sformatf(
+              "context %0d epoch %h after %h, expected %h", c, epoch[c], m_epoch[c], expected));
+        if (m_epoch[c] == 32'hFFFF_FFFF) begin
+          wraps_seen[c]++;
+          // The wrap cleared every entry that can carry epoch one
+          for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
+            check(table_rd(entry_addr(c, t)) != epoch[c], $sformatf(
+                  "entry of tile %0d holds epoch %h after the wrap", t, epoch[c]));
+          end
+        end
+        m_epoch[c] = epoch[c];
         if (p_epoch[p] == 0) begin
           check(fl_phase[c] == 0, "pass start epoch change during a flush");
+          check(m_clean[c] >= p_tiles_x[p] * p_tiles_y[p], $sformatf(
+                "pass %0d binning with %0d tiles and a clean count of %0d", p,
+                p_tiles_x[p] * p_tiles_y[p], m_clean[c]));
+          if (m_wrote_above[c] && !m_cleared[c]) begin
+            write_no_clear++;
+          end
+          m_wrote_above[c] = 1'b0;
           for (int t = 0; t < p_tiles_x[p] * p_tiles_y[p]; t++) begin
             check(table_rd(entry_addr(c, t)) != epoch[c], $sformatf(
                   "stale entry of tile %0d matches epoch %h in pass %0d", t, epoch[c], p));
@@ -821,6 +888,7 @@ module tb_pass_seq;
   bit prev_eop_done;
   int waits_resumed;
   int waits_fenced;
+  int resume_pulses;
   int fence_drops;
   int fence_drops_marker;
   int overflows_raised;
@@ -1042,14 +1110,22 @@ module tb_pass_seq;
         end
       end
 
-      // Leaving the wait for the older pass follows resume_ok
+      // Leaving the wait for the older pass follows resume_ok. A wait that
+      // ends in binning tells the list writer, which may then ask for pages.
       for (int c = 0; c < NUM_CTX; c++) begin
+        if (resume[c] && !ctx_abort[c]) begin
+          check(prev_state[c] == ST_WAIT_OLDER && ctx_state[c] inside {ST_BIN, ST_ENDING},
+                $sformatf("resume pulse of context %0d from state %0d to %0d", c, prev_state[c],
+                          ctx_state[c]));
+          resume_pulses++;
+        end
         if (prev_state[c] == ST_WAIT_OLDER && ctx_state[c] != ST_WAIT_OLDER && !ctx_abort[c]) begin
           if (ctx_state[c] == ST_FENCE) begin
             check(!prev_resume_ok, "fence after the wait although resume_ok was high");
             waits_fenced++;
           end else if (ctx_state[c] == ST_BIN || (ctx_state[c] == ST_ENDING && !prev_marker_oldest)) begin
             check(prev_resume_ok, "resumed without resume_ok");
+            check(resume[c], "wait resumed in binning with no resume pulse");
             waits_resumed++;
           end else begin
             check(
@@ -1126,6 +1202,11 @@ module tb_pass_seq;
         end
       end
       if (flush_event) begin
+        // The pulse follows the load job by one clock of 2 ns
+        check(flush_due > 0 && $realtime == flush_due_time + 2.0, $sformatf(
+              "flush pulse with %0d first tiles due, the last at %0t", flush_due,
+              flush_due_time));
+        if (flush_due > 0) flush_due--;
         flushes_seen++;
       end
       if (err_out.valid) begin
@@ -1158,6 +1239,14 @@ module tb_pass_seq;
   int renders_partial;
   int renders_final;
   int max_tiles_seen;
+
+  // A partial render counts as a flush when its first tile starts, which is
+  // when the sequencer hands that tile's load job over. One with no tile
+  // below N is not counted.
+  bit tile_started;
+  int renders_partial_tiles;
+  int flush_due;
+  realtime flush_due_time;
 
   function automatic bit has_entries(int c, int p, int t);
     foreach (e_pass[j]) begin
@@ -1249,6 +1338,7 @@ module tb_pass_seq;
         cur_read_ok = (p_partials[p] > 0);
         check(bm_idle(), "render started before the previous stored bits were acknowledged");
       end
+      tile_started = 1'b0;
       if (partial) begin
         p_partials[p]++;
         renders_partial++;
@@ -1524,6 +1614,12 @@ module tb_pass_seq;
               "pass %0d tile %0d reload %0d, stored bit %0d", scan_pass, t, ld_job.reload, exp));
         check(ld_job.partial == scan_partial, "load job partial flag");
         check(int'(ld_job.ctx) == scan_ctx, "load job context");
+        if (ld_job.partial && !tile_started) begin
+          renders_partial_tiles++;
+          flush_due++;
+          flush_due_time = $realtime;
+        end
+        tile_started = 1'b1;
         reloads_seen += ld_job.reload;
         slot_state[ld_job.slot] = 1;
         ld_wait_slot.push_back(int'(ld_job.slot));
@@ -1896,8 +1992,7 @@ module tb_pass_seq;
         end
       end
       for (int c = 0; c < NUM_CTX; c++) begin
-        // An error in the clock of the release may or may not reach the pass
-        if ((err_in[c].valid || heap_error) && ctx_release[c] && bound_pass[c] >= 0) begin
+        if (error_names(c) && ctx_release[c] && bound_pass[c] >= 0) begin
           p_abort_race[bound_pass[c]] = 1'b1;
         end
       end
@@ -2048,20 +2143,61 @@ module tb_pass_seq;
     add_passes(3, 6, OVF_RANDOM, 1);
     run_until_done("overflow after heap too small");
 
-    // Epoch wrap: jump forward close to the wrap on both contexts
+    // EPOCH written above the current epoch: no clear, and the epoch
+    // advances from the written value
+    bind_enable = 1'b0;
+    repeat (5) @(posedge clk);
+    write_no_clear = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      write_epoch(c, epoch[c] + 1000);
+    end
+    bind_enable = 1'b1;
+    add_pass(3, 2, 10, OVF_NONE, 0);
+    add_pass(2, 3, 10, OVF_NONE, 0);
+    add_passes(4, 4, OVF_RANDOM, 1);
+    run_until_done("epoch written above the current epoch");
+    check(write_no_clear == NUM_CTX, $sformatf(
+          "%0d of %0d contexts bound with no clear after a larger EPOCH", write_no_clear,
+          NUM_CTX));
+
+    // At and below the current epoch the table is cleared from entry 0
+    bind_enable = 1'b0;
+    repeat (5) @(posedge clk);
+    write_epoch(0, epoch[0]);
+    write_epoch(1, epoch[1] - 700);
+    bind_enable = 1'b1;
+    add_passes(4, 4, OVF_RANDOM, 1);
+    run_until_done("epoch written at or below the current epoch");
+
+    // A new table base with a larger EPOCH clears the new table, whose stale
+    // entries carry the next epoch, and the epoch goes on from the value
+    bind_enable = 1'b0;
+    repeat (5) @(posedge clk);
+    write_epoch(0, 500);
+    ctx_cfg[0].table_base = ADDR_W'(TABLE_A + 6 * TABLE_STEP);
+    for (int t = 0; t < 64; t++) begin
+      table_epoch[entry_addr(0, t)] = 501;
+    end
+    bind_enable = 1'b1;
+    add_passes(2, 4);
+    run_until_done("new table base after an EPOCH write");
+
+    // Epoch wrap: jump forward close to the wrap on both contexts. Each
+    // context advances more than four times, so it wraps at BIN or at a
+    // flush, and the wrap clears the table.
     bind_enable = 1'b0;
     repeat (5) @(posedge clk);
     for (int c = 0; c < NUM_CTX; c++) begin
-      epoch_wr      <= 1'b1;
-      epoch_wr_ctx  <= CTX_W'(c);
-      epoch_wr_data <= 32'hFFFF_FFFC;
-      @(posedge clk);
+      write_epoch(c, 32'hFFFF_FFFC);
     end
-    epoch_wr <= 1'b0;
     bind_enable = 1'b1;
     add_passes(10, 6, OVF_RANDOM, 2);
     run_until_done("epoch wrap");
     check(epoch[0] < 32'h20 && epoch[1] < 32'h20, "epoch did not wrap");
+    check(wraps_seen[0] > 0 && wraps_seen[1] > 0 && wrap_clears >= NUM_CTX, $sformatf(
+          "wraps %0d and %0d, %0d wrap clears", wraps_seen[0], wraps_seen[1], wrap_clears));
+    $display("tb_pass_seq: epoch wraps %0d and %0d, %0d wrap clears, %0d clears checked",
+             wraps_seen[0], wraps_seen[1], wrap_clears, clears_checked);
 
     // Reset with memory kept; the first passes must clear their tables
     apply_reset();
@@ -2119,9 +2255,13 @@ module tb_pass_seq;
     sb_enable = 1'b1;
     add_passes(12, 12, OVF_RANDOM, 2);
     run_until_done("long tail flush");
+    // A skip scan waits only when its render started ahead, so the passes
+    // are repeated, up to four times, until an abort has stopped one
     inject_at_skip = 1'b1;
-    add_passes(16, 12, OVF_RANDOM, 2);
-    run_until_done("errors while the skip scan waits");
+    for (int round = 0; round < 4 && skip_stopped == 0; round++) begin
+      add_passes(16, 12, OVF_RANDOM, 2);
+      run_until_done("errors while the skip scan waits");
+    end
     inject_at_skip = 1'b0;
     add_passes(3, 12, OVF_RANDOM, 1);
     run_until_done("clean passes after errors in the skip scan");
@@ -2179,10 +2319,17 @@ module tb_pass_seq;
     check(cov_fence_empty > 0, "no fence with an empty replay buffer");
     check(cov_two_flushes > 0, "no pass with two flushes");
     check(waits_resumed > 0 && waits_fenced > 0, "wait for the older pass not seen both ways");
+    check(resume_pulses == waits_resumed, $sformatf(
+          "%0d resume pulses for %0d waits resumed", resume_pulses, waits_resumed));
     check(reloads_seen > 0, "no reload after a flush");
     check(max_tiles_seen > 256, "no frame of more than two bitmap words");
-    check(flushes_seen == renders_partial, $sformatf(
-          "%0d flush pulses for %0d partial renders", flushes_seen, renders_partial));
+    check(flushes_seen == renders_partial_tiles, $sformatf(
+          "%0d flush pulses for %0d partial renders that started a tile", flushes_seen,
+          renders_partial_tiles));
+    $display("tb_pass_seq: %0d partial renders, %0d of them with no tile below N",
+             renders_partial, renders_partial - renders_partial_tiles);
+    check(renders_partial_tiles < renders_partial,
+          "no partial render without a tile below N, so the flush count rule was not exercised");
     check(too_small_seen == too_small_exp && too_small_exp > 0, $sformatf(
           "%0d heap-too-small reports, %0d expected", too_small_seen, too_small_exp));
     check(lm_bin_exits > 0, "no context left BIN for ENDING with the low watermark off");
@@ -2206,6 +2353,70 @@ module tb_pass_seq;
       $error("tb_pass_seq: FAILED");
     end
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clears against the clean-count model
+  // ---------------------------------------------------------------------------
+  int m_prev_state[NUM_CTX];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        m_epoch[c]       = 0;
+        m_clean[c]       = 0;
+        m_base[c]        = 0;
+        m_wrote_above[c] = 1'b0;
+        m_cleared[c]     = 1'b0;
+        m_prev_state[c]  = 0;
+      end
+      m_clear_ctx = -1;
+    end else begin
+      // Bind: a new table base restarts the clean count
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (m_prev_state[c] == 0 && ctx_state[c] != 0) begin
+          if (longint'(ctx_cfg[c].table_base) != m_base[c]) begin
+            m_clean[c] = 0;
+          end
+          m_base[c] = longint'(ctx_cfg[c].table_base);
+        end
+        m_prev_state[c] = int'(ctx_state[c]);
+      end
+
+      if (u_dut.clear_done && m_clear_ctx >= 0) begin
+        m_clean[m_clear_ctx] = m_clear_end;
+        m_clear_ctx = -1;
+      end
+
+      // A clear runs only when the pass has more tiles than the clean count,
+      // or when an advance is due at 0xFFFFFFFF, which clears from entry 0
+      if (u_dut.clear_start) begin
+        int          c;
+        int          p;
+        int unsigned tiles;
+        bit          wrap;
+        int unsigned first;
+        int unsigned last;
+        c     = int'(u_dut.clear_ctx);
+        p     = bound_pass[c];
+        tiles = (p >= 0) ? p_tiles_x[p] * p_tiles_y[p] : 0;
+        wrap  = (m_epoch[c] == 32'hFFFF_FFFF);
+        first = wrap ? 0 : m_clean[c];
+        last  = (wrap && m_clean[c] > tiles) ? m_clean[c] : tiles;
+        check(p >= 0 && m_clear_ctx < 0, "clear with no bound pass, or over another clear");
+        check(wrap || m_clean[c] < tiles, $sformatf(
+              "context %0d clears with a clean count of %0d and %0d tiles at epoch %h", c,
+              m_clean[c], tiles, m_epoch[c]));
+        check(int'(u_dut.clear_first) == first && int'(u_dut.clear_end) == last, $sformatf(
+              "context %0d clears entries %0d to %0d, expected %0d to %0d", c, u_dut.clear_first,
+              u_dut.clear_end, first, last));
+        m_clear_ctx  = c;
+        m_clear_end  = last;
+        m_cleared[c] = 1'b1;
+        wrap_clears += wrap;
+        clears_checked++;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
