@@ -414,8 +414,9 @@ that failed are listed in the table below.
        the next pass (section 5.8). A larger written value needs no clear, and
        a written zero is never used because the epoch advances when the pass
        enters BIN, so storing zero as one is not needed.
-     - epoch_wrap passes (``make test-long``). No test writes EPOCH at or
-       below the current epoch.
+     - epoch_wrap passes (``make test-long``). The pass sequencer unit test
+       writes EPOCH above, at and below the current epoch and wraps each
+       context.
    * - CR-12
      - A HEAP error aborts pass k, which is binning in context 0, and the
        bound pass k+1 in context 1. The geometry stage has already asked for
@@ -624,8 +625,8 @@ twenty-eight that are not listed held.
        model add a partial render.
      - low
      - The RTL logs the fence when N is taken and counts FLUSHES when the
-       partial render starts, and a cancelled fence reaches neither. Section
-       5.4 and the register table now say so.
+       partial render's first tile starts, and a cancelled fence reaches
+       neither. Section 5.4 and the register table now say so.
      - No test reaches the cancel window.
 
 5 Review of the per-tile depth bounds

@@ -196,9 +196,14 @@ context returns to BIN, or to ENDING when the marker is in.
 
 A fence is entered in the fence log (``FENCE_LOG``) in the clock N is taken,
 after that window has passed, and ``FLUSHES`` counts a partial render when
-its first tile starts. A fence cancelled by the marker's flush or dropped at
-the last sequence number therefore makes no log entry and no count. A fence
-that an error aborts after N is taken keeps its log entry.
+its first tile starts. The count is made when the sequencer hands that
+tile's load job to the load and store unit, a few clocks ahead of the tile's
+first clear write or reload read. A fence cancelled by the marker's flush or
+dropped at the last sequence number therefore makes no log entry and no
+count. The fence of a partial render with no tile below N is logged, and the
+render is not counted. Nor is a partial render that an error aborts before
+its first tile starts. A fence that an error aborts after N is taken keeps
+its log entry.
 
 The partial render needs no page, so it never waits on the heap. Entries of a
 triangle that were partly written at the fence are dropped by the filter and
