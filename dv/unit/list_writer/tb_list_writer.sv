@@ -1976,7 +1976,9 @@ module tb_list_writer #(
     // Resume after the wait for an older pass. The second context's first
     // page of the epoch, or its spare page, is refused while its append loop
     // is empty. The older pass's frees alone must not draw a page into it,
-    // and its resume must let it ask again.
+    // and its resume must let it ask again. The eviction monitor follows the
+    // first context only.
+    watch_evicted = 1'b0;
     for (int round = 0; round < 2; round++) begin
       int unsigned granted;
       int          tiles   [$];
