@@ -22,6 +22,7 @@ module tb_pass_seq;
   localparam int ST_ENDING = 4;
   localparam int ST_WAIT_OLDER = 8;
   localparam int ST_FENCE = 9;
+  localparam int ST_FREEING = 11;
 
   // Overflow stimulus per pass
   typedef enum int {
@@ -514,6 +515,7 @@ module tb_pass_seq;
   int unsigned m_clear_end;
   int          wraps_seen   [NUM_CTX];
   int          wrap_clears;
+  int          wrap_clears_flush[NUM_CTX];
   int          clears_checked;
   int          write_no_clear;
 
@@ -2144,7 +2146,8 @@ module tb_pass_seq;
     run_until_done("overflow after heap too small");
 
     // EPOCH written above the current epoch: no clear, and the epoch
-    // advances from the written value
+    // advances from the written value. Passes are added until each context
+    // has bound one.
     bind_enable = 1'b0;
     repeat (5) @(posedge clk);
     write_no_clear = 0;
@@ -2152,10 +2155,10 @@ module tb_pass_seq;
       write_epoch(c, epoch[c] + 1000);
     end
     bind_enable = 1'b1;
-    add_pass(3, 2, 10, OVF_NONE, 0);
-    add_pass(2, 3, 10, OVF_NONE, 0);
-    add_passes(4, 4, OVF_RANDOM, 1);
-    run_until_done("epoch written above the current epoch");
+    for (int round = 0; round < 4 && write_no_clear < NUM_CTX; round++) begin
+      add_passes(3, 4, OVF_RANDOM, 1);
+      run_until_done("epoch written above the current epoch");
+    end
     check(write_no_clear == NUM_CTX, $sformatf(
           "%0d of %0d contexts bound with no clear after a larger EPOCH", write_no_clear,
           NUM_CTX));
@@ -2169,35 +2172,66 @@ module tb_pass_seq;
     add_passes(4, 4, OVF_RANDOM, 1);
     run_until_done("epoch written at or below the current epoch");
 
-    // A new table base with a larger EPOCH clears the new table, whose stale
+    // A new table base after a larger EPOCH clears the new table, whose stale
     // entries carry the next epoch, and the epoch goes on from the value
     bind_enable = 1'b0;
     repeat (5) @(posedge clk);
-    write_epoch(0, 500);
+    write_epoch(0, epoch[0] + 500);
     ctx_cfg[0].table_base = ADDR_W'(TABLE_A + 6 * TABLE_STEP);
     for (int t = 0; t < 64; t++) begin
-      table_epoch[entry_addr(0, t)] = 501;
+      table_epoch[entry_addr(0, t)] = epoch[0] + 1;
     end
     bind_enable = 1'b1;
-    add_passes(2, 4);
-    run_until_done("new table base after an EPOCH write");
+    begin
+      int first_pass;
+      bit bound_zero;
+      first_pass = num_passes;
+      bound_zero = 1'b0;
+      for (int round = 0; round < 4 && !bound_zero; round++) begin
+        add_passes(2, 4);
+        run_until_done("new table base after an EPOCH write");
+        for (int p = first_pass; p < num_passes; p++) bound_zero |= (p_ctx[p] == 0);
+      end
+      check(bound_zero, "no pass bound to the first context after its table moved");
+    end
 
-    // Epoch wrap: jump forward close to the wrap on both contexts. Each
-    // context advances more than four times, so it wraps at BIN or at a
-    // flush, and the wrap clears the table.
+    // Epoch wrap: jump forward close to the wrap on both contexts, and run
+    // passes until each context has wrapped at BIN or at a flush. The wrap
+    // clears the table from entry 0.
     bind_enable = 1'b0;
     repeat (5) @(posedge clk);
     for (int c = 0; c < NUM_CTX; c++) begin
       write_epoch(c, 32'hFFFF_FFFC);
     end
     bind_enable = 1'b1;
-    add_passes(10, 6, OVF_RANDOM, 2);
-    run_until_done("epoch wrap");
+    for (int round = 0; round < 4 && (wraps_seen[0] == 0 || wraps_seen[1] == 0); round++) begin
+      add_passes(10, 6, OVF_RANDOM, 2);
+      run_until_done("epoch wrap");
+    end
     check(epoch[0] < 32'h20 && epoch[1] < 32'h20, "epoch did not wrap");
     check(wraps_seen[0] > 0 && wraps_seen[1] > 0 && wrap_clears >= NUM_CTX, $sformatf(
           "wraps %0d and %0d, %0d wrap clears", wraps_seen[0], wraps_seen[1], wrap_clears));
-    $display("tb_pass_seq: epoch wraps %0d and %0d, %0d wrap clears, %0d clears checked",
-             wraps_seen[0], wraps_seen[1], wrap_clears, clears_checked);
+
+    // Wrap at a flush: a context written 0xFFFFFFFE binds at 0xFFFFFFFF and
+    // fences on its first primitive, so the advance after the frees is the
+    // one due at 0xFFFFFFFF. One pass at a time, so the context fences at
+    // once.
+    bind_enable = 1'b0;
+    repeat (5) @(posedge clk);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      write_epoch(c, 32'hFFFF_FFFE);
+    end
+    bind_enable = 1'b1;
+    for (int k = 0; k < 12 && (wrap_clears_flush[0] == 0 || wrap_clears_flush[1] == 0); k++) begin
+      add_pass($urandom_range(6, 1), $urandom_range(6, 1), 6, OVF_FIRST, 1);
+      run_until_done("epoch wrap at a flush");
+    end
+    check(wrap_clears_flush[0] > 0 && wrap_clears_flush[1] > 0, $sformatf(
+          "wrap clears at a flush %0d and %0d", wrap_clears_flush[0], wrap_clears_flush[1]));
+    $display(
+        "tb_pass_seq: epoch wraps %0d and %0d, %0d wrap clears (%0d and %0d at a flush), %0d clears checked",
+        wraps_seen[0], wraps_seen[1], wrap_clears, wrap_clears_flush[0], wrap_clears_flush[1],
+        clears_checked);
 
     // Reset with memory kept; the first passes must clear their tables
     apply_reset();
@@ -2414,6 +2448,7 @@ module tb_pass_seq;
         m_clear_end  = last;
         m_cleared[c] = 1'b1;
         wrap_clears += wrap;
+        wrap_clears_flush[c] += wrap && (int'(ctx_state[c]) == ST_FREEING);
         clears_checked++;
       end
     end
