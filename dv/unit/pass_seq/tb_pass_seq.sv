@@ -1181,7 +1181,7 @@ module tb_pass_seq;
           check(n <= SEQ_TOP, $sformatf("pass %0d fenced past the last sequence number", p));
           check(int'(fence_seq) == n, $sformatf(
                 "pass %0d fenced at %0d, expected %0d", p, fence_seq, n));
-          check(int'(fence_pass) == p, "fence log pass");
+          check(fence_pass == PASS_ID_W'(p), "fence log pass");
           check(fl_phase[c] == 0, "fence during a flush");
           exp_n[c]    = n;
           fl_phase[c] = 1;
@@ -1311,7 +1311,7 @@ module tb_pass_seq;
       check(scan_ep == epoch[c] && scan_ep == p_epoch[p],
             "scan epoch differs from the pass epoch");
       if (!early) begin
-        check(int'(render_pass) == p && render_ctx == CTX_W'(c), "render context");
+        check(render_pass == PASS_ID_W'(p) && render_ctx == CTX_W'(c), "render context");
       end
       if (partial) begin
         check(fl_phase[c] == 3 || (early && fl_phase[c] == 2) || ctx_abort[c], $sformatf(
