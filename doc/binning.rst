@@ -312,9 +312,10 @@ abort a pass whose triangle still fits the current page. Before the first
 commit the append loop waits for the answer, a few clocks once in 64 chunks.
 A list page request that fails leaves the context overflowing (section 5.3),
 and the list writer asks for no page for that context again until the
-sequencer's ``resume`` pulse, a fence flushes the pipeline, the epoch changes,
+sequencer pulses ``resume``, a fence flushes the pipeline, the epoch changes,
 or pages are freed while entries wait in the append loop. The sequencer
-pulses ``resume`` when the context leaves WAIT_OLDER for BIN or ENDING. Frees
+pulses ``resume`` when the context leaves WAIT_OLDER for BIN or ENDING
+because the free count has reached the resume watermark (section 5.3). Frees
 alone leave the request blocked while the append loop is empty, so the frees
 of an aborted pass draw no page into a context that has nothing to bin. The
 frees that let a context resume after waiting for an older pass (section 5.3)
