@@ -431,16 +431,41 @@ def apb_program(scene, cfg):
 # -----------------------------------------------------------------------------
 # Files
 # -----------------------------------------------------------------------------
+def pass_geometry(p):
+    """The lines of one pass: its head, one line per triangle, and its marker."""
+    g = p.geometry
+    head = ["PASS %d" % p.pass_id]
+    if g.records_per_page != 128:
+        head.append("RECORDS %d" % g.records_per_page)
+    if g.pages_ahead is not None:
+        head.append("PAGES %s" % ("HELD" if g.pages_ahead == "held" else g.pages_ahead))
+    body = []
+    for tri in p.triangles:
+        fields = ["T", "%06x" % tri.seq]
+        for x, y, z in zip(tri.x, tri.y, tri.z):
+            fields += ["%06x" % (x & 0xFFFFFF), "%06x" % (y & 0xFFFFFF), "%08x" % z]
+        body.append(" ".join(fields))
+    marker = "EOP" if g.hold_marker is None else "EOP HELD %d" % int(g.hold_marker)
+    return head, body, marker
+
+
 def geometry(scene):
     lines = []
-    for p in scene.passes:
-        lines.append("PASS %d" % p.pass_id)
-        for tri in p.triangles:
-            fields = ["T", "%06x" % tri.seq]
-            for x, y, z in zip(tri.x, tri.y, tri.z):
-                fields += ["%06x" % (x & 0xFFFFFF), "%06x" % (y & 0xFFFFFF), "%08x" % z]
-            lines.append(" ".join(fields))
-        lines.append("EOP")
+    passes = scene.passes
+    index = 0
+    while index < len(passes):
+        head, body, marker = pass_geometry(passes[index])
+        later = passes[index + 1] if index + 1 < len(passes) else None
+        if later is not None and later.geometry.start_after is not None:
+            # The later pass runs ahead inside this one, whose own lines go on after GO
+            cut = int(later.geometry.start_after)
+            later_head, later_body, later_marker = pass_geometry(later)
+            lines += head + body[:cut] + later_head + later_body + [later_marker]
+            lines += ["GO %d" % passes[index].pass_id] + body[cut:] + [marker]
+            index += 2
+        else:
+            lines += head + body + [marker]
+            index += 1
     return lines
 
 

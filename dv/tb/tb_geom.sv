@@ -26,24 +26,73 @@ module tb_geom
   localparam int unsigned RECORDS_PER_PAGE = PAGE_BYTES / 32;
   localparam int unsigned STEPS_PER_CLOCK = 4;
 
+  // A request unanswered this long counts as held on the port. It is well
+  // above a grant that waits for a free-stack fill from memory.
+  localparam longint HELD_CLOCKS = 1024;
+
   typedef enum {
     CMD_PASS,
     CMD_TRIANGLE,
-    CMD_EOP
+    CMD_EOP,
+    CMD_GO,
+    CMD_RECORDS,
+    CMD_PAGES
   } command_e;
 
+  // count is the records per page of RECORDS, the pages of PAGES (0 until a
+  // request is held) and the marker hold of EOP (-1 for none)
   typedef struct {
     command_e             kind;
     logic [PASS_ID_W-1:0] pass;
     logic [SEQ_W-1:0]     seq;
     vertex_t [2:0]        v;
+    longint               count;
   } command_t;
 
   typedef struct {
     tri_beat_t            beat;
     longint               page;
     logic [PASS_ID_W-1:0] pass;
+    longint               hold;
+    longint               hold_after;
   } queued_t;
+
+  // ---------------------------------------------------------------------------
+  // Directed page requests
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [PASS_ID_W-1:0] pass;
+    longint               serial;
+    longint               sent;
+  } request_t;
+
+  typedef struct {
+    logic [PASS_ID_W-1:0] pass;
+    logic [ADDR_W-1:0]    addr;
+    longint               index;
+  } granted_t;
+
+  typedef struct {
+    bit                open;
+    bit                have_page;
+    logic [ADDR_W-1:0] page_addr;
+    int unsigned       page_used;
+    longint            page_index;
+    int unsigned       per_page;
+  } stream_t;
+
+  request_t                    requests           [$];
+  int                          presented;
+  longint                      request_serial;
+  longint                      held_serial;
+  longint                      held_cycle;
+  granted_t                    granted            [$];
+  stream_t                     streams            [256];
+  bit                          aborted            [256];
+  logic        [PASS_ID_W-1:0] started            [$];
+  queued_t                     parked             [$];
+  longint                      page_index;
+  int unsigned                 per_page;
 
   tb_random                    rng;
   command_t                    commands           [$];
@@ -56,7 +105,6 @@ module tb_geom
   bit                          have_page;
   logic        [   ADDR_W-1:0] page_addr;
   int unsigned                 page_used;
-  bit                          request_open;
   longint                      pages_obtained;
   queued_t                     queue              [$];
 
@@ -98,6 +146,7 @@ module tb_geom
       command.pass = '0;
       command.seq  = '0;
       command.v    = '0;
+      command.count = -1;
       ok           = 1'b0;
       if (words[0] == "PASS" && words.size() == 2) begin
         ok = parse_decimal(words[1], pass_id) && pass_id < 256;
@@ -120,6 +169,25 @@ module tb_geom
       end else if (words[0] == "EOP" && words.size() == 1) begin
         ok = 1'b1;
         command.kind = CMD_EOP;
+      end else if (words[0] == "EOP" && words.size() == 3 && words[1] == "HELD") begin
+        ok = parse_decimal(words[2], command.count);
+        command.kind = CMD_EOP;
+      end else if (words[0] == "GO" && words.size() == 2) begin
+        ok = parse_decimal(words[1], pass_id) && pass_id < 256;
+        command.kind = CMD_GO;
+        command.pass = PASS_ID_W'(pass_id);
+      end else if (words[0] == "RECORDS" && words.size() == 2) begin
+        ok = parse_decimal(words[1], command.count) && command.count >= 1 &&
+            command.count <= RECORDS_PER_PAGE;
+        command.kind = CMD_RECORDS;
+      end else if (words[0] == "PAGES" && words.size() == 2) begin
+        command.kind = CMD_PAGES;
+        if (words[1] == "HELD") begin
+          ok = 1'b1;
+          command.count = 0;
+        end else begin
+          ok = parse_decimal(words[1], command.count) && command.count >= 1;
+        end
       end
       if (!ok) begin
         tb_error($sformatf("%s:%0d: cannot parse '%s'", path, line_number, trim(line)));
@@ -155,13 +223,110 @@ module tb_geom
     memory.write_word(addr + ADDR_W'(4 * word), record[32*word+:32], 4'hf);
   endfunction
 
-  function automatic void push_eop();
+  function automatic void push_eop(longint hold);
     queued_t entry;
-    entry.beat     = '0;
-    entry.beat.eop = 1'b1;
-    entry.page     = pages_obtained;
-    entry.pass     = pass;
-    queue.push_back(entry);
+    entry.beat       = '0;
+    entry.beat.eop   = 1'b1;
+    entry.page       = pages_obtained;
+    entry.pass       = pass;
+    entry.hold       = hold;
+    entry.hold_after = request_serial;
+    push_beat(entry);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed controls
+  // ---------------------------------------------------------------------------
+  // Beats go out pass by pass in the order of the PASS lines. A pass started
+  // ahead of an older one parks its beats until the older marker is queued.
+  function automatic void push_beat(queued_t entry);
+    if (started.size() > 0 && started[0] == entry.pass) begin
+      queue.push_back(entry);
+      if (entry.beat.eop) void'(started.pop_front());
+    end else begin
+      parked.push_back(entry);
+      return;
+    end
+    while (started.size() > 0) begin
+      int index;
+      index = -1;
+      foreach (parked[i]) begin
+        if (parked[i].pass == started[0]) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) break;
+      entry = parked[index];
+      parked.delete(index);
+      queue.push_back(entry);
+      if (entry.beat.eop) void'(started.pop_front());
+    end
+  endfunction
+
+  function automatic void ask_page(logic [PASS_ID_W-1:0] for_pass);
+    request_t request;
+    request.pass   = for_pass;
+    request.serial = ++request_serial;
+    request.sent   = -1;
+    requests.push_back(request);
+  endfunction
+
+  function automatic bit asking(logic [PASS_ID_W-1:0] for_pass);
+    foreach (requests[i]) if (requests[i].pass == for_pass) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The newest request of the pass has been held on the port
+  function automatic bit asked_until_held(logic [PASS_ID_W-1:0] for_pass);
+    for (int i = requests.size() - 1; i >= 0; i--)
+    if (requests[i].pass == for_pass) return requests[i].serial <= held_serial;
+    return 1'b0;
+  endfunction
+
+  function automatic bit take_granted(logic [PASS_ID_W-1:0] for_pass);
+    foreach (granted[i]) begin
+      if (granted[i].pass == for_pass) begin
+        have_page  = 1'b1;
+        page_addr  = granted[i].addr;
+        page_index = granted[i].index;
+        page_used  = 0;
+        granted.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A marker with a hold waits until a later request has been held, and
+  // then for its hold in clocks
+  function automatic bit marker_held();
+    if (queue.size() == 0 || !queue[0].beat.eop || queue[0].hold < 0) return 1'b0;
+    return held_serial <= queue[0].hold_after || cycle < held_cycle + queue[0].hold;
+  endfunction
+
+  // Only a held marker may stay in the queue when a pass asks for pages ahead
+  function automatic bit earlier_beats_taken();
+    return !tri_valid_o && (queue.size() == 0 || queue.size() == 1 && marker_held());
+  endfunction
+
+  function automatic void save_stream();
+    streams[pass].open       = pass_open;
+    streams[pass].have_page  = have_page;
+    streams[pass].page_addr  = page_addr;
+    streams[pass].page_used  = page_used;
+    streams[pass].page_index = page_index;
+    streams[pass].per_page   = per_page;
+  endfunction
+
+  function automatic void restore_stream(logic [PASS_ID_W-1:0] next);
+    pass       = next;
+    pass_open  = streams[next].open;
+    have_page  = streams[next].have_page;
+    page_addr  = streams[next].page_addr;
+    page_used  = streams[next].page_used;
+    page_index = streams[next].page_index;
+    per_page   = streams[next].per_page;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -205,75 +370,143 @@ module tb_geom
       pass_open      = 1'b0;
       have_page      = 1'b0;
       page_used      = 0;
-      request_open   = 1'b0;
       pages_obtained = 0;
+      page_index     = 0;
+      per_page       = RECORDS_PER_PAGE;
+      requests.delete();
+      presented      = 0;
+      request_serial = 0;
+      held_serial    = 0;
+      held_cycle     = 0;
+      granted.delete();
+      started.delete();
+      parked.delete();
+      foreach (streams[i]) streams[i] = '{default: 0};
+      foreach (aborted[i]) aborted[i] = 1'b0;
     end else begin
       queued_t  entry;
       command_t command;
       bit       aim_wait;
 
       // Page port
-      if (page_req_valid_o && page_req_ready_i) page_req_valid_o <= 1'b0;
       if (page_rsp_valid_i && page_rsp_ready_o) begin
-        if (!request_open) begin
+        if (presented == 0) begin
           tb_error("geometry: page response without a request");
         end else if (page_rsp_i.status == PAGE_ABORTED) begin
-          $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
-          log_page($sformatf("A %0d %0d", cycle, pass));
-          stat_aborted++;
-          push_eop();
-          pass_open = 1'b0;
-          pc++;
-          while (pc < commands.size() && commands[pc].kind != CMD_PASS) pc++;
+          request_t request;
+          request = requests.pop_front();
+          presented--;
+          if (aborted[request.pass]) begin
+            // Later requests of an aborted pass are answered ABORTED as well
+          end else if (request.pass != pass || !pass_open) begin
+            tb_error($sformatf("geometry: pass %0d aborted while another pass is produced",
+                               request.pass));
+          end else begin
+            $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
+            log_page($sformatf("A %0d %0d", cycle, pass));
+            stat_aborted++;
+            aborted[pass] = 1'b1;
+            push_eop(-1);
+            pass_open = 1'b0;
+            pc++;
+            while (pc < commands.size() && commands[pc].kind != CMD_PASS) pc++;
+          end
         end else begin
+          granted_t grant;
+          request_t request;
+          request = requests.pop_front();
+          presented--;
           if (page_rsp_i.addr[11:0] != 0)
             tb_error($sformatf("geometry: page %010h is not 4 KB aligned", page_rsp_i.addr));
-          have_page = 1'b1;
-          page_addr = page_rsp_i.addr;
-          page_used = 0;
-          log_page($sformatf("G %0d %0d %010h", cycle, pass, page_rsp_i.addr));
+          grant.pass  = request.pass;
+          grant.addr  = page_rsp_i.addr;
+          grant.index = pages_obtained;
+          granted.push_back(grant);
+          log_page($sformatf("G %0d %0d %010h", cycle, request.pass, page_rsp_i.addr));
           pages_obtained++;
           stat_pages++;
         end
-        request_open = 1'b0;
+      end
+
+      if (presented > 0 && requests[0].serial > held_serial &&
+          cycle - requests[0].sent >= HELD_CLOCKS) begin
+        held_serial = requests[0].serial;
+        held_cycle  = cycle;
+        $display("[%0d] geometry: page request for pass %0d held", cycle, requests[0].pass);
       end
 
       // Records ahead of the triangle input
       for (int step = 0; step < STEPS_PER_CLOCK; step++) begin
-        if (!program_ok || pc >= commands.size() || request_open) break;
+        if (!program_ok || pc >= commands.size()) break;
         command = commands[pc];
         if (command.kind == CMD_PASS) begin
+          if (pass_open) save_stream();
           pass      = command.pass;
           pass_open = 1'b1;
           have_page = 1'b0;
+          per_page  = RECORDS_PER_PAGE;
+          started.push_back(pass);
+          pc++;
+        end else if (command.kind == CMD_GO) begin
+          if (!streams[command.pass].open)
+            tb_error($sformatf("geometry: GO to pass %0d, which is not open", command.pass));
+          save_stream();
+          restore_stream(command.pass);
           pc++;
         end else if (command.kind == CMD_EOP) begin
-          push_eop();
+          push_eop(command.count);
           pass_open = 1'b0;
+          streams[pass].open = 1'b0;
           pc++;
         end else if (!pass_open) begin
           tb_error("geometry: triangle outside a pass");
           pc++;
-        end else if (have_page && page_used < RECORDS_PER_PAGE) begin
-          entry.beat.eop  = 1'b0;
-          entry.beat.seq  = command.seq;
-          entry.beat.attr = page_addr + ADDR_W'(32 * page_used);
-          entry.beat.v    = command.v;
-          entry.page      = pages_obtained - 1;
-          entry.pass      = pass;
+        end else if (command.kind == CMD_RECORDS) begin
+          per_page = int'(command.count);
+          pc++;
+        end else if (command.kind == CMD_PAGES) begin
+          if (!earlier_beats_taken()) break;
+          if (command.count > 0) begin
+            for (longint i = 0; i < command.count; i++) ask_page(pass);
+            pc++;
+          end else if (!asking(pass)) begin
+            ask_page(pass);
+            break;
+          end else if (asked_until_held(pass)) begin
+            pc++;
+          end else begin
+            break;
+          end
+        end else if ((have_page && page_used < per_page) || take_granted(pass)) begin
+          entry.beat.eop   = 1'b0;
+          entry.beat.seq   = command.seq;
+          entry.beat.attr  = page_addr + ADDR_W'(32 * page_used);
+          entry.beat.v     = command.v;
+          entry.page       = page_index;
+          entry.pass       = pass;
+          entry.hold       = -1;
+          entry.hold_after = 0;
           write_record(entry.beat.attr, command.v);
           log_page($sformatf("W %0d %0d %010h", cycle, pass, entry.beat.attr));
-          queue.push_back(entry);
+          push_beat(entry);
           page_used++;
           stat_triangles++;
           pc++;
         end else begin
-          if (may_request()) begin
-            page_req_valid_o <= 1'b1;
-            page_req_o.pass  <= pass;
-            request_open = 1'b1;
-          end
+          if (!asking(pass) && may_request()) ask_page(pass);
           break;
+        end
+      end
+
+      // Requests go out one at a time, in order
+      if (!page_req_valid_o || page_req_ready_i) begin
+        if (presented < requests.size()) begin
+          page_req_valid_o <= 1'b1;
+          page_req_o.pass  <= requests[presented].pass;
+          requests[presented].sent = cycle;
+          presented++;
+        end else begin
+          page_req_valid_o <= 1'b0;
         end
       end
 
@@ -292,7 +525,7 @@ module tb_geom
         // The aimed beat waits until the held burst awaits its response
         aim_wait = tb_config::hold_class >= 0 && !aim_armed &&
             beats_taken + 1 == longint'(tb_config::aim_beat);
-        if (queue.size() > 0 && !rng.chance(tb_config::geom_gap) && !aim_wait) begin
+        if (queue.size() > 0 && !marker_held() && !rng.chance(tb_config::geom_gap) && !aim_wait) begin
           entry = queue.pop_front();
           presented_pass = entry.pass;
           tri_valid_o <= 1'b1;
@@ -306,7 +539,8 @@ module tb_geom
     end
   end
 
-  assign program_done_o = program_ok && pc >= commands.size() && queue.size() == 0 && !tri_valid_o;
+  assign program_done_o = program_ok && pc >= commands.size() && queue.size() == 0 &&
+      parked.size() == 0 && !tri_valid_o;
 
   final begin
     if (page_fd != 0) $fclose(page_fd);

@@ -246,7 +246,7 @@ class Pass:
         where = "pass %d" % pass_id
         _known(spec, ("frame", "samples", "cull", "front_ccw", "scissor", "sample_pos", "blend_const",
                       "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step",
-                      "epoch", "submit_idle"), where)
+                      "epoch", "submit_idle", "geometry"), where)
         limits = BUILDS[build]
         self.pass_id = pass_id
         self.width, self.height = (int(v) for v in spec["frame"])
@@ -304,6 +304,7 @@ class Pass:
             self.epoch = int(str(spec["epoch"]), 16)
             if not 0 < self.epoch < (1 << 32):
                 raise SceneError("%s: epoch must be 1 to ffffffff" % where)
+        self.geometry = Geometry(spec.get("geometry", {}), pass_id, len(self.triangles), where)
 
     def attachments(self):
         return self.targets + ([self.ds] if self.ds else [])
@@ -368,6 +369,36 @@ def random_triangles(spec, width, height):
     return result
 
 
+class Geometry:
+    """How the geometry stage produces one pass on the page port.
+
+    records_per_page caps the position records in each vertex page.
+    pages_ahead asks for that many pages before the first record, or with
+    "held" keeps asking one at a time until a request is held on the port.
+    start_after starts the pass once that many triangles of the pass before
+    it are written, and the older pass continues after this one's marker.
+    hold_marker keeps the marker back until a later request is held, and
+    then for that many clocks. The page port's rules still apply, so every
+    request is answered in request order.
+    """
+
+    def __init__(self, spec, pass_id, triangles, where):
+        _known(spec, ("records_per_page", "pages_ahead", "start_after", "hold_marker"), where + " geometry")
+        self.records_per_page = int(spec.get("records_per_page", 128))
+        if not 1 <= self.records_per_page <= 128:
+            raise SceneError("%s: records_per_page must be 1 to 128" % where)
+        ahead = spec.get("pages_ahead")
+        if ahead is not None and ahead != "held" and not (isinstance(ahead, int) and ahead >= 1):
+            raise SceneError("%s: pages_ahead is a page count or held" % where)
+        self.pages_ahead = ahead
+        self.start_after = spec.get("start_after")
+        if self.start_after is not None and (pass_id == 0 or int(self.start_after) < 0):
+            raise SceneError("%s: start_after needs a pass before it and a triangle count" % where)
+        self.hold_marker = spec.get("hold_marker")
+        if self.hold_marker is not None and int(self.hold_marker) < 0:
+            raise SceneError("%s: hold_marker is a clock count" % where)
+
+
 # -----------------------------------------------------------------------------
 # Scene
 # -----------------------------------------------------------------------------
@@ -394,6 +425,12 @@ class Scene:
         self.passes = [Pass(p, self.surfaces, build, i) for i, p in enumerate(spec["passes"])]
         if not self.passes:
             raise SceneError("scene has no pass")
+        for before, p in zip(self.passes, self.passes[1:]):
+            start = p.geometry.start_after
+            if start is not None and (before.geometry.start_after is not None or
+                                      int(start) > len(before.triangles)):
+                raise SceneError("pass %d: start_after must fall within a pass that starts in order"
+                                 % p.pass_id)
         self.error = BusError(spec["error"], len(self.passes)) if "error" in spec else None
         self.reset = MidReset(spec["reset"], len(self.passes)) if "reset" in spec else None
         self.too_small = HeapTooSmall(spec["too_small"], len(self.passes)) if "too_small" in spec else None
