@@ -55,7 +55,8 @@ the test.
 File            Written by  Content
 ==============  ==========  =====================================================
 apb.txt         generator   software program, section 9.4
-geom.txt        generator   ``PASS id``, ``T seq x0 y0 z0 x1 y1 z1 x2 y2 z2``, ``EOP``
+geom.txt        generator   ``PASS id``, ``T seq x0 y0 z0 x1 y1 z1 x2 y2 z2``, ``EOP``,
+                            and the directed lines of section 9.5
 mem_init.txt    generator   ``addr word32``, initial memory
 dump.txt        generator   ``D addr bytes``, regions read back at the end
 plusargs.txt    generator   one plusarg per line, section 9.3
@@ -161,9 +162,10 @@ triangle it writes the 32-byte position record (``vertex_rec_t``, section
 2.9) into its current vertex page through a back door and queues the beat,
 with ``attr`` set to the record address. Records fill a page from offset 0,
 128 to a page. A new page is requested with the pass identity when a pass
-starts a triangle without a page or the page is full. At most one request is
-open, and it is made only while the new page would be at most
-``+GEOM_AHEAD`` pages beyond the page of the oldest queued beat. Up to four
+starts a triangle without a page or the page is full. Without the directed
+lines below at most one request is open, and it is made only while the new
+page would be at most ``+GEOM_AHEAD`` pages beyond the page of the oldest
+queued beat. Up to four
 records are written per clock, so the queue runs ahead of the design and
 into the next pass.
 
@@ -171,6 +173,31 @@ An end-of-pass marker is a beat with ``eop`` set and every other field zero.
 On a ``PAGE_ABORTED`` response the model queues the marker of that pass and
 skips to the next ``PASS`` line. Beats of that pass that were already queued
 are still presented before the marker.
+
+The directed lines of ``geom.txt`` are listed in the table below. Requests
+wait in the model in request order and go out one per accepted transfer, so
+several can be outstanding, and each response belongs to the oldest one. A
+request that has had no response for 1,024 clocks counts as held.
+
+==============  ================================================================
+Line            Effect
+==============  ================================================================
+``RECORDS n``   the current pass writes ``n`` records to a page instead of 128
+``PAGES n``     once every queued beat has been taken, ``n`` requests for the
+                current pass are queued at once, ahead of its records
+``PAGES HELD``  as ``PAGES``, one request at a time until one is held
+``GO id``       production continues with the open pass ``id``
+``EOP HELD d``  the marker is presented ``d`` clocks after a request made
+                later than it is held
+==============  ================================================================
+
+Beats are presented pass by pass in the order of the ``PASS`` lines. A pass
+started inside an older one, as ``GO`` allows, keeps its beats back until the
+older pass's marker is queued. A record needs a granted page of its own pass,
+and pages asked ahead are used in grant order before a new request is made.
+A held marker waits for one of the model's own requests to be held and then
+for a fixed number of clocks, so it is always presented in bounded time and
+the model stays within section 2.4 of the interface specification.
 
 Before each beat is presented ``tri_valid_i`` is withheld for a clock with
 the probability ``+GEOM_GAP``, and ``page_rsp_ready_i`` is low with the same

@@ -177,6 +177,33 @@ index in ``passes``, which matches the order of submission from reset.
    seq_step          sequence step (default 1)
    submit_idle       idle clocks of the program before the pass is submitted,
                      a count or one per build (default 0)
+   geometry          how the geometry stage produces the pass on the page
+                     port, see below (default one request before each full
+                     page)
+   ================  ==========================================================
+
+The fields of ``geometry`` are listed in the table below. They change only
+the order and time of page requests, records and markers, which stay within
+section 2.4 of the interface specification, so the expected images do not
+depend on them.
+
+.. table:: Geometry fields of a pass
+
+   ================  ==========================================================
+   Field             Meaning
+   ================  ==========================================================
+   records_per_page  position records written to each vertex page, 1 to 128
+                     (default 128)
+   pages_ahead       pages asked for the pass before its first record, back
+                     to back, or ``"held"`` to ask one at a time until a
+                     request is held on the port. Records fill these pages
+                     in grant order.
+   start_after       the pass starts once this many triangles of the pass
+                     before it are written, and that pass goes on after this
+                     pass's marker is queued. Its beats are still presented
+                     after the older marker.
+   hold_marker       the marker waits until a later page request is held,
+                     then this many clocks
    ================  ==========================================================
 
 Coordinates are in pixels and are rounded to the nearest 1/256 pixel (ties
