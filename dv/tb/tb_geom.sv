@@ -81,21 +81,21 @@ module tb_geom
     int unsigned       per_page;
   } stream_t;
 
-  request_t                    requests           [$];
+  request_t                    requests           [  $];
   int                          presented;
   longint                      request_serial;
   longint                      held_serial;
   longint                      held_cycle;
-  granted_t                    granted            [$];
+  granted_t                    granted            [  $];
   stream_t                     streams            [256];
   bit                          aborted            [256];
-  logic        [PASS_ID_W-1:0] started            [$];
-  queued_t                     parked             [$];
+  logic        [PASS_ID_W-1:0] started            [  $];
+  queued_t                     parked             [  $];
   longint                      page_index;
   int unsigned                 per_page;
 
   tb_random                    rng;
-  command_t                    commands           [$];
+  command_t                    commands           [  $];
   bit                          program_ok;
 
   // Producer
@@ -106,7 +106,7 @@ module tb_geom
   logic        [   ADDR_W-1:0] page_addr;
   int unsigned                 page_used;
   longint                      pages_obtained;
-  queued_t                     queue              [$];
+  queued_t                     queue              [  $];
 
   logic        [PASS_ID_W-1:0] presented_pass;
   int                          page_fd = 0;
@@ -142,12 +142,12 @@ module tb_geom
       line_number++;
       if (blank_line(line)) continue;
       split_words(line, words);
-      command.kind = CMD_EOP;
-      command.pass = '0;
-      command.seq  = '0;
-      command.v    = '0;
+      command.kind  = CMD_EOP;
+      command.pass  = '0;
+      command.seq   = '0;
+      command.v     = '0;
       command.count = -1;
-      ok           = 1'b0;
+      ok            = 1'b0;
       if (words[0] == "PASS" && words.size() == 2) begin
         ok = parse_decimal(words[1], pass_id) && pass_id < 256;
         command.kind = CMD_PASS;
@@ -387,6 +387,7 @@ module tb_geom
       queued_t  entry;
       command_t command;
       bit       aim_wait;
+      bit       beat_ready;
 
       // Page port
       if (page_rsp_valid_i && page_rsp_ready_o) begin
@@ -399,8 +400,8 @@ module tb_geom
           if (aborted[request.pass]) begin
             // Later requests of an aborted pass are answered ABORTED as well
           end else if (request.pass != pass || !pass_open) begin
-            tb_error($sformatf("geometry: pass %0d aborted while another pass is produced",
-                               request.pass));
+            tb_error($sformatf(
+                     "geometry: pass %0d aborted while another pass is produced", request.pass));
           end else begin
             $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
             log_page($sformatf("A %0d %0d", cycle, pass));
@@ -525,7 +526,8 @@ module tb_geom
         // The aimed beat waits until the held burst awaits its response
         aim_wait = tb_config::hold_class >= 0 && !aim_armed &&
             beats_taken + 1 == longint'(tb_config::aim_beat);
-        if (queue.size() > 0 && !marker_held() && !rng.chance(tb_config::geom_gap) && !aim_wait) begin
+        beat_ready = queue.size() > 0 && !marker_held();
+        if (beat_ready && !rng.chance(tb_config::geom_gap) && !aim_wait) begin
           entry = queue.pop_front();
           presented_pass = entry.pass;
           tri_valid_o <= 1'b1;
