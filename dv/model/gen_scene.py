@@ -119,17 +119,25 @@ def layout(scene):
         "vertex_cap": vertex_cap,
         "heap_base": HEAP_REGION,
     }
+    # Packed regions start on the next 64-byte line, and each page log is
+    # followed by a table or bitmap, so a log access past its four bytes per
+    # page lands in another region
+    packed = scene.heap.get("packed", False)
+    step = 64 if packed else PAGE
     cursor = align(HEAP_REGION + pages * PAGE)
     cfg["stack_base"] = cursor
-    cursor = align(cursor + 4 * pages)
+    cursor = align(cursor + 4 * pages, step)
     max_tiles = max(p.tiles_x * p.tiles_y for p in scene.passes)
+    sizes = {"table": 32 * max_tiles, "bitmap": align(-(-max_tiles // 8), 64),
+             "list_log": 4 * pages, "vertex_log": 4 * pages}
+    order = ("table", "list_log", "bitmap", "vertex_log") if packed else \
+        ("table", "bitmap", "list_log", "vertex_log")
     cfg["contexts"] = []
     for _ in range(2):
         ctx = {}
-        for name, size in (("table", 32 * max_tiles), ("bitmap", align(-(-max_tiles // 8), 64)),
-                           ("list_log", 4 * pages), ("vertex_log", 4 * pages)):
+        for name in order:
             ctx[name] = cursor
-            cursor = align(cursor + size)
+            cursor = align(cursor + sizes[name], step)
         cfg["contexts"].append(ctx)
     cursor = SURFACE_REGION
     for surface in scene.surfaces.values():
@@ -385,7 +393,18 @@ def apb_program(scene, cfg):
         program.read(REG_STATUS, STATUS_HEAP_REFUSED, STATUS_HEAP_REFUSED | STATUS_HEAP_READY | STATUS_HEAP_FAULTED)
         program.read(REG_HEAP_FREE, 0, 0x001FFFFF)
 
-    heap_setup(program, cfg)
+    # A ready, idle heap whose HEAP_PAGES is rewritten and initialized again
+    # (interface sections 2.7 and 2.10), polled until every page is free
+    if scene.heap_reinit:
+        heap_setup(program, cfg, pages=int(scene.heap_reinit))
+        program.poll(REG_STATUS, STATUS_IDLE | STATUS_HEAP_READY, 0x1FF)
+        program.read(REG_HEAP_FREE, int(scene.heap_reinit), 0x001FFFFF)
+        program.write(REG_HEAP_PAGES, cfg["pages"])
+        program.write(REG_CTRL, 1)
+        program.poll(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
+        program.read(REG_STATUS, STATUS_IDLE | STATUS_HEAP_READY, 0x1FF)
+    else:
+        heap_setup(program, cfg)
     if scene.heap_refused:
         program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_REFUSED | STATUS_HEAP_READY)
     if scene.queue_race is not None:
@@ -487,6 +506,8 @@ def generate(scene_path, build, out):
             # Initialization writes the whole free stack in 64-byte bursts
             nth += -(-cfg["pages"] * 4 // 64)
         plusargs.update({"ERR_CLASS": error.traffic_class, "ERR_NTH": nth, "ERR_RESP": error.resp})
+        if error.beat is not None:
+            plusargs["ERR_BEAT"] = error.beat
     if scene.aim:
         aim = scene.aim
         plusargs.update({"HOLD_CLASS": aim.traffic_class, "HOLD_NTH": aim.nth, "AIM_BEAT": aim.beat,

@@ -55,6 +55,7 @@ module tb_apb_driver
   int       staged_targets;
   longint   stat_accesses = 0;
   longint   stat_slverr = 0;
+  bit       last_slverr;
 
   // ---------------------------------------------------------------------------
   // Program
@@ -149,7 +150,8 @@ module tb_apb_driver
       if (pready_i === 1'b1) break;
     end
     rdata = prdata_i;
-    if (pslverr_i === 1'b1) begin
+    last_slverr = pslverr_i === 1'b1;
+    if (last_slverr) begin
       stat_slverr++;
       $display("[%0d] apb: PSLVERR on %s of %03h", cycle, write ? "write" : "read", addr);
     end
@@ -179,6 +181,7 @@ module tb_apb_driver
     logic [31:0] data;
     staged_targets = 0;
     clear_passes();
+    region_clear();
     @(posedge clk_i);
     #2;
     rst_no = 1'b1;
@@ -218,6 +221,7 @@ module tb_apb_driver
       case (command.op)
         OP_WRITE: begin
           access (1'b1, command.addr[APB_ADDR_W-1:0], command.data, data);
+          if (!last_slverr) region_note(command.addr[APB_ADDR_W-1:0], command.data);
           note_write(command.addr[APB_ADDR_W-1:0], command.data);
         end
         OP_READ: begin
@@ -290,6 +294,7 @@ module tb_apb_driver
     done_o    = 1'b0;
     tb_config::load();
     clear_passes();
+    region_check = 1'b1;
     loaded = load_program(join_path(tb_config::scene_dir, "apb.txt"));
     log_fd = $fopen(join_path(tb_config::scene_dir, "apb_log.txt"), "w");
     if (log_fd == 0) tb_error("cannot write apb_log.txt");

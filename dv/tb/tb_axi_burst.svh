@@ -8,6 +8,7 @@ class tb_axi_burst;
   int unsigned beats;
   int unsigned done_beats;
   bit [1:0]    resp;
+  int          error_beat = -1;  // the one read beat that carries resp, or -1 for every beat
   longint      ready_cycle;
   longint      order;
   bit          held;

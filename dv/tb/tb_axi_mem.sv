@@ -109,6 +109,14 @@ module tb_axi_mem
                tb_config::err_nth, cls, burst.addr, tb_config::err_resp);
       stat_errors++;
       error_burst = burst;
+      if (tb_config::err_beat >= 0) begin
+        // The other beats are OKAY, so a scene that lands on a write or on a
+        // burst too short for the beat fails rather than testing another case
+        burst.error_beat = tb_config::err_beat;
+        if (write || burst.beats <= tb_config::err_beat)
+          tb_error($sformatf("%s: ERR_BEAT=%0d, but the failed burst is a %0d-beat %s", NAME,
+                             tb_config::err_beat, burst.beats, write ? "write" : "read"));
+      end
       log_error($sformatf("INJECT %0d %s %02h %010h %0d %0d", cycle, write ? "W" : "R", burst.id,
                           burst.addr, burst.beats, tb_config::err_resp));
       return 2'(tb_config::err_resp);
@@ -133,6 +141,18 @@ module tb_axi_mem
         tb_error($sformatf("%s: list read at %010h issued before the response to the list write at %010h",
                            NAME, read.addr, pending[i].addr));
     end
+  endfunction
+
+  // HEAP-class bursts stay inside the free stack or one page log
+  function automatic void check_heap_region(tb_axi_burst burst, bit write);
+    longint lo;
+    string  miss;
+    if (!region_check || burst.id[5:3] != CLS_HEAP) return;
+    lo   = longint'(burst.beat_addr(0, BYTES));
+    miss = region_miss(lo, lo + longint'(burst.beats * BYTES));
+    if (miss != "")
+      tb_error($sformatf("%s: heap %s of %0d bytes at %010h is outside the free stack and the page logs, %s",
+                         NAME, write ? "write" : "read", burst.beats * BYTES, burst.addr, miss));
   endfunction
 
   function automatic void note_answer(tb_axi_burst burst);
@@ -242,6 +262,7 @@ module tb_axi_mem
         burst.beats = int'(bus.awlen) + 1;
         burst.resp  = response_for(burst, 1'b1);
         burst.order = order_count++;
+        check_heap_region(burst, 1'b1);
         aw_queue.push_back(burst);
         stat_writes++;
         if (error_answered && tb_config::err_class == int'(CLS_HEAP) && burst.id[5:3] == CLS_HEAP)
@@ -294,6 +315,7 @@ module tb_axi_mem
         burst.order       = order_count++;
         burst.ready_cycle = cycle + longint'(latency());
         if (burst.held) aim_armed = 1'b1;
+        check_heap_region(burst, 1'b0);
         if (tb_config::list_order && burst.id[5:3] == CLS_LIST_READ) check_list_read(burst);
         r_queue.push_back(burst);
         stat_reads++;
@@ -358,7 +380,8 @@ module tb_axi_mem
             bus.rvalid <= 1'b1;
             bus.rid    <= r_current.id;
             bus.rdata  <= read_beat(r_current, r_current.done_beats);
-            bus.rresp  <= r_current.resp;
+            bus.rresp  <= r_current.error_beat < 0 || r_current.done_beats == r_current.error_beat ?
+                r_current.resp : RESP_OKAY;
             bus.rlast  <= r_current.done_beats == r_current.beats - 1;
           end else begin
             bus.rvalid <= 1'b0;

@@ -17,6 +17,7 @@ class tb_config;
   static int          err_class      = -1;
   static int unsigned err_nth        = 1;
   static int unsigned err_resp       = 2;
+  static int          err_beat       = -1;
 
   // Shader
   static int unsigned shader_min     = 1;
@@ -29,6 +30,7 @@ class tb_config;
   // Geometry source
   static int unsigned geom_ahead     = 2;
   static int unsigned geom_gap       = 10;
+  static int unsigned geom_records   = PAGE_BYTES / 32;
 
   // Aimed response
   static int          hold_class     = -1;
@@ -64,6 +66,7 @@ class tb_config;
     if ($value$plusargs("ERR_CLASS=%d", value)) err_class = value;
     if ($value$plusargs("ERR_NTH=%d", value)) err_nth = value;
     if ($value$plusargs("ERR_RESP=%d", value)) err_resp = value;
+    if ($value$plusargs("ERR_BEAT=%d", value)) err_beat = value;
 
     if ($value$plusargs("SHADER_MIN=%d", value)) shader_min = value;
     if ($value$plusargs("SHADER_MAX=%d", value)) shader_max = value;
@@ -78,6 +81,7 @@ class tb_config;
 
     if ($value$plusargs("GEOM_AHEAD=%d", value)) geom_ahead = value;
     if ($value$plusargs("GEOM_GAP=%d", value)) geom_gap = value;
+    if ($value$plusargs("GEOM_RECORDS=%d", value)) geom_records = value;
 
     if ($value$plusargs("HOLD_CLASS=%d", value)) hold_class = value;
     if ($value$plusargs("HOLD_NTH=%d", value)) hold_nth = value;
@@ -93,9 +97,12 @@ class tb_config;
                                  shader_max));
     if (err_class >= 0 && (err_resp < 2 || err_resp > 3 || err_nth < 1))
       tb_error("ERR_RESP must be 2 or 3 and ERR_NTH at least 1");
+    if (err_beat >= 0 && err_class < 0) tb_error("ERR_BEAT needs ERR_CLASS");
     if (hold_class >= 0 && (hold_class > 6 || hold_nth < 1 || aim_beat < 1))
       tb_error("HOLD_CLASS needs a class of 0 to 6, HOLD_NTH and AIM_BEAT of at least 1");
     if (hold_quads > 0 && hold_class < 0) tb_error("HOLD_QUADS needs HOLD_CLASS");
+    if (geom_records < 1 || geom_records > PAGE_BYTES / 32)
+      tb_error($sformatf("GEOM_RECORDS must be 1 to %0d", PAGE_BYTES / 32));
   endfunction
 
   static function void print();
@@ -105,9 +112,11 @@ class tb_config;
     $display("tb_config: shader latency %0d to %0d order %s ready low %0d%% alpha %0d discard %0d",
              shader_min, shader_max, shader_newest ? "newest" : "random", shader_bp, shade_alpha,
              shade_discard);
-    $display("tb_config: geometry ahead %0d pages, gaps %0d%%", geom_ahead, geom_gap);
+    $display("tb_config: geometry ahead %0d pages, %0d records a page, gaps %0d%%", geom_ahead,
+             geom_records, geom_gap);
     if (err_class >= 0)
-      $display("tb_config: burst %0d of class %0d gets response %0d", err_nth, err_class, err_resp);
+      $display("tb_config: burst %0d of class %0d gets response %0d%s", err_nth, err_class, err_resp,
+               err_beat >= 0 ? $sformatf(" on read beat %0d alone", err_beat) : "");
     if (hold_class >= 0)
       $display("tb_config: response of burst %0d of class %0d held to %0d clocks after beat %0d",
                hold_nth, hold_class, aim_delay, aim_beat);

@@ -23,7 +23,6 @@ module tb_geom
     output logic      program_done_o
 );
 
-  localparam int unsigned RECORDS_PER_PAGE = PAGE_BYTES / 32;
   localparam int unsigned STEPS_PER_CLOCK = 4;
 
   typedef enum {
@@ -254,7 +253,7 @@ module tb_geom
         end else if (!pass_open) begin
           tb_error("geometry: triangle outside a pass");
           pc++;
-        end else if (have_page && page_used < RECORDS_PER_PAGE) begin
+        end else if (have_page && page_used < tb_config::geom_records) begin
           entry.beat.eop  = 1'b0;
           entry.beat.seq  = command.seq;
           entry.beat.attr = page_addr + ADDR_W'(32 * page_used);

@@ -43,6 +43,82 @@ package tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Heap-side regions
+  // ---------------------------------------------------------------------------
+  // The free stack and the four page logs as the register writes of the APB
+  // program place them. Only tb_top's APB driver sets region_check, so the
+  // model self-test, which has no program, runs without the check.
+  bit          region_check = 1'b0;
+  logic [39:0] region_stack = '0;
+  logic [20:0] region_pages = '0;
+  logic [39:0] region_logs  [2][2];  // [context][0 list-page, 1 vertex-page]
+
+  function automatic void region_clear();
+    region_stack = '0;
+    region_pages = '0;
+    foreach (region_logs[c, k]) region_logs[c][k] = '0;
+  endfunction
+
+  function automatic void region_note(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    int unsigned offset;
+    int unsigned ctx;
+    int unsigned log;
+    case (addr)
+      REG_HEAP_PAGES:    region_pages = data[20:0];
+      REG_STACK_BASE_LO: region_stack[31:6] = data[31:6];
+      REG_STACK_BASE_HI: region_stack[39:32] = data[7:0];
+      default: begin
+        if (addr < REG_CTX_BASE || addr >= REG_CTX_BASE + 2 * REG_CTX_STRIDE) return;
+        ctx    = (addr - REG_CTX_BASE) / REG_CTX_STRIDE;
+        offset = (addr - REG_CTX_BASE) % REG_CTX_STRIDE;
+        case (offset)
+          CTX_LIST_LOG_LO, CTX_LIST_LOG_HI:     log = 0;
+          CTX_VERTEX_LOG_LO, CTX_VERTEX_LOG_HI: log = 1;
+          default: return;
+        endcase
+        if (offset == CTX_LIST_LOG_LO || offset == CTX_VERTEX_LOG_LO)
+          region_logs[ctx][log][31:6] = data[31:6];
+        else region_logs[ctx][log][39:32] = data[7:0];
+      end
+    endcase
+  endfunction
+
+  // Four bytes per heap page, with a partial last line rounded up to 64
+  function automatic longint region_bytes();
+    return (4 * longint'(region_pages) + 63) / 64 * 64;
+  endfunction
+
+  function automatic string region_name(int index);
+    case (index)
+      0: return "free stack";
+      1: return "list-page log 0";
+      2: return "vertex-page log 0";
+      3: return "list-page log 1";
+      default: return "vertex-page log 1";
+    endcase
+  endfunction
+
+  function automatic longint region_base(int index);
+    if (index == 0) return longint'(region_stack);
+    return longint'(region_logs[(index-1)/2][(index-1)%2]);
+  endfunction
+
+  // Empty when bytes lo to hi - 1 lie inside one region, else the burst
+  // placed against the nearest region base below it
+  function automatic string region_miss(longint lo, longint hi);
+    int     nearest = -1;
+    longint size = region_bytes();
+    for (int index = 0; index < 5; index++) begin
+      longint base = region_base(index);
+      if (lo >= base && hi <= base + size) return "";
+      if (lo >= base && (nearest < 0 || base > region_base(nearest))) nearest = index;
+    end
+    if (nearest < 0) return "below every heap region";
+    return $sformatf("at %s base + %0d, region of %0d bytes", region_name(nearest),
+                     lo - region_base(nearest), size);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Text helpers
   // ---------------------------------------------------------------------------
   function automatic string trim(string text);

@@ -376,7 +376,7 @@ class Scene:
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
                       "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear",
-                      "heap_refused", "queue_race", "aim"), "scene")
+                      "heap_refused", "heap_reinit", "queue_race", "aim"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -385,7 +385,7 @@ class Scene:
         if build not in self.builds:
             raise SceneError("scene %s does not run in the %s build" % (self.name, build))
         self.heap = dict(spec.get("heap", {}))
-        _known(self.heap, ("pages", "low_mark", "resume_mark", "vertex_cap"), "heap")
+        _known(self.heap, ("pages", "low_mark", "resume_mark", "vertex_cap", "packed"), "heap")
         self.plusargs = dict(spec.get("plusargs", {}))
         self.shade_alpha = bool(spec.get("shade_alpha", True))
         self.shade_discard = bool(spec.get("shade_discard", False))
@@ -431,6 +431,13 @@ class Scene:
         self.heap_refused = spec.get("heap_refused")
         if self.heap_refused is not None and not MAX_HEAP_PAGES < int(self.heap_refused) < 2 * MAX_HEAP_PAGES:
             raise SceneError("heap_refused must be above 2^20 and fit the 21 bits of HEAP_PAGES")
+        # HEAP_PAGES of a first initialization, rewritten once the heap is idle
+        # and ready, before the initialization that is used
+        self.heap_reinit = spec.get("heap_reinit")
+        if self.heap_reinit is not None and not 0 < int(self.heap_reinit) <= MAX_HEAP_PAGES:
+            raise SceneError("heap_reinit must be 1 to 2^20 pages")
+        if self.heap_reinit is not None and self.heap_refused is not None:
+            raise SceneError("a scene has at most one of heap_refused and heap_reinit")
         self.fence_cover = list(spec.get("fence_cover", []))
         self.no_error = bool(spec.get("no_error", False))
         self.no_rt_traffic = bool(spec.get("no_rt_traffic", False))
@@ -494,11 +501,15 @@ class BusError:
     """One error response that aborts the passes listed, which run without earlier passes."""
 
     def __init__(self, spec, passes):
-        _known(spec, ("class", "nth", "after_heap_init", "resp", "pass", "next_bound"), "error")
+        _known(spec, ("class", "nth", "after_heap_init", "resp", "beat", "pass", "next_bound"), "error")
         self.traffic_class = _pick(TRAFFIC_CLASSES, spec["class"], "traffic class")
         self.nth = int(spec.get("nth", 1))
         self.after_heap_init = bool(spec.get("after_heap_init", False))
         self.resp = _pick(RESPONSES, spec.get("resp", "slverr"), "error response")
+        # The one read beat that carries the error, the others OKAY, or every beat
+        self.beat = int(spec["beat"]) if "beat" in spec else None
+        if self.beat is not None and self.beat < 0:
+            raise SceneError("error: beat counts from 0")
         aborted = spec.get("pass", 0)
         self.passes = sorted(int(v) for v in (aborted if isinstance(aborted, list) else [aborted]))
         # The clean pass is submitted with the aborted ones, so it waits bound in the other context
