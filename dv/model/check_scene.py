@@ -10,7 +10,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tpz_model import image, program, scene as scene_mod  # noqa: E402
-from tpz_model.regs import (ERR_BUS, ERR_HEAP_TOO_SMALL, REG_DEPTH_REJECTS, REG_DONE_PASS,  # noqa: E402
+from tpz_model.regs import (CTX_EPOCH, ERR_BUS, ERR_HEAP_TOO_SMALL, REG_CTX_BASE, REG_CTX_STRIDE,  # noqa: E402
+                            REG_DEPTH_REJECTS, REG_DONE_PASS,
                             REG_ERR_ADDR_HI, REG_ERR_ADDR_LO, REG_ERR_INFO, REG_FENCE_COUNT, REG_FENCE_LOG,
                             REG_FLUSHES, REG_HEAP_FREE, REG_RT_RD_HI, REG_RT_RD_LO, REG_RT_WR_HI, REG_RT_WR_LO,
                             REG_TILES)
@@ -204,13 +205,15 @@ def check_traffic(report, directory, scene, expected):
     if not report.check(not unknown, "fence log", "fence for unknown pass %s" % unknown if unknown else ""):
         return
     logged = sum(len(points) for points in fences.values())
-    flushes = last.get(REG_FLUSHES)
-    if flushes is not None and (flushes != logged or scene.fence_cover):
-        # Fences past the log's depth are dropped, and the byte count needs all of them
-        report.check(flushes == logged, "fence log complete", "%d partial renders, %d fences logged"
-                     % (flushes, logged))
     check_fence_cover(report, scene, fences)
     memory, counters = program.run(scene, fences)
+    flushes = last.get(REG_FLUSHES)
+    if flushes is not None and (flushes != counters.partial_renders or scene.fence_cover):
+        # FLUSHES counts a partial render when its first tile starts, so a fence
+        # below every tile's first entry counts none. A fence past the log's
+        # depth is dropped, and the byte count needs all of them.
+        report.check(flushes == counters.partial_renders, "partial renders started",
+                     "FLUSHES %d, model %d from %d fences logged" % (flushes, counters.partial_renders, logged))
     read_bytes = last[REG_RT_RD_HI] << 32 | last[REG_RT_RD_LO]
     write_bytes = last[REG_RT_WR_HI] << 32 | last[REG_RT_WR_LO]
     summary = ", ".join("pass %d at %s" % (p, fences[p]) for p in sorted(fences)) or "no fence"
@@ -243,6 +246,48 @@ def check_traffic(report, directory, scene, expected):
                    for _, _, (word, mask), values in image.overlaps(fenced, pieces)):
                 differ.append(name)
         report.check(not differ, "model image independent of fences", ", ".join(differ))
+    return fences
+
+
+# -----------------------------------------------------------------------------
+# Epochs
+# -----------------------------------------------------------------------------
+EPOCH_MAX = 0xFFFFFFFF
+
+
+def expected_epochs(scene, fences):
+    """EPOCH of each pass's context once it is done, by the rules of passes section 5.8.
+
+    The epoch advances when the pass enters BIN and when the frees of each
+    flush complete, and an advance due at 0xFFFFFFFF makes it one.
+    """
+    epoch = [0, 0]
+    after = {}
+    for p in scene.passes:
+        ctx = p.pass_id % 2
+        if p.epoch is not None:
+            epoch[ctx] = p.epoch
+        for _ in range(1 + len(fences.get(p.pass_id, []))):
+            epoch[ctx] = 1 if epoch[ctx] == EPOCH_MAX else epoch[ctx] + 1
+        after[p.pass_id] = epoch[ctx]
+    return after
+
+
+def check_epochs(report, directory, scene, meta, fences):
+    reads = meta.get("epoch_reads", [])
+    if not reads:
+        return
+    pairs = read_pairs(os.path.join(directory, "apb_log.txt"))
+    addresses = {REG_CTX_BASE + ctx * REG_CTX_STRIDE + CTX_EPOCH: ctx for ctx in (0, 1)}
+    seen = [(addresses[addr], data) for addr, data in pairs if addr in addresses]
+    if not report.check(len(seen) == len(reads), "EPOCH reads", "%d logged, %d in the program"
+                        % (len(seen), len(reads))):
+        return
+    expected = expected_epochs(scene, fences)
+    for (pass_id, ctx), (seen_ctx, data) in zip(reads, seen):
+        report.check(seen_ctx == ctx and data == expected[pass_id], "EPOCH of context %d after pass %d" % (ctx, pass_id),
+                     "read %08x, expected %08x with fences at %s" % (data, expected[pass_id],
+                                                                      fences.get(pass_id, [])))
 
 
 # -----------------------------------------------------------------------------
@@ -487,7 +532,9 @@ def main():
     expected = read_expected(directory)
     check_status(report, directory)
     check_memory(report, directory, meta, expected)
-    check_traffic(report, directory, scene, expected)
+    fences = check_traffic(report, directory, scene, expected)
+    if fences is not None:
+        check_epochs(report, directory, scene, meta, fences)
     if scene.reset:
         check_reset(report, directory, scene)
     if scene.too_small:

@@ -15,6 +15,7 @@ from tpz_model.regs import *  # noqa: E402,F401,F403
 
 HEAP_REGION = 0x10_0000_0000
 TRAFFIC_HEAP = scene_mod.TRAFFIC_CLASSES["heap"]
+TRAFFIC_BITMAP = scene_mod.TRAFFIC_CLASSES["bitmap"]
 SURFACE_REGION = 0x20_0000_0000
 PAGE = 4096
 REG_IRQ_ENABLE = 0x014
@@ -139,6 +140,13 @@ def layout(scene):
             ctx[name] = cursor
             cursor = align(cursor + sizes[name], step)
         cfg["contexts"].append(ctx)
+    # A second table for each pass that moves its context's table
+    cfg["moved_tables"] = {}
+    for p in scene.passes:
+        if p.table_moved:
+            cfg["moved_tables"][p.pass_id] = cursor
+            cursor = align(cursor + sizes["table"], step)
+    cfg["table_bytes"] = sizes["table"]
     cursor = SURFACE_REGION
     for surface in scene.surfaces.values():
         surface.base = cursor
@@ -231,7 +239,7 @@ def submit(program, scene, cfg, p):
     error = scene.abort
     next_bound = scene.error is not None and scene.error.next_bound
     waits = () if error is None else (error.pass_id,) if next_bound else (error.pass_id, error.last + 1)
-    alone = p.epoch is not None or p.pass_id in waits
+    alone = p.epoch is not None or p.table_moved or p.check_epoch or p.table_clear or p.pass_id in waits
     if alone:
         # Every earlier pass finished, so the count cannot step past the polled value
         program.poll(REG_DONE_PASS, p.pass_id << 16, 0xFFFF0000)
@@ -240,12 +248,28 @@ def submit(program, scene, cfg, p):
         program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
     if p.submit_idle:
         program.lines.append("IDLE %d" % p.submit_idle)
+    ctx_base = REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE
     if p.epoch is not None:
-        program.write(REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE + CTX_EPOCH, p.epoch)
+        program.write(ctx_base + CTX_EPOCH, p.epoch)
+    if p.table_moved:
+        cfg["contexts"][p.pass_id % 2]["table"] = cfg["moved_tables"][p.pass_id]
+        program.write64(ctx_base + CTX_TABLE_LO, ctx_base + CTX_TABLE_HI, cfg["moved_tables"][p.pass_id])
     if error is not None and p.pass_id == error.last + 1 and not next_bound:
         aborted_report(program, scene, cfg)
     descriptor(program, p)
+    if p.table_clear:
+        # Only a table clear writes the table in the BITMAP class (passes section 5.8)
+        program.lines.append("COUNT %d %x %x" % (TRAFFIC_BITMAP, cfg["contexts"][p.pass_id % 2]["table"],
+                                                 cfg["table_bytes"]))
     program.write(REG_SUBMIT, 1)
+    if p.table_clear or p.check_epoch:
+        program.poll(REG_DONE_PASS, (p.pass_id + 1) << 16, 0xFFFF0000)
+    if p.table_clear:
+        program.lines.append("COUNTED %s" % ("0 0" if p.table_clear == "none" else "1 1000000"))
+    if p.check_epoch:
+        # Compared by check_scene.py, from the fences of the pass
+        program.read(ctx_base + CTX_EPOCH)
+        cfg["epoch_reads"].append([p.pass_id, p.pass_id % 2])
 
 
 def aborted_report(program, scene, cfg, next_bound=False):
@@ -478,6 +502,7 @@ def generate(scene_path, build, out):
     scene.settle_heap(cfg["pages"], cfg["vertex_cap"])
     memory, counters = program_mod.run(scene)
     os.makedirs(out, exist_ok=True)
+    cfg["epoch_reads"] = []
 
     write_lines(os.path.join(out, "apb.txt"), apb_program(scene, cfg))
     write_lines(os.path.join(out, "geom.txt"), geometry(scene))
@@ -520,8 +545,9 @@ def generate(scene_path, build, out):
     meta = {
         "scene": scene.name,
         "build": build,
-        "heap": {k: v for k, v in cfg.items() if k != "contexts"},
+        "heap": {k: cfg[k] for k in ("pages", "low_mark", "resume_mark", "vertex_cap", "heap_base", "stack_base")},
         "contexts": cfg["contexts"],
+        "epoch_reads": cfg["epoch_reads"],
         "surfaces": {name: {"base": s.base, "pitch": s.pitch, "size": s.size} for name, s in scene.surfaces.items()
                      if s.dump},
         "tiles": [[p.tile_w, p.tile_h] for p in scene.passes],

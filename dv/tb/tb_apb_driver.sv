@@ -39,6 +39,8 @@ module tb_apb_driver
     OP_IDLE,
     OP_RESET,
     OP_RESET_ACCESS,
+    OP_COUNT,
+    OP_COUNTED,
     OP_END
   } op_e;
 
@@ -48,6 +50,9 @@ module tb_apb_driver
     logic [31:0] data;
     logic [31:0] mask;
     int          line;
+    int          cls;
+    logic [39:0] window_base;
+    logic [39:0] window_bytes;
   } command_t;
 
   command_t commands          [$];
@@ -108,6 +113,21 @@ module tb_apb_driver
         ok = parse_decimal(words[1], count) && count < (64'h1 << 31);
         command.op = words[0] == "IDLE" ? OP_IDLE : words[0] == "RESET" ? OP_RESET : OP_RESET_ACCESS;
         command.addr = 32'(count);
+      end else if (words[0] == "COUNT" && words.size() == 4) begin
+        // COUNT class addr bytes, with the class in decimal
+        ok = parse_decimal(words[1], count) && count < 8 && parse_hex(words[2], value[1]) &&
+            parse_hex(words[3], value[2]) && value[1] < (64'h1 << 40) && value[2] < (64'h1 << 40);
+        command.op           = OP_COUNT;
+        command.cls          = int'(count);
+        command.window_base  = value[1][39:0];
+        command.window_bytes = value[2][39:0];
+      end else if (words[0] == "COUNTED" && words.size() == 3) begin
+        // COUNTED min max, in decimal
+        ok = parse_decimal(words[1], count) && count < (64'h1 << 31);
+        command.addr = 32'(count);
+        ok &= parse_decimal(words[2], count) && count < (64'h1 << 31) && count >= command.addr;
+        command.data = 32'(count);
+        command.op   = OP_COUNTED;
       end else ok = 1'b0;
       if (command.op inside {OP_WRITE, OP_READ, OP_POLL} &&
           (value[0] >= (1 << APB_ADDR_W) || value[0][1:0] != 0 || value[1][63:32] != 0 ||
@@ -259,6 +279,28 @@ module tb_apb_driver
         end
         OP_IDLE: begin
           wait_cycles(command.addr);
+        end
+        OP_COUNT: begin
+          count_class  = command.cls;
+          count_lo     = longint'(command.window_base);
+          count_hi     = longint'(command.window_base) + longint'(command.window_bytes);
+          count_writes = 0;
+        end
+        OP_COUNTED: begin
+          $display("[%0d] apb: %0d class %0d writes counted from %010h", cycle, count_writes,
+                   count_class, count_lo);
+          if (count_writes < longint'(command.addr) || count_writes > longint'(command.data))
+            tb_error($sformatf(
+                     "apb.txt:%0d: %0d class %0d write bursts in %010h to %010h, expected %0d to %0d",
+                     command.line,
+                     count_writes,
+                     count_class,
+                     count_lo,
+                     count_hi - 1,
+                     command.addr,
+                     command.data
+                     ));
+          count_class = -1;
         end
         OP_RESET: begin
           $display("[%0d] apb: reset for %0d cycles", cycle, command.addr);

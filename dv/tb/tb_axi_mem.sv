@@ -263,6 +263,9 @@ module tb_axi_mem
         burst.resp  = response_for(burst, 1'b1);
         burst.order = order_count++;
         check_heap_region(burst, 1'b1);
+        if (int'(burst.id[5:3]) == count_class && longint'(burst.addr) >= count_lo &&
+            longint'(burst.addr) < count_hi)
+          count_writes++;
         aw_queue.push_back(burst);
         stat_writes++;
         if (error_answered && tb_config::err_class == int'(CLS_HEAP) && burst.id[5:3] == CLS_HEAP)

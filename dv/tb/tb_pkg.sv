@@ -42,6 +42,13 @@ package tb_pkg;
     foreach (pass_targets[i]) pass_targets[i] = -1;
   endfunction
 
+  // Write bursts of one class that start in one address window, counted from
+  // the program's COUNT command for its COUNTED check
+  int          count_class = -1;
+  longint      count_lo;
+  longint      count_hi;
+  longint      count_writes = 0;
+
   // ---------------------------------------------------------------------------
   // Heap-side regions
   // ---------------------------------------------------------------------------

@@ -100,6 +100,8 @@ class Counters:
         self.read_bytes = 0
         self.write_bytes = 0
         self.renders = 0
+        # Partial renders that start a tile, as FLUSHES counts them
+        self.partial_renders = 0
         self.depth_rejects = 0
         self.cleared_rejects = 0
 
@@ -478,6 +480,8 @@ class PassRenderer:
         if plain is not None:
             self._plain_tiles(plain)
         self.counters.renders += 1
+        if not final and visit:
+            self.counters.partial_renders += 1
 
     def _plain_in_bulk(self):
         """No attachment of the pass resolves, so a plain tile's store needs no arithmetic."""

@@ -246,7 +246,7 @@ class Pass:
         where = "pass %d" % pass_id
         _known(spec, ("frame", "samples", "cull", "front_ccw", "scissor", "sample_pos", "blend_const",
                       "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step",
-                      "epoch", "submit_idle"), where)
+                      "epoch", "submit_idle", "table_moved", "check_epoch", "table_clear"), where)
         limits = BUILDS[build]
         self.pass_id = pass_id
         self.width, self.height = (int(v) for v in spec["frame"])
@@ -304,6 +304,14 @@ class Pass:
             self.epoch = int(str(spec["epoch"]), 16)
             if not 0 < self.epoch < (1 << 32):
                 raise SceneError("%s: epoch must be 1 to ffffffff" % where)
+        # A new tile-table base written before submission, a read of EPOCH once
+        # the pass is done, and the BITMAP-class writes into its context's
+        # table while it runs: "none" or "some"
+        self.table_moved = bool(spec.get("table_moved", False))
+        self.check_epoch = bool(spec.get("check_epoch", False))
+        self.table_clear = spec.get("table_clear")
+        if self.table_clear not in (None, "none", "some"):
+            raise SceneError("%s: table_clear is none or some" % where)
 
     def attachments(self):
         return self.targets + ([self.ds] if self.ds else [])
