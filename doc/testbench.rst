@@ -98,6 +98,7 @@ Plusarg             Default    Function
 +ERR_CLASS=c        none       traffic class that gets one error response
 +ERR_NTH=k          1          the k-th burst of class ``c``, counted from 1, gets the error
 +ERR_RESP=r         2          error response, 2 (SLVERR) or 3 (DECERR)
++ERR_BEAT=b         none       the failed burst is a read with the error on beat b alone
 +SHADER_MIN=a       1          shortest result latency in clocks
 +SHADER_MAX=b       400        longest result latency in clocks
 +SHADER_ORDER=o     random     ``random`` or ``newest``, section 9.7
@@ -135,6 +136,9 @@ WAIT_IRQ                wait until ``irq_o`` is high
 WAIT_RESP c k           wait until the design has taken the response of k bursts of class c
                         (decimal), counted from the start of the test
 IDLE n                  wait n clocks
+COUNT c addr bytes      start counting the write bursts of class c (decimal) whose address is in
+                        the window of ``bytes`` from ``addr``
+COUNTED min max         fail unless the count since ``COUNT`` is min to max (decimal)
 RESET n                 ``rst_ni`` asserted in mid-clock for n rising edges and released as above
 RESET_ACCESS n          a read of ``STATUS`` started, and ``RESET n`` in the clock after its first
                         access-phase edge, which fails if ``PREADY`` was already high
@@ -234,7 +238,16 @@ For error injection the bursts of each traffic class (ID bits 5:3) are
 counted in acceptance order, write addresses before read addresses in one
 clock, across both ports of the Wide build and across resets. The
 ``+ERR_NTH``-th burst of class ``+ERR_CLASS`` gets ``+ERR_RESP`` on its write
-response or on every read beat, and an erroneous write is not applied.
+response or on every read beat, and an erroneous write is not applied. With
+``+ERR_BEAT`` only that read beat carries the error and the others are OKAY,
+and the test fails when the chosen burst is a write or has no such beat.
+
+Every ``HEAP``-class burst must lie inside the free stack or one of the four
+page logs, at the bases of the last register writes of the software program
+(zero after a reset). Each region is four bytes per ``HEAP_PAGES``, with a
+partial last line rounded up to 64 bytes. A burst outside them fails the
+test, naming the nearest region below it and the offset. The self-test runs
+without this check, because it has no software program.
 
 9.7 Shader Model
 ================
@@ -394,7 +407,8 @@ The testbench does not check the following, and the items are open:
 * Page ownership. A page granted twice while held, or a page never returned,
   is seen only through ``HEAP_FREE`` and the context page counts that the
   software program reads.
-* Addresses of AXI bursts against the regions of the scene.
+* Addresses of AXI bursts against the regions of the scene, except the
+  ``HEAP`` class (section 9.6).
 * Exclusive accesses. The model has none and flags ``AWLOCK`` or ``ARLOCK``.
 * Performance. Throughput figures come from the block's own counters read by
   the software program, and the testbench measures none itself.

@@ -69,7 +69,9 @@ error.
    description      one line of text
    builds           builds the scene runs in (default ``["base", "wide"]``)
    heap             ``pages`` (a count or ``"unlimited"``), ``low_mark``,
-                    ``resume_mark`` and ``vertex_cap`` (defaults 4, 8 and 4)
+                    ``resume_mark`` and ``vertex_cap`` (defaults 4, 8 and 4),
+                    and ``packed``, which places the bookkeeping regions on
+                    64-byte lines with a table or bitmap after each page log
    plusargs         testbench plusargs by name, for example ``{"MEM_LAT": 200}``
    shade_alpha      ``false`` forces the shader's alpha to 1.0 (default true)
    shade_discard    ``true`` enables shader discards (default false)
@@ -79,9 +81,11 @@ error.
                     above zero
    error            one bus error: ``class``, ``nth`` burst of that class
                     (counted after heap initialization with
-                    ``after_heap_init``), ``resp`` and the aborted ``pass``
-                    or passes, followed by a clean pass that is submitted
-                    once they are done, or at once with ``next_bound``
+                    ``after_heap_init``), ``resp``, the read ``beat`` that
+                    alone carries it (default every beat) and the aborted
+                    ``pass`` or passes, followed by a clean pass that is
+                    submitted once they are done, or at once with
+                    ``next_bound``
    counter_clear    a ``CTRL[1]`` write ``idle`` clocks after the last
                     submission (a count, or one per build), in the render of
                     ``pass``, which must move no render-target byte. Only
@@ -90,6 +94,10 @@ error.
                     pass's own are expected on top of them.
    heap_refused     ``HEAP_PAGES`` of a first initialization that must be
                     refused (above 2^20), before the one that is used
+   heap_reinit      ``HEAP_PAGES`` of a first initialization. Once it is
+                    ready and the block idle (``STATUS`` 0x88),
+                    ``HEAP_PAGES`` is rewritten with the scene's page count
+                    and the heap initialized again
    queue_race       seven passes: six submitted at once, then the seventh
                     ``idle`` clocks later (a count, or one per build), which
                     must be ``refused`` (default) and is submitted again, or
@@ -177,6 +185,13 @@ index in ``passes``, which matches the order of submission from reset.
    seq_step          sequence step (default 1)
    submit_idle       idle clocks of the program before the pass is submitted,
                      a count or one per build (default 0)
+   epoch             ``EPOCH`` of the pass's context, hex, written before
+                     submission
+   table_moved       a new tile-table base for the pass's context, written
+                     before submission
+   check_epoch       ``EPOCH`` of the context read once the pass is done
+   table_clear       ``none`` or ``some``: ``BITMAP``-class write bursts into
+                     the context's tile table while the pass runs
    geometry          how the geometry stage produces the pass on the page
                      port, see below (default one request before each full
                      page)
@@ -198,6 +213,9 @@ depend on them.
                      to back, or ``"held"`` to ask one at a time until a
                      request is held on the port. Records fill these pages
                      in grant order.
+   pages_after       ``[k, n]``: n pages asked back to back once the first k
+                     triangles of the pass are taken, ahead of the next
+                     record
    start_after       the pass starts once this many triangles of the pass
                      before it are written, and that pass goes on after this
                      pass's marker is queued. Its beats are still presented
@@ -382,6 +400,13 @@ The checks made for a scene are listed in the table below.
                                        ``every_read`` and ``every_write``
                                        need a transfer open on each manager
                                        port of the build
+   partial renders started             ``FLUSHES`` equals the model's partial
+                                       renders that visit a tile, for the
+                                       logged fence points
+   EPOCH after a pass                  each ``check_epoch`` read equals the
+                                       epoch of passes section 5.8, one
+                                       advance at BIN and one per logged
+                                       fence, 0xFFFFFFFF advancing to one
    heap rebuild                        the first free-stack write after a
                                        HEAP-class error follows the marker of
                                        every aborted pass, and no record is

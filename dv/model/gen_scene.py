@@ -488,6 +488,8 @@ def pass_geometry(p):
         for x, y, z in zip(tri.x, tri.y, tri.z):
             fields += ["%06x" % (x & 0xFFFFFF), "%06x" % (y & 0xFFFFFF), "%08x" % z]
         body.append(" ".join(fields))
+    if g.pages_after is not None:
+        body.insert(g.pages_after[0], "PAGES %d" % g.pages_after[1])
     marker = "EOP" if g.hold_marker is None else "EOP HELD %d" % int(g.hold_marker)
     return head, body, marker
 

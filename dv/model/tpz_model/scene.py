@@ -383,6 +383,7 @@ class Geometry:
     records_per_page caps the position records in each vertex page.
     pages_ahead asks for that many pages before the first record, or with
     "held" keeps asking one at a time until a request is held on the port.
+    pages_after asks for pages in the same way after the first triangles.
     start_after starts the pass once that many triangles of the pass before
     it are written, and the older pass continues after this one's marker.
     hold_marker keeps the marker back until a later request is held, and
@@ -391,7 +392,8 @@ class Geometry:
     """
 
     def __init__(self, spec, pass_id, triangles, where):
-        _known(spec, ("records_per_page", "pages_ahead", "start_after", "hold_marker"), where + " geometry")
+        _known(spec, ("records_per_page", "pages_ahead", "pages_after", "start_after", "hold_marker"),
+               where + " geometry")
         self.records_per_page = int(spec.get("records_per_page", 128))
         if not 1 <= self.records_per_page <= 128:
             raise SceneError("%s: records_per_page must be 1 to 128" % where)
@@ -399,6 +401,12 @@ class Geometry:
         if ahead is not None and ahead != "held" and not (isinstance(ahead, int) and ahead >= 1):
             raise SceneError("%s: pages_ahead is a page count or held" % where)
         self.pages_ahead = ahead
+        # [k, n]: n pages asked back to back once the first k triangles are taken
+        self.pages_after = spec.get("pages_after")
+        if self.pages_after is not None:
+            self.pages_after = [int(v) for v in self.pages_after]
+            if len(self.pages_after) != 2 or not 0 < self.pages_after[0] <= triangles or self.pages_after[1] < 1:
+                raise SceneError("%s: pages_after is a triangle count within the pass and a page count" % where)
         self.start_after = spec.get("start_after")
         if self.start_after is not None and (pass_id == 0 or int(self.start_after) < 0):
             raise SceneError("%s: start_after needs a pass before it and a triangle count" % where)
