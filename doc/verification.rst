@@ -425,63 +425,77 @@ The feature scenes are listed in the table below.
 
 .. table:: Scenes
 
-   ===================  =======================================================
-   Scene                Contents
-   ===================  =======================================================
-   first_light          one pass, 64x64 RGBA8, three opaque triangles, clear
-                        load and store
-   depth_d24s8          interpenetrating triangles, D24S8 less test and write
-   translucent_overlap  128 overlapping translucent triangles over a loaded
-                        target, four of them one-quad triangles at one position
-   two_pass_reload      pass 1 loads the colour and D32F depth of pass 0
-   frame_1x1            a one-pixel frame with hits, edge touches and misses
-   odd_frame            77x45 RGBA16F and D16, triangles across the edges
-   scissor              large triangles under a scissor over loaded contents
-   cull_faces           clockwise and counter-clockwise culling, zero area
-   blend_modes          four formats, most factors, every operation, masks
-   stencil_ops          two-sided stencil on D24S8, then S8 with masks
-   depth_modes          the same discarding triangles in early and late mode
-   msaa_resolve         4x samples at programmed positions, box resolve
-   full_hd              1920x1080, depth and blending, 1002 triangles
-   backend_*            one scene per tile shape and build (Base 32x32 to
-                        16x8, Wide 32x32 to 8x8), 2x to 8x, with a cleared
-                        target, a loaded and blended one and a cleared one
-                        that is resolved, over a frame two and a half tiles
-                        wide, from ``dv/tests/make_backend.py``
-   cleared_tile_*       a tile under clear load actions stored untouched,
-                        touched by one small triangle, and fully covered,
-                        with a masked target and D24S8, in both builds
-   low_mark_off_exit    a fence above the last triangle, so that no
-                        triangle clears ``low_mark_off`` after the flush,
-                        then a pass in the same context whose sequence
-                        numbers are below that fence point and which the low
-                        watermark must fence (passes sections 5.3 and 5.4).
-                        A flag carried into that pass would let its stack
-                        run empty and abort it as too small. The scene
-                        passes whichever clear in BIN or ENDING ends the
-                        flag, and the pass sequencer testbench checks the
-                        clear on the exit from BIN
-   flush_tiles_*        one single-tile triangle in each of 256, 4,096, 8,160
-                        and 10,240 tiles, and in ten tiles of a 1920x1080
-                        frame, then triangles in the first tile whose vertex
-                        pages cross the low watermark, so the first partial
-                        render visits every touched tile. Images and
-                        render-target bytes against the model
-   range_*              the parameter range: every tile shape that each build
-                        can reach, 1 to 8 samples, 0 to 8 targets, every
-                        colour and depth format, 1x1, 16384x16384 and frames
-                        that are not a multiple of the tile
-   bounds_*             per-tile depth bounds: a near occluder, every depth
-                        function, D16, D24S8 and D32F cleared, reloaded after
-                        a fence and loaded, a stencil test that must not
-                        reject, fences in an occluded pass, and layers in
-                        which a rejected half must not tighten the bounds
-   reset_every_port     a reset inside an APB read while one pass renders and
-                        the next bins, then the reset values and the program
-                        again
-   reset_mid_*          the same after a reset inside heap initialization
-                        and inside the first partial render
-   ===================  =======================================================
+   ======================  =======================================================
+   Scene                   Contents
+   ======================  =======================================================
+   first_light             one pass, 64x64 RGBA8, three opaque triangles, clear
+                           load and store
+   depth_d24s8             interpenetrating triangles, D24S8 less test and write
+   translucent_overlap     128 overlapping translucent triangles over a loaded
+                           target, four of them one-quad triangles at one position
+   two_pass_reload         pass 1 loads the colour and D32F depth of pass 0
+   frame_1x1               a one-pixel frame with hits, edge touches and misses
+   odd_frame               77x45 RGBA16F and D16, triangles across the edges
+   scissor                 large triangles under a scissor over loaded contents
+   cull_faces              clockwise and counter-clockwise culling, zero area
+   blend_modes             four formats, most factors, every operation, masks
+   stencil_ops             two-sided stencil on D24S8, then S8 with masks
+   depth_modes             the same discarding triangles in early and late mode
+   msaa_resolve            4x samples at programmed positions, box resolve
+   full_hd                 1920x1080, depth and blending, 1002 triangles
+   backend_*               one scene per tile shape and build (Base 32x32 to
+                           16x8, Wide 32x32 to 8x8), 2x to 8x, with a cleared
+                           target, a loaded and blended one and a cleared one
+                           that is resolved, over a frame two and a half tiles
+                           wide, from ``dv/tests/make_backend.py``
+   cleared_tile_*          a tile under clear load actions stored untouched,
+                           touched by one small triangle, and fully covered,
+                           with a masked target and D24S8, in both builds
+   low_mark_off_exit       a fence above the last triangle, so that no
+                           triangle clears ``low_mark_off`` after the flush,
+                           then a pass in the same context whose sequence
+                           numbers are below that fence point and which the low
+                           watermark must fence (passes sections 5.3 and 5.4).
+                           A flag carried into that pass would let its stack
+                           run empty and abort it as too small. The scene
+                           passes whichever clear in BIN or ENDING ends the
+                           flag, and the pass sequencer testbench checks the
+                           clear on the exit from BIN
+   flush_tiles_*           one single-tile triangle in each of 256, 4,096, 8,160
+                           and 10,240 tiles, and in ten tiles of a 1920x1080
+                           frame, then triangles in the first tile whose vertex
+                           pages cross the low watermark, so the first partial
+                           render visits every touched tile. Images and
+                           render-target bytes against the model
+   range_*                 the parameter range: every tile shape that each build
+                           can reach, 1 to 8 samples, 0 to 8 targets, every
+                           colour and depth format, 1x1, 16384x16384 and frames
+                           that are not a multiple of the tile
+   bounds_*                per-tile depth bounds: a near occluder, every depth
+                           function, D16, D24S8 and D32F cleared, reloaded after
+                           a fence and loaded, a stencil test that must not
+                           reject, fences in an occluded pass, and layers in
+                           which a rejected half must not tighten the bounds
+   reset_every_port        a reset inside an APB read while one pass renders and
+                           the next bins, then the reset values and the program
+                           again
+   reset_mid_*             the same after a reset inside heap initialization
+                           and inside the first partial render
+   error_*_beat*           ``DECERR`` on one early beat of a free-stack fill, a
+                           position-record read, a chunk read and a
+                           render-target read, the other beats OKAY
+   heap_vertex_log_bound   70 vertex pages over five flushes of a 16-page heap,
+                           with the page logs packed against other regions
+   heap_pages_rewrite      ``HEAP_PAGES`` raised from 64 to 100 on an idle
+                           heap and initialized again, then a pass that holds
+                           more than 64 pages
+   epoch_table_moved       ``EPOCH`` 500 and a new table base before a pass, so
+                           the table is cleared and the epoch ends at 501
+   epoch_raise_no_clear    ``EPOCH`` raised by 1000 on a context whose table is
+                           clean, so the next pass clears nothing
+   flush_count_no_tile     fences with no tile below N after four zero-area
+                           triangles, which ``FLUSHES`` must not count
+   ======================  =======================================================
 
 The ``range_*`` scenes are generated by ``dv/tests/make_range.py`` and listed
 in ``dv/tests/range.list`` (``make test-range``), and the ``bounds_*`` scenes
