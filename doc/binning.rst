@@ -311,10 +311,15 @@ watermark off after a flush (section 5.3) and a failed spare request would
 abort a pass whose triangle still fits the current page. Before the first
 commit the append loop waits for the answer, a few clocks once in 64 chunks.
 A list page request that fails leaves the context overflowing (section 5.3),
-and the list writer asks for no page again until pages are next freed, a
-fence flushes the pipeline or the epoch changes. The frees that let a context
-resume after waiting for an older pass (section 5.3) therefore also let its
-list writer ask again.
+and the list writer asks for no page for that context again until the
+sequencer pulses ``resume``, a fence flushes the pipeline, the epoch changes,
+or pages are freed while entries wait in the append loop. The sequencer
+pulses ``resume`` when the context leaves WAIT_OLDER for BIN or ENDING
+because the free count has reached the resume watermark (section 5.3). Frees
+alone leave the request blocked while the append loop is empty, so the frees
+of an aborted pass draw no page into a context that has nothing to bin. The
+frees that let a context resume after waiting for an older pass (section 5.3)
+therefore also let its list writer ask again.
 
 Victim buffer
 -------------
@@ -575,20 +580,25 @@ is cached on chip. One page is popped or pushed per clock, and a pop and a
 push in the same clock hand the freed page straight to the requester.
 Lines move between the cache and memory in 64-byte bursts. A spilled line
 stays in the cache until its write response is OKAY. Initialization, started
-by ``CTRL[0]``, writes the whole stack so that page 0 is allocated first and
-sets ``STATUS[3]`` when every write has its response.
+by ``CTRL[0]``, writes every whole 64-byte line of the stack, so that page 0
+is allocated first, and sets ``STATUS[3]`` when every write has its
+response. The pages above the last whole line stay in the stack cache until
+they are popped or spilled, so a heap of 1 to 15 pages writes nothing.
 
 Page logs and freeing
 ---------------------
 
 Every page granted to a context is appended to one of its two logs, and the
-logs are written to memory in 64-byte lines. A log line is read back only
-after its write response. Free requests are served one at a time. A request
-reads its log in line bursts, four in flight, and pushes the pages onto the
-stack, and ``free_done`` is pulsed when every page is on the stack and every
-write of the request has its response. ``FREE_VERTEX_TO`` stops at the first
-log entry equal to the kept page. A list-page log is freed before the
-vertex-page log when a request frees both.
+logs are written to memory in 64-byte lines. Each log is a ring of the whole
+lines of its region (section 2.9), and its head and base carry a lap bit
+that tells a full ring from an empty one. A log never holds more entries
+than the heap has pages, so the ring never overruns its base. A log line is
+read back only after its write response. Free requests are served one at a
+time. A request reads its log in line bursts, four in flight, and pushes the
+pages onto the stack, and ``free_done`` is pulsed when every page is on the
+stack and every write of the request has its response. ``FREE_VERTEX_TO``
+stops at the first log entry equal to the kept page. A list-page log is
+freed before the vertex-page log when a request frees both.
 
 Freed-page slice
 ----------------
@@ -629,15 +639,19 @@ Accounting and watermarks
 -------------------------
 
 The manager keeps the free count and each context's count of list and vertex
-pages, which ``HEAP_FREE`` and ``CTXn_PAGES`` show. The free count plus the
-four page counts always equals ``HEAP_PAGES`` when no free and no transfer
-is in progress, and a page in the freed-page slice counts as held. ``overflow[ctx]`` is high while the free count is below
+pages, which ``HEAP_FREE`` and ``CTXn_PAGES`` show. While the heap is ready
+and no free and no transfer is in progress, the free count plus the four
+page counts equals the page count of the last initialization (section 2.7),
+whatever ``HEAP_PAGES`` holds now, and a page in the freed-page slice counts
+as held. ``overflow[ctx]`` is high while the free count is below
 ``LOW_MARK`` and ``low_mark_off`` is low, or after an allocation for that
 context found the stack empty, until pages are next freed. The rules that
-use these signals are those of section 5.3. The manager takes ``HEAP_BASE``,
-``HEAP_PAGES``, ``STACK_BASE``, ``LOW_MARK``, ``RESUME_MARK`` and
-``VERTEX_CAP`` through a register of its own, so a write reaches it one clock
-after the register changes.
+use these signals are those of section 5.3. The manager takes the heap
+registers through a register of its own, one clock after they change, and
+keeps the page count and stack base of each initialization in a second
+register (section 2.7). A context's logs are empty whenever the context is
+unbound, because every pass ends with a context free and a rebuild empties
+every log, so a log base written then moves no entry.
 
 Page port
 ---------
@@ -651,8 +665,9 @@ grants, which the manager uses to count the pages held beyond the context's
 anchor page, and a request waits while the window is full.
 
 An error on a heap transfer is fatal to the heap (section 5.7). Allocation
-and freeing stop, and the manager rebuilds the stack from ``HEAP_PAGES`` when
-the sequencer asks for it and every transfer of the manager has completed.
+and freeing stop, and the manager rebuilds the stack with the page count and
+stack base of the last initialization when the sequencer asks for it and
+every transfer of the manager has completed.
 
 3.6 Binning Budget
 ==================

@@ -46,7 +46,7 @@ quad_valid_o           out    1                         quad issue valid
 quad_ready_i           in     1                         quad issue ready
 quad_o                 out    115 / 230                 quads to the shader cores (shader_issue_t)
 result_valid_i         in     1                         shader result valid
-result_ready_o         out    1                         high except in reset
+result_ready_o         out    1                         high except in reset and in the first clock after it
 result_i               in     529 / 1058                shader results (shader_return_t)
 =====================  =====  ========================  ==================================================
 
@@ -92,7 +92,11 @@ are idle and unbound with epoch 0, the queue and fence log are empty, and no
 interrupt is enabled. Memory keeps its contents across a reset, and section
 5 gives the table clear that makes stale tile-table entries harmless.
 Transfers that were in flight on the AXI ports when the reset was asserted
-are abandoned, and the memory subsystem must be reset with the block.
+are abandoned, and the memory subsystem must be reset with the block. A page
+request or a quad in flight at a reset is abandoned in the same way: the
+request gets no response, and a result of a quad issued before the reset
+could complete a new quad that reuses its tag. The geometry stage and the
+shader cores must therefore be reset with the block.
 
 2.3 Triangle input
 ==================
@@ -120,8 +124,7 @@ no later than the page of any later triangle of the pass. The block never
 writes vertex pages.
 
 ``tri_ready_o`` is low while no pass is binning, so a beat presented before
-the first pass is bound, or before the heap is initialized, waits on the
-port.
+the first pass is bound waits on the port.
 
 2.4 Page port
 =============
@@ -181,7 +184,8 @@ the lane on which the quad was issued (the lane is also bit 0 of the tag). The s
 returns, for every quad, one result beat per colour target of the pass
 (``target`` 0 upwards) or one beat when the pass has none, in any order across
 quads and with any latency. Results are never refused: ``result_ready_o`` is
-high whenever the block is out of reset. The fields of ``shader_result_t`` are
+high except in reset and in the first clock after it, like
+``page_req_ready_o``. The fields of ``shader_result_t`` are
 listed in the table below.
 
 ==========  =========  ======================================================
@@ -241,7 +245,8 @@ and 64 in the Wide build. The list reader keeps at most 32 tile-table reads,
 The registers are 32 bits wide and word aligned. The slave registers each
 request in the setup phase and completes every transfer after one wait state. A write to an address not
 marked writable, or an access to an unmapped address, completes with
-``PSLVERR``. The registers are listed in the table below.
+``PSLVERR``. A read of the write-only registers ``CTRL`` and ``SUBMIT``
+completes with OKAY and reads zero. The registers are listed in the table below.
 
 =======  =================  ======  ==========================================================
 Offset   Name               Access  Contents
@@ -262,7 +267,10 @@ Offset   Name               Access  Contents
 0x024    ERR_ADDR_LO        RO      address of the failed burst, bits 31:0
 0x028    ERR_ADDR_HI        RO      bits 39:32
 0x02C    DONE_PASS          RO      [7:0] last finished pass, [8] it was aborted, [31:16] passes
-                                    finished since reset
+                                    finished since reset. Only the last pass is held, so the
+                                    status of a pass that finishes in the clock before another
+                                    is not kept (aborted passes after a heap error can finish
+                                    in consecutive clocks).
 0x040    HEAP_BASE_LO       RW      heap base bits 31:12 (bits 11:0 read zero)
 0x044    HEAP_BASE_HI       RW      heap base bits 39:32
 0x048    HEAP_PAGES         RW      [20:0] pages in the heap, at most 2^20, because list
@@ -312,9 +320,15 @@ Offset   Name            Access  Contents
 =======  ==============  ======  =================================================
 
 Software initializes the heap by writing the heap registers and then
-``CTRL[0]``, and waits for ``STATUS[3]``. A ``CTRL[0]`` write while
+``CTRL[0]``, and waits for ``STATUS[3]``, before its first submission. A ``CTRL[0]`` write while
 ``HEAP_PAGES`` is above 2^20 starts no initialization and sets ``STATUS[8]``,
-which is cleared by the next ``CTRL[0]`` write that starts one. A pass is staged in the descriptor
+which is cleared by the next ``CTRL[0]`` write that starts one. An
+initialization takes ``HEAP_PAGES`` and ``STACK_BASE`` as they are when it
+starts, and the heap keeps that page count and stack base, through a rebuild
+after a heap error too, until the next initialization. A write of either
+register to an initialized heap therefore takes effect only with the next
+``CTRL[0]``. ``HEAP_BASE``, ``LOW_MARK``, ``RESUME_MARK`` and ``VERTEX_CAP``
+are used from one clock after they are written. A pass is staged in the descriptor
 registers and submitted by writing ``SUBMIT[0]``. A submission is refused when
 the queue already holds four passes (code 4) or when the descriptor is not
 legal (code 5), and ``IRQ_STATUS[2]`` is set. The oldest queued pass is bound
@@ -339,9 +353,16 @@ starts in clock R+1 or later is accepted, and one whose access phase starts
 in clock R or earlier is refused with code 4.
 
 The first error report is held in ``ERR_INFO`` and the address registers
-until software clears ``IRQ_STATUS[1]``. When two units report in the same
+until software clears ``IRQ_STATUS[1]``. For a HEAP-class error while no
+context holds a pass (a free-stack fill that fails with both contexts idle)
+the pass and context fields of ``ERR_INFO`` are undefined. When two units report in the same
 clock the lowest-numbered source wins, in the order list writer, heap
 manager, pass sequencer, list reader and load/store.
+
+For a read, ``ERR_INFO[8:7]`` holds the response of the first beat of the
+burst that returned ``SLVERR`` or ``DECERR``, whatever the later beats return.
+A burst answered ``DECERR`` on beat 0 and ``OKAY`` on the others is therefore
+reported as ``DECERR`` (3).
 
 2.8 Descriptor
 ==============
@@ -373,7 +394,9 @@ Offset   Name                Fields
 0x45C    STENCIL_FRONT_MASK  [7:0] reference, [15:8] read mask, [23:16] write mask
 0x460    STENCIL_BACK        as STENCIL_FRONT
 0x464    STENCIL_BACK_MASK   as STENCIL_FRONT_MASK
-0x480    target 0            colour target block, below; target t at 0x480 + 0x40*t
+0x480    target 0            colour target block, below. Target t is at 0x480 + 0x40*t for t
+                             below the build's target limit. In the Base build the blocks of
+                             targets 4 to 7 are unmapped and answer ``PSLVERR``.
 =======  ==================  ==================================================================
 
 Each colour target block holds the fields listed in the table below.
@@ -413,8 +436,10 @@ free stack        4 bytes per heap page                64 bytes      heap manage
 tile table        32 bytes per tile, per context       64 bytes      list writer, sequencer
 stored bitmap     one bit per tile, rounded up to      64 bytes      pass sequencer
                   64 bytes, per context
-list-page log     4 bytes per heap page, per context   64 bytes      heap manager
-vertex-page log   4 bytes per heap page, per context   64 bytes      heap manager
+list-page log     4 bytes per heap page, rounded up    64 bytes      heap manager
+                  to 64 bytes, per context
+vertex-page log   4 bytes per heap page, rounded up    64 bytes      heap manager
+                  to 64 bytes, per context
 render targets    pitch times height                   64 bytes      load/store
 ================  ===================================  ============  ==========================
 
@@ -456,10 +481,15 @@ number, ``L[59:32]`` record index bits 27:0 and ``L[63:60]`` zero.
 holds x0, y0, x1, y1, x2, y2 as 24-bit fields from byte 0 (16.8 signed fixed
 point), then z0, z1, z2 as binary32 from byte 18, and two reserved bytes.
 
-**Page logs and free stack.** A log is an array of 32-bit heap-relative page
-numbers in allocation order. The free stack is an array of 32-bit page
-numbers that grows upward from ``stack_base``. Heap initialization pushes
-pages from ``HEAP_PAGES - 1`` down to 0, so page 0 is allocated first.
+**Page logs and free stack.** A log is a ring of 32-bit heap-relative page
+numbers in allocation order. It is written and read in whole 64-byte lines,
+so a heap whose page count is not a multiple of 16 also uses the last,
+partly filled line of its log region. The free stack is an array of 32-bit
+page numbers that grows upward from ``stack_base``. Only whole lines of it
+are written, so it stays within 4 bytes per heap page. Heap initialization
+pushes pages from ``HEAP_PAGES - 1`` down to 0, so page 0 is allocated
+first. Every page-log and free-stack access lies inside its region for the
+page count of the last initialization (section 2.7).
 
 **Stored bitmap.** Bit ``t mod 8`` of byte ``t div 8`` is the stored bit of
 tile ``t``.

@@ -196,9 +196,14 @@ context returns to BIN, or to ENDING when the marker is in.
 
 A fence is entered in the fence log (``FENCE_LOG``) in the clock N is taken,
 after that window has passed, and ``FLUSHES`` counts a partial render when
-its first tile starts. A fence cancelled by the marker's flush or dropped at
-the last sequence number therefore makes no log entry and no count. A fence
-that an error aborts after N is taken keeps its log entry.
+its first tile starts. The count is made when the sequencer hands that
+tile's load job to the load and store unit, a few clocks ahead of the tile's
+first clear write or reload read. A fence cancelled by the marker's flush or
+dropped at the last sequence number therefore makes no log entry and no
+count. The fence of a partial render with no tile below N is logged, and the
+render is not counted. Nor is a partial render that an error aborts before
+its first tile starts. A fence that an error aborts after N is taken keeps
+its log entry.
 
 The partial render needs no page, so it never waits on the heap. Entries of a
 triangle that were partly written at the fence are dropped by the filter and
@@ -593,13 +598,16 @@ The other context continues. A HEAP-class error aborts every context that
 holds a pass, including a BOUND pass, and stops allocation and freeing. The
 heap-too-small error is the exception: it is reported in the HEAP class but
 aborts only its own pass, which frees its pages as any aborted pass does,
-because the heap is sound and is not rebuilt. The
-manager rebuilds the free stack from the configured page count once every
-aborted context has its marker and no transfer outstanding, and that returns
-every page. A rebuild before the markers lets the geometry stage write vertex
+because the heap is sound and is not rebuilt. The manager rebuilds the free
+stack with the page count of the last initialization once every aborted
+context has its marker and no transfer outstanding, and that returns every
+page. A rebuild before the markers lets the geometry stage write vertex
 records into pages that are free again (finding M1-6). The markers arrive
 because the geometry stage keeps presenting written beats while a page
-request is held (section 2.4). Binding resumes after the rebuild.
+request is held (section 2.4). A queued pass can still be bound to an idle
+context while the rebuild waits (``STATE[16]``, ``STATUS[6:5]`` and the
+queue count change), but the context stays IDLE, takes no page and no beat,
+and starts the pass after the rebuild.
 
 The outcome of a HEAP-class error for a context depends on the state the
 context is in when the error arrives, as listed in the table below. Input of
@@ -609,8 +617,10 @@ context that holds a pass, DONE included, reports its pass aborted.
 =================================  ==========================================
 State at the error                 Outcome
 =================================  ==========================================
-IDLE                               no pass is taken until the rebuild has
-                                   completed
+IDLE                               a queued pass can be bound, but the
+                                   context stays IDLE, takes no page and no
+                                   beat, and starts the pass after the
+                                   rebuild
 CLEAR, BOUND, BIN, ENDING,         input is dropped up to the marker and list
 WAIT_OLDER                         writes already issued complete, then
                                    REBUILD

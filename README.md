@@ -82,8 +82,8 @@ calls it.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `syn/lint/waivers.vlt` with their reasons |
 | `make test` | the tests of `dv/tests/ci.list`: unit tests, top-level scenes checked against the Python model in both builds, and the model self-test |
 | `make elab` | the synthesis tool's structural check of both builds (no latch, loop, undriven or multiply driven net) |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against its test |
-| `make coverage` | line, branch and test-plan cover-point coverage in Verilator, both builds |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against its test, where a survivor fails unless `dv/mutants/accepted.tsv` waives it with a reason or names the proof of its equivalence, which is run again, and more than two waived rows fail |
+| `make coverage` | line, branch and test-plan cover-point coverage in Verilator, both builds, failing below 90% of lines or branches in either build, on a cover point not hit and on an exclusion without a reason |
 | `make formal` | the SymbiYosys proofs of `formal/`, and the same properties as concurrent assertions in the unit testbenches |
 
 Outside CI:
@@ -121,8 +121,10 @@ again.
 | Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
 | Binning, one mesh and scattered single-tile triangles over 256 tiles, short scenes | 0.9 tri/clk | 1.000 each | 1.000 each | `make test` | this release |
 | Binning, scattered single-tile triangles over 256, 2,040, 4,080, 5,120 and 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
-| Binning, scattered single-tile triangles over 10,240 tiles, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its last timing changes |
-| Binning, distinct tiles of one of the 32 store banks, diagonals of a frame 32 tiles wide | 0.9 tri/clk | 0.574 (miss), 0.996 entries/clk | 0.574 (miss), 0.996 entries/clk | list-writer unit test in `make test` | this release |
+| Binning, two rounds of single-tile triangles over 10,240 tiles in the stride-97 order, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its last timing changes |
+| Binning, two rounds of single-tile triangles over 10,240 tiles, each in a random order, above the tail store (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.718 (miss), 0.828 over the whole pass | 0.718 (miss), 0.828 over the whole pass | `make rates` | this release |
+| Binning in the list writer alone, a stream on distinct tiles of one of the 32 store banks, and diagonals of a frame 32 tiles wide | 0.9 tri/clk | 0.574 (miss), 0.996 entries/clk | 0.574 (miss), 0.996 entries/clk | list-writer unit test in `make test` | this release |
+| Binning, four rounds over the 256 tail-store tiles of one bank in a frame 32 tiles wide (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.505 (miss), 0.786 over the whole pass | 0.505 (miss), 0.786 over the whole pass | `make rates` | this release |
 | Binning, eight short passes back to back | 0.9 tri/clk | 0.014 (miss) | 0.026 (miss) | `make rates` | this release before its last timing changes |
 | Flush start with the back end idle, cycles from the fence to the first clear write or reload read, short scenes, first and later flushes | 300 | 29 to 230 | 29 to 230 | `make test` | this release |
 | Flush start with the back end idle, the flush scenes of `make rates` (standby, oldest and resident tiles, above and within the tail store) | 300 | 18 to 230 | 18 to 230 | `make rates` | this release before its last timing changes |
@@ -170,7 +172,7 @@ Coverage, proofs and mutants:
 | RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 98.1% (7,817 of 7,970), Wide 98.4% (7,849 of 7,979) | `make coverage` |
 | RTL branches, after the exclusions | 90% | Base 97.0% (2,966 of 3,058), Wide 97.3% (2,978 of 3,061) | `make coverage` |
 | Test-plan cover points | every one | 71 of 71 | `make coverage` |
-| No page held twice or lost, including after an abort (heap, 6 pages, with the freed-page slice) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
+| No page held twice or lost, including after an abort, and every heap burst inside the free stack or one page log (heap, 6 pages, with the freed-page slice) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
 | The same with a stack cache that spills at 6 pages (`FILL_BELOW` of 1), a stale spill dropped after an abort | proof | unbounded (k-induction, depth 2), pass; its cover task reaches a spill by step 14 and a stale spill dropped after an abort by step 19 | `make formal` |
 | Each primitive-tile pair rasterized exactly once (2x2 tiles, 8 primitives, 6 pages) | proof | bounded, 34 steps, pass; no end of render is covered within that depth | `make formal` |
 | The same in the short environment (one context, up to 3 primitives, every answer in the next clock) | proof | bounded, 38 steps, pass; holds the end of a partial render (step 35), a tile started ahead (36, 37) and the end of a final render (37); a second flush (49) and the end of a final render after a flush (54) lie beyond it | `make formal` |
@@ -191,8 +193,8 @@ the message model was not rerun.
 
 Failing tests, missed targets and features not built, one line each:
 
-- Binning above the tail store: scattered single-tile triangles over 10,240 tiles bin at 0.735 triangles per clock against the 0.9 target (`make rates`), because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
-- A stream of single-tile triangles on distinct tail-store tiles that all map to one of the 32 banks bins at 0.574 triangles per clock (list-writer unit test in `make test`), because each entry's write-back waits for the bank that the next entry reads (review finding T-1, section 3.4). Diagonals of a frame 32 tiles wide bin at 0.996.
+- Binning above the tail store: two rounds of single-tile triangles over 10,240 tiles bin at 0.718 triangles per clock in a random order (0.828 over the whole pass) and at 0.735 in the stride-97 order, against the 0.9 target (`make rates`), close to the 0.7 that section 3.6 derives, because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
+- A stream of single-tile triangles on distinct tail-store tiles that all map to one of the 32 banks bins at 0.505 triangles per clock at the top level (four rounds over the 256 tiles of one bank, 0.786 over the whole pass, `make rates`) and at 0.574 in the list-writer unit stream (`make test`), near the one entry in two clocks that section 3.4 derives, because each entry's write-back waits for the bank that the next entry reads (review finding T-1). Diagonals of a frame 32 tiles wide bin at 0.996 in the unit stream.
 - Back-to-back short passes bin at 0.014 (Base) and 0.026 (Wide) triangles per clock over eight passes against the 0.9 target (`make rates`), because each pass waits for the render of the pass two ahead before its context is free (section 3.6).
 - Review finding L-5 (medium, partly fixed): the partial render takes each tail-store tile when the list writer's flush progress passes it, but a filled tile still costs a table read after that, and tiles above the store wait for the end of the tail flush (passes chapter, section 5.11).
 - A flush with the back end busy starts its first tile about 215 cycles after the previous render completes, because the stored-bit word is read only then, so busy flushes start 226 to 1,193 (Base) and 226 to 624 (Wide) cycles after the fence (`make rates`, outside the target's condition of an idle back end).
@@ -205,7 +207,7 @@ Failing tests, missed targets and features not built, one line each:
 - Exactly once and no heap wait are proved to bounded depths only (34 and 31 steps, 38 and 32 in the short environment of one context and three primitives), with no invariants for the sequencer harness. No proof reaches a final render after a flush (step 54 in the short environment) or a second flush of one pass (step 49), the end-of-render checks are made only in the short environment, and no cover reached a tile of a skip command taken on the flush progress before the tail flush ends, so that path of the harness may be vacuous (section 8.9.5).
 - The proof harness of the sequencer ties the load and store unit's `jobs_idle` to its old idle abstraction, so the proofs check the stricter render start of the previous release, not the start on `jobs_idle` of this one.
 - At 6 pages the page-ownership proof with spills reaches only a spill of line 0 and never fills the freed-page slice or makes it wait on the stack. Those states are reached only by the heap unit testbench.
-- The heap unit testbench's error phases depend on the random traffic leaving enough pages held: a new process in the testbench shifts its random streams, and seed 1 then misses the stack-spill error phase.
+- The heap unit testbench's stack-fill and log-write error phases rely on its random traffic to reach a stack fill and a full log line before their errors are injected. The stack-spill phase takes half the heap before its frees, so it no longer depends on the seed.
 - Review findings LS-3 (a pass found done on its own store records while the other context renders) and LS-4 (a store error returned after the next render of the other context has started) have no covering test, and a copy of the design that ignores the pass's own records was not caught by the pass-sequencer unit test.
 - Review finding TF-2 is caught only by the list-writer unit test: the top-level scene flush_start_oldest_above passes on a copy of the design whose chosen line moves the flush progress. No test is known to reach the case of review finding TM-1 (a walk reading a bank while a line of it is buffered).
 - Review finding P-2 is covered by an assertion and a list-writer unit phase, and no top-level scene holds a chunk beat at a fence with no chosen line.
