@@ -243,11 +243,13 @@ response or on every read beat, and an erroneous write is not applied. With
 and the test fails when the chosen burst is a write or has no such beat.
 
 Every ``HEAP``-class burst must lie inside the free stack or one of the four
-page logs, at the bases of the last register writes of the software program
-(zero after a reset). Each region is four bytes per ``HEAP_PAGES``, with a
-partial last line rounded up to 64 bytes. A burst outside them fails the
-test, naming the nearest region below it and the offset. The self-test runs
-without this check, because it has no software program.
+page logs (interface section 2.9). The log bases are those of the last
+register writes of the software program, and ``HEAP_PAGES`` and
+``STACK_BASE`` those of the last ``CTRL[0]`` write that started an
+initialization, all zero after a reset. The free stack is four bytes per
+page, and each log four bytes per page rounded up to 64. A burst outside
+them fails the test, naming the nearest region below it and the offset. The
+self-test runs without this check, because it has no software program.
 
 9.7 Shader Model
 ================

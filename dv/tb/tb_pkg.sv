@@ -53,16 +53,22 @@ package tb_pkg;
   // Heap-side regions
   // ---------------------------------------------------------------------------
   // The free stack and the four page logs as the register writes of the APB
-  // program place them. Only tb_top's APB driver sets region_check, so the
-  // model self-test, which has no program, runs without the check.
+  // program place them. HEAP_PAGES and STACK_BASE count from the CTRL[0]
+  // write that starts an initialization. Only tb_top's APB driver sets
+  // region_check, so the model self-test, which has no program, runs without
+  // the check.
   bit          region_check = 1'b0;
   logic [39:0] region_stack = '0;
   logic [20:0] region_pages = '0;
+  logic [39:0] staged_stack = '0;
+  logic [31:0] staged_pages = '0;
   logic [39:0] region_logs  [2][2];  // [context][0 list-page, 1 vertex-page]
 
   function automatic void region_clear();
     region_stack = '0;
     region_pages = '0;
+    staged_stack = '0;
+    staged_pages = '0;
     foreach (region_logs[c, k]) region_logs[c][k] = '0;
   endfunction
 
@@ -71,9 +77,16 @@ package tb_pkg;
     int unsigned ctx;
     int unsigned log;
     case (addr)
-      REG_HEAP_PAGES:    region_pages = data[20:0];
-      REG_STACK_BASE_LO: region_stack[31:6] = data[31:6];
-      REG_STACK_BASE_HI: region_stack[39:32] = data[7:0];
+      REG_HEAP_PAGES:    staged_pages = 32'(data[20:0]);
+      REG_STACK_BASE_LO: staged_stack[31:6] = data[31:6];
+      REG_STACK_BASE_HI: staged_stack[39:32] = data[7:0];
+      REG_CTRL: begin
+        // A size above 2^20 starts no initialization
+        if (data[0] && staged_pages <= 32'h10_0000) begin
+          region_pages = staged_pages[20:0];
+          region_stack = staged_stack;
+        end
+      end
       default: begin
         if (addr < REG_CTX_BASE || addr >= REG_CTX_BASE + 2 * REG_CTX_STRIDE) return;
         ctx    = (addr - REG_CTX_BASE) / REG_CTX_STRIDE;
@@ -90,8 +103,10 @@ package tb_pkg;
     endcase
   endfunction
 
-  // Four bytes per heap page, with a partial last line rounded up to 64
-  function automatic longint region_bytes();
+  // Four bytes per heap page, and for a page log a partial last line
+  // rounded up to 64
+  function automatic longint region_bytes(int index);
+    if (index == 0) return 4 * longint'(region_pages);
     return (4 * longint'(region_pages) + 63) / 64 * 64;
   endfunction
 
@@ -113,16 +128,15 @@ package tb_pkg;
   // Empty when bytes lo to hi - 1 lie inside one region, else the burst
   // placed against the nearest region base below it
   function automatic string region_miss(longint lo, longint hi);
-    int     nearest = -1;
-    longint size = region_bytes();
+    int nearest = -1;
     for (int index = 0; index < 5; index++) begin
       longint base = region_base(index);
-      if (lo >= base && hi <= base + size) return "";
+      if (lo >= base && hi <= base + region_bytes(index)) return "";
       if (lo >= base && (nearest < 0 || base > region_base(nearest))) nearest = index;
     end
     if (nearest < 0) return "below every heap region";
     return $sformatf("at %s base + %0d, region of %0d bytes", region_name(nearest),
-                     lo - region_base(nearest), size);
+                     lo - region_base(nearest), region_bytes(nearest));
   endfunction
 
   // ---------------------------------------------------------------------------
