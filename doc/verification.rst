@@ -69,7 +69,9 @@ error.
    description      one line of text
    builds           builds the scene runs in (default ``["base", "wide"]``)
    heap             ``pages`` (a count or ``"unlimited"``), ``low_mark``,
-                    ``resume_mark`` and ``vertex_cap`` (defaults 4, 8 and 4)
+                    ``resume_mark`` and ``vertex_cap`` (defaults 4, 8 and 4),
+                    and ``packed``, which places the bookkeeping regions on
+                    64-byte lines with a table or bitmap after each page log
    plusargs         testbench plusargs by name, for example ``{"MEM_LAT": 200}``
    shade_alpha      ``false`` forces the shader's alpha to 1.0 (default true)
    shade_discard    ``true`` enables shader discards (default false)
@@ -79,9 +81,11 @@ error.
                     above zero
    error            one bus error: ``class``, ``nth`` burst of that class
                     (counted after heap initialization with
-                    ``after_heap_init``), ``resp`` and the aborted ``pass``
-                    or passes, followed by a clean pass that is submitted
-                    once they are done, or at once with ``next_bound``
+                    ``after_heap_init``), ``resp``, the read ``beat`` that
+                    alone carries it (default every beat) and the aborted
+                    ``pass`` or passes, followed by a clean pass that is
+                    submitted once they are done, or at once with
+                    ``next_bound``
    counter_clear    a ``CTRL[1]`` write ``idle`` clocks after the last
                     submission (a count, or one per build), in the render of
                     ``pass``, which must move no render-target byte. Only
@@ -90,6 +94,10 @@ error.
                     pass's own are expected on top of them.
    heap_refused     ``HEAP_PAGES`` of a first initialization that must be
                     refused (above 2^20), before the one that is used
+   heap_reinit      ``HEAP_PAGES`` of a first initialization. Once it is
+                    ready and the block idle (``STATUS`` 0x88),
+                    ``HEAP_PAGES`` is rewritten with the scene's page count
+                    and the heap initialized again
    queue_race       seven passes: six submitted at once, then the seventh
                     ``idle`` clocks later (a count, or one per build), which
                     must be ``refused`` (default) and is submitted again, or
@@ -177,6 +185,13 @@ index in ``passes``, which matches the order of submission from reset.
    seq_step          sequence step (default 1)
    submit_idle       idle clocks of the program before the pass is submitted,
                      a count or one per build (default 0)
+   epoch             ``EPOCH`` of the pass's context, hex, written before
+                     submission
+   table_moved       a new tile-table base for the pass's context, written
+                     before submission
+   check_epoch       ``EPOCH`` of the context read once the pass is done
+   table_clear       ``none`` or ``some``: ``BITMAP``-class write bursts into
+                     the context's tile table while the pass runs
    geometry          how the geometry stage produces the pass on the page
                      port, see below (default one request before each full
                      page)
@@ -198,6 +213,9 @@ depend on them.
                      to back, or ``"held"`` to ask one at a time until a
                      request is held on the port. Records fill these pages
                      in grant order.
+   pages_after       ``[k, n]``: n pages asked back to back once the first k
+                     triangles of the pass are taken, ahead of the next
+                     record
    start_after       the pass starts once this many triangles of the pass
                      before it are written, and that pass goes on after this
                      pass's marker is queued. Its beats are still presented
@@ -382,6 +400,16 @@ The checks made for a scene are listed in the table below.
                                        ``every_read`` and ``every_write``
                                        need a transfer open on each manager
                                        port of the build
+   fence log complete                  ``FLUSHES`` equals the model's partial
+                                       renders that visit a tile, for the
+                                       logged fence points, and is at most
+                                       the number of logged fences (with an
+                                       aborted pass, at least the model's
+                                       count)
+   EPOCH after a pass                  each ``check_epoch`` read equals the
+                                       epoch of passes section 5.8, one
+                                       advance at BIN and one per logged
+                                       fence, 0xFFFFFFFF advancing to one
    heap rebuild                        the first free-stack write after a
                                        HEAP-class error follows the marker of
                                        every aborted pass, and no record is
@@ -400,63 +428,77 @@ The feature scenes are listed in the table below.
 
 .. table:: Scenes
 
-   ===================  =======================================================
-   Scene                Contents
-   ===================  =======================================================
-   first_light          one pass, 64x64 RGBA8, three opaque triangles, clear
-                        load and store
-   depth_d24s8          interpenetrating triangles, D24S8 less test and write
-   translucent_overlap  128 overlapping translucent triangles over a loaded
-                        target, four of them one-quad triangles at one position
-   two_pass_reload      pass 1 loads the colour and D32F depth of pass 0
-   frame_1x1            a one-pixel frame with hits, edge touches and misses
-   odd_frame            77x45 RGBA16F and D16, triangles across the edges
-   scissor              large triangles under a scissor over loaded contents
-   cull_faces           clockwise and counter-clockwise culling, zero area
-   blend_modes          four formats, most factors, every operation, masks
-   stencil_ops          two-sided stencil on D24S8, then S8 with masks
-   depth_modes          the same discarding triangles in early and late mode
-   msaa_resolve         4x samples at programmed positions, box resolve
-   full_hd              1920x1080, depth and blending, 1002 triangles
-   backend_*            one scene per tile shape and build (Base 32x32 to
-                        16x8, Wide 32x32 to 8x8), 2x to 8x, with a cleared
-                        target, a loaded and blended one and a cleared one
-                        that is resolved, over a frame two and a half tiles
-                        wide, from ``dv/tests/make_backend.py``
-   cleared_tile_*       a tile under clear load actions stored untouched,
-                        touched by one small triangle, and fully covered,
-                        with a masked target and D24S8, in both builds
-   low_mark_off_exit    a fence above the last triangle, so that no
-                        triangle clears ``low_mark_off`` after the flush,
-                        then a pass in the same context whose sequence
-                        numbers are below that fence point and which the low
-                        watermark must fence (passes sections 5.3 and 5.4).
-                        A flag carried into that pass would let its stack
-                        run empty and abort it as too small. The scene
-                        passes whichever clear in BIN or ENDING ends the
-                        flag, and the pass sequencer testbench checks the
-                        clear on the exit from BIN
-   flush_tiles_*        one single-tile triangle in each of 256, 4,096, 8,160
-                        and 10,240 tiles, and in ten tiles of a 1920x1080
-                        frame, then triangles in the first tile whose vertex
-                        pages cross the low watermark, so the first partial
-                        render visits every touched tile. Images and
-                        render-target bytes against the model
-   range_*              the parameter range: every tile shape that each build
-                        can reach, 1 to 8 samples, 0 to 8 targets, every
-                        colour and depth format, 1x1, 16384x16384 and frames
-                        that are not a multiple of the tile
-   bounds_*             per-tile depth bounds: a near occluder, every depth
-                        function, D16, D24S8 and D32F cleared, reloaded after
-                        a fence and loaded, a stencil test that must not
-                        reject, fences in an occluded pass, and layers in
-                        which a rejected half must not tighten the bounds
-   reset_every_port     a reset inside an APB read while one pass renders and
-                        the next bins, then the reset values and the program
-                        again
-   reset_mid_*          the same after a reset inside heap initialization
-                        and inside the first partial render
-   ===================  =======================================================
+   ======================  =======================================================
+   Scene                   Contents
+   ======================  =======================================================
+   first_light             one pass, 64x64 RGBA8, three opaque triangles, clear
+                           load and store
+   depth_d24s8             interpenetrating triangles, D24S8 less test and write
+   translucent_overlap     128 overlapping translucent triangles over a loaded
+                           target, four of them one-quad triangles at one position
+   two_pass_reload         pass 1 loads the colour and D32F depth of pass 0
+   frame_1x1               a one-pixel frame with hits, edge touches and misses
+   odd_frame               77x45 RGBA16F and D16, triangles across the edges
+   scissor                 large triangles under a scissor over loaded contents
+   cull_faces              clockwise and counter-clockwise culling, zero area
+   blend_modes             four formats, most factors, every operation, masks
+   stencil_ops             two-sided stencil on D24S8, then S8 with masks
+   depth_modes             the same discarding triangles in early and late mode
+   msaa_resolve            4x samples at programmed positions, box resolve
+   full_hd                 1920x1080, depth and blending, 1002 triangles
+   backend_*               one scene per tile shape and build (Base 32x32 to
+                           16x8, Wide 32x32 to 8x8), 2x to 8x, with a cleared
+                           target, a loaded and blended one and a cleared one
+                           that is resolved, over a frame two and a half tiles
+                           wide, from ``dv/tests/make_backend.py``
+   cleared_tile_*          a tile under clear load actions stored untouched,
+                           touched by one small triangle, and fully covered,
+                           with a masked target and D24S8, in both builds
+   low_mark_off_exit       a fence above the last triangle, so that no
+                           triangle clears ``low_mark_off`` after the flush,
+                           then a pass in the same context whose sequence
+                           numbers are below that fence point and which the low
+                           watermark must fence (passes sections 5.3 and 5.4).
+                           A flag carried into that pass would let its stack
+                           run empty and abort it as too small. The scene
+                           passes whichever clear in BIN or ENDING ends the
+                           flag, and the pass sequencer testbench checks the
+                           clear on the exit from BIN
+   flush_tiles_*           one single-tile triangle in each of 256, 4,096, 8,160
+                           and 10,240 tiles, and in ten tiles of a 1920x1080
+                           frame, then triangles in the first tile whose vertex
+                           pages cross the low watermark, so the first partial
+                           render visits every touched tile. Images and
+                           render-target bytes against the model
+   range_*                 the parameter range: every tile shape that each build
+                           can reach, 1 to 8 samples, 0 to 8 targets, every
+                           colour and depth format, 1x1, 16384x16384 and frames
+                           that are not a multiple of the tile
+   bounds_*                per-tile depth bounds: a near occluder, every depth
+                           function, D16, D24S8 and D32F cleared, reloaded after
+                           a fence and loaded, a stencil test that must not
+                           reject, fences in an occluded pass, and layers in
+                           which a rejected half must not tighten the bounds
+   reset_every_port        a reset inside an APB read while one pass renders and
+                           the next bins, then the reset values and the program
+                           again
+   reset_mid_*             the same after a reset inside heap initialization
+                           and inside the first partial render
+   error_*_beat*           ``DECERR`` on one early beat of a free-stack fill, a
+                           position-record read, a chunk read and a
+                           render-target read, the other beats OKAY
+   heap_vertex_log_bound   70 vertex pages over five flushes of a 16-page heap,
+                           with the page logs packed against other regions
+   heap_pages_rewrite      ``HEAP_PAGES`` raised from 64 to 100 on an idle
+                           heap and initialized again, then a pass that holds
+                           more than 64 pages
+   epoch_table_moved       ``EPOCH`` 500 and a new table base before a pass, so
+                           the table is cleared and the epoch ends at 501
+   epoch_raise_no_clear    ``EPOCH`` raised by 1000 on a context whose table is
+                           clean, so the next pass clears nothing
+   flush_count_no_tile     fences with no tile below N after four zero-area
+                           triangles, which ``FLUSHES`` must not count
+   ======================  =======================================================
 
 The ``range_*`` scenes are generated by ``dv/tests/make_range.py`` and listed
 in ``dv/tests/range.list`` (``make test-range``), and the ``bounds_*`` scenes

@@ -15,6 +15,7 @@ from tpz_model.regs import *  # noqa: E402,F401,F403
 
 HEAP_REGION = 0x10_0000_0000
 TRAFFIC_HEAP = scene_mod.TRAFFIC_CLASSES["heap"]
+TRAFFIC_BITMAP = scene_mod.TRAFFIC_CLASSES["bitmap"]
 SURFACE_REGION = 0x20_0000_0000
 PAGE = 4096
 REG_IRQ_ENABLE = 0x014
@@ -119,18 +120,33 @@ def layout(scene):
         "vertex_cap": vertex_cap,
         "heap_base": HEAP_REGION,
     }
+    # Packed regions start on the next 64-byte line, and each page log is
+    # followed by a table or bitmap, so a log access past its four bytes per
+    # page lands in another region
+    packed = scene.heap.get("packed", False)
+    step = 64 if packed else PAGE
     cursor = align(HEAP_REGION + pages * PAGE)
     cfg["stack_base"] = cursor
-    cursor = align(cursor + 4 * pages)
+    cursor = align(cursor + 4 * pages, step)
     max_tiles = max(p.tiles_x * p.tiles_y for p in scene.passes)
+    sizes = {"table": 32 * max_tiles, "bitmap": align(-(-max_tiles // 8), 64),
+             "list_log": 4 * pages, "vertex_log": 4 * pages}
+    order = ("table", "list_log", "bitmap", "vertex_log") if packed else \
+        ("table", "bitmap", "list_log", "vertex_log")
     cfg["contexts"] = []
     for _ in range(2):
         ctx = {}
-        for name, size in (("table", 32 * max_tiles), ("bitmap", align(-(-max_tiles // 8), 64)),
-                           ("list_log", 4 * pages), ("vertex_log", 4 * pages)):
+        for name in order:
             ctx[name] = cursor
-            cursor = align(cursor + size)
+            cursor = align(cursor + sizes[name], step)
         cfg["contexts"].append(ctx)
+    # A second table for each pass that moves its context's table
+    cfg["moved_tables"] = {}
+    for p in scene.passes:
+        if p.table_moved:
+            cfg["moved_tables"][p.pass_id] = cursor
+            cursor = align(cursor + sizes["table"], step)
+    cfg["table_bytes"] = sizes["table"]
     cursor = SURFACE_REGION
     for surface in scene.surfaces.values():
         surface.base = cursor
@@ -223,7 +239,7 @@ def submit(program, scene, cfg, p):
     error = scene.abort
     next_bound = scene.error is not None and scene.error.next_bound
     waits = () if error is None else (error.pass_id,) if next_bound else (error.pass_id, error.last + 1)
-    alone = p.epoch is not None or p.pass_id in waits
+    alone = p.epoch is not None or p.table_moved or p.check_epoch or p.table_clear or p.pass_id in waits
     if alone:
         # Every earlier pass finished, so the count cannot step past the polled value
         program.poll(REG_DONE_PASS, p.pass_id << 16, 0xFFFF0000)
@@ -232,12 +248,28 @@ def submit(program, scene, cfg, p):
         program.poll(REG_DONE_PASS, (p.pass_id - QUEUE_DEPTH + 1) << 16, 0xFFFF0000)
     if p.submit_idle:
         program.lines.append("IDLE %d" % p.submit_idle)
+    ctx_base = REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE
     if p.epoch is not None:
-        program.write(REG_CTX_BASE + (p.pass_id % 2) * REG_CTX_STRIDE + CTX_EPOCH, p.epoch)
+        program.write(ctx_base + CTX_EPOCH, p.epoch)
+    if p.table_moved:
+        cfg["contexts"][p.pass_id % 2]["table"] = cfg["moved_tables"][p.pass_id]
+        program.write64(ctx_base + CTX_TABLE_LO, ctx_base + CTX_TABLE_HI, cfg["moved_tables"][p.pass_id])
     if error is not None and p.pass_id == error.last + 1 and not next_bound:
         aborted_report(program, scene, cfg)
     descriptor(program, p)
+    if p.table_clear:
+        # Only a table clear writes the table in the BITMAP class (passes section 5.8)
+        program.lines.append("COUNT %d %x %x" % (TRAFFIC_BITMAP, cfg["contexts"][p.pass_id % 2]["table"],
+                                                 cfg["table_bytes"]))
     program.write(REG_SUBMIT, 1)
+    if p.table_clear or p.check_epoch:
+        program.poll(REG_DONE_PASS, (p.pass_id + 1) << 16, 0xFFFF0000)
+    if p.table_clear:
+        program.lines.append("COUNTED %s" % ("0 0" if p.table_clear == "none" else "1 1000000"))
+    if p.check_epoch:
+        # Compared by check_scene.py, from the fences of the pass
+        program.read(ctx_base + CTX_EPOCH)
+        cfg["epoch_reads"].append([p.pass_id, p.pass_id % 2])
 
 
 def aborted_report(program, scene, cfg, next_bound=False):
@@ -385,7 +417,18 @@ def apb_program(scene, cfg):
         program.read(REG_STATUS, STATUS_HEAP_REFUSED, STATUS_HEAP_REFUSED | STATUS_HEAP_READY | STATUS_HEAP_FAULTED)
         program.read(REG_HEAP_FREE, 0, 0x001FFFFF)
 
-    heap_setup(program, cfg)
+    # A ready, idle heap whose HEAP_PAGES is rewritten and initialized again
+    # (interface sections 2.7 and 2.10), polled until every page is free
+    if scene.heap_reinit:
+        heap_setup(program, cfg, pages=int(scene.heap_reinit))
+        program.poll(REG_STATUS, STATUS_IDLE | STATUS_HEAP_READY, 0x1FF)
+        program.read(REG_HEAP_FREE, int(scene.heap_reinit), 0x001FFFFF)
+        program.write(REG_HEAP_PAGES, cfg["pages"])
+        program.write(REG_CTRL, 1)
+        program.poll(REG_HEAP_FREE, cfg["pages"], 0x001FFFFF)
+        program.read(REG_STATUS, STATUS_IDLE | STATUS_HEAP_READY, 0x1FF)
+    else:
+        heap_setup(program, cfg)
     if scene.heap_refused:
         program.read(REG_STATUS, STATUS_HEAP_READY, STATUS_HEAP_REFUSED | STATUS_HEAP_READY)
     if scene.queue_race is not None:
@@ -445,6 +488,8 @@ def pass_geometry(p):
         for x, y, z in zip(tri.x, tri.y, tri.z):
             fields += ["%06x" % (x & 0xFFFFFF), "%06x" % (y & 0xFFFFFF), "%08x" % z]
         body.append(" ".join(fields))
+    if g.pages_after is not None:
+        body.insert(g.pages_after[0], "PAGES %d" % g.pages_after[1])
     marker = "EOP" if g.hold_marker is None else "EOP HELD %d" % int(g.hold_marker)
     return head, body, marker
 
@@ -484,6 +529,7 @@ def generate(scene_path, build, out):
     scene.settle_heap(cfg["pages"], cfg["vertex_cap"])
     memory, counters = program_mod.run(scene)
     os.makedirs(out, exist_ok=True)
+    cfg["epoch_reads"] = []
 
     write_lines(os.path.join(out, "apb.txt"), apb_program(scene, cfg))
     write_lines(os.path.join(out, "geom.txt"), geometry(scene))
@@ -512,6 +558,8 @@ def generate(scene_path, build, out):
             # Initialization writes the whole free stack in 64-byte bursts
             nth += -(-cfg["pages"] * 4 // 64)
         plusargs.update({"ERR_CLASS": error.traffic_class, "ERR_NTH": nth, "ERR_RESP": error.resp})
+        if error.beat is not None:
+            plusargs["ERR_BEAT"] = error.beat
     if scene.aim:
         aim = scene.aim
         plusargs.update({"HOLD_CLASS": aim.traffic_class, "HOLD_NTH": aim.nth, "AIM_BEAT": aim.beat,
@@ -524,8 +572,9 @@ def generate(scene_path, build, out):
     meta = {
         "scene": scene.name,
         "build": build,
-        "heap": {k: v for k, v in cfg.items() if k != "contexts"},
+        "heap": {k: cfg[k] for k in ("pages", "low_mark", "resume_mark", "vertex_cap", "heap_base", "stack_base")},
         "contexts": cfg["contexts"],
+        "epoch_reads": cfg["epoch_reads"],
         "surfaces": {name: {"base": s.base, "pitch": s.pitch, "size": s.size} for name, s in scene.surfaces.items()
                      if s.dump},
         "tiles": [[p.tile_w, p.tile_h] for p in scene.passes],

@@ -246,7 +246,7 @@ class Pass:
         where = "pass %d" % pass_id
         _known(spec, ("frame", "samples", "cull", "front_ccw", "scissor", "sample_pos", "blend_const",
                       "targets", "depth", "triangles", "random_triangles", "seq_start", "seq_step",
-                      "epoch", "submit_idle", "geometry"), where)
+                      "epoch", "submit_idle", "table_moved", "check_epoch", "table_clear", "geometry"), where)
         limits = BUILDS[build]
         self.pass_id = pass_id
         self.width, self.height = (int(v) for v in spec["frame"])
@@ -304,6 +304,14 @@ class Pass:
             self.epoch = int(str(spec["epoch"]), 16)
             if not 0 < self.epoch < (1 << 32):
                 raise SceneError("%s: epoch must be 1 to ffffffff" % where)
+        # A new tile-table base written before submission, a read of EPOCH once
+        # the pass is done, and the BITMAP-class writes into its context's
+        # table while it runs: "none" or "some"
+        self.table_moved = bool(spec.get("table_moved", False))
+        self.check_epoch = bool(spec.get("check_epoch", False))
+        self.table_clear = spec.get("table_clear")
+        if self.table_clear not in (None, "none", "some"):
+            raise SceneError("%s: table_clear is none or some" % where)
         self.geometry = Geometry(spec.get("geometry", {}), pass_id, len(self.triangles), where)
 
     def attachments(self):
@@ -375,6 +383,7 @@ class Geometry:
     records_per_page caps the position records in each vertex page.
     pages_ahead asks for that many pages before the first record, or with
     "held" keeps asking one at a time until a request is held on the port.
+    pages_after asks for pages in the same way after the first triangles.
     start_after starts the pass once that many triangles of the pass before
     it are written, and the older pass continues after this one's marker.
     hold_marker keeps the marker back until a later request is held, and
@@ -383,7 +392,8 @@ class Geometry:
     """
 
     def __init__(self, spec, pass_id, triangles, where):
-        _known(spec, ("records_per_page", "pages_ahead", "start_after", "hold_marker"), where + " geometry")
+        _known(spec, ("records_per_page", "pages_ahead", "pages_after", "start_after", "hold_marker"),
+               where + " geometry")
         self.records_per_page = int(spec.get("records_per_page", 128))
         if not 1 <= self.records_per_page <= 128:
             raise SceneError("%s: records_per_page must be 1 to 128" % where)
@@ -391,6 +401,12 @@ class Geometry:
         if ahead is not None and ahead != "held" and not (isinstance(ahead, int) and ahead >= 1):
             raise SceneError("%s: pages_ahead is a page count or held" % where)
         self.pages_ahead = ahead
+        # [k, n]: n pages asked back to back once the first k triangles are taken
+        self.pages_after = spec.get("pages_after")
+        if self.pages_after is not None:
+            self.pages_after = [int(v) for v in self.pages_after]
+            if len(self.pages_after) != 2 or not 0 < self.pages_after[0] <= triangles or self.pages_after[1] < 1:
+                raise SceneError("%s: pages_after is a triangle count within the pass and a page count" % where)
         self.start_after = spec.get("start_after")
         if self.start_after is not None and (pass_id == 0 or int(self.start_after) < 0):
             raise SceneError("%s: start_after needs a pass before it and a triangle count" % where)
@@ -407,7 +423,7 @@ class Scene:
         _known(spec, ("name", "description", "builds", "heap", "plusargs", "shade_alpha", "shade_discard",
                       "surfaces", "passes", "fence_log_reads", "error", "reset", "fence_cover",
                       "fence_drain", "no_error", "no_rt_traffic", "depth_rejects", "too_small", "counter_clear",
-                      "heap_refused", "queue_race", "aim"), "scene")
+                      "heap_refused", "heap_reinit", "queue_race", "aim"), "scene")
         if build not in BUILDS:
             raise SceneError("unknown build %s" % build)
         self.name = spec["name"]
@@ -416,7 +432,7 @@ class Scene:
         if build not in self.builds:
             raise SceneError("scene %s does not run in the %s build" % (self.name, build))
         self.heap = dict(spec.get("heap", {}))
-        _known(self.heap, ("pages", "low_mark", "resume_mark", "vertex_cap"), "heap")
+        _known(self.heap, ("pages", "low_mark", "resume_mark", "vertex_cap", "packed"), "heap")
         self.plusargs = dict(spec.get("plusargs", {}))
         self.shade_alpha = bool(spec.get("shade_alpha", True))
         self.shade_discard = bool(spec.get("shade_discard", False))
@@ -468,6 +484,13 @@ class Scene:
         self.heap_refused = spec.get("heap_refused")
         if self.heap_refused is not None and not MAX_HEAP_PAGES < int(self.heap_refused) < 2 * MAX_HEAP_PAGES:
             raise SceneError("heap_refused must be above 2^20 and fit the 21 bits of HEAP_PAGES")
+        # HEAP_PAGES of a first initialization, rewritten once the heap is idle
+        # and ready, before the initialization that is used
+        self.heap_reinit = spec.get("heap_reinit")
+        if self.heap_reinit is not None and not 0 < int(self.heap_reinit) <= MAX_HEAP_PAGES:
+            raise SceneError("heap_reinit must be 1 to 2^20 pages")
+        if self.heap_reinit is not None and self.heap_refused is not None:
+            raise SceneError("a scene has at most one of heap_refused and heap_reinit")
         self.fence_cover = list(spec.get("fence_cover", []))
         self.no_error = bool(spec.get("no_error", False))
         self.no_rt_traffic = bool(spec.get("no_rt_traffic", False))
@@ -531,11 +554,15 @@ class BusError:
     """One error response that aborts the passes listed, which run without earlier passes."""
 
     def __init__(self, spec, passes):
-        _known(spec, ("class", "nth", "after_heap_init", "resp", "pass", "next_bound"), "error")
+        _known(spec, ("class", "nth", "after_heap_init", "resp", "beat", "pass", "next_bound"), "error")
         self.traffic_class = _pick(TRAFFIC_CLASSES, spec["class"], "traffic class")
         self.nth = int(spec.get("nth", 1))
         self.after_heap_init = bool(spec.get("after_heap_init", False))
         self.resp = _pick(RESPONSES, spec.get("resp", "slverr"), "error response")
+        # The one read beat that carries the error, the others OKAY, or every beat
+        self.beat = int(spec["beat"]) if "beat" in spec else None
+        if self.beat is not None and self.beat < 0:
+            raise SceneError("error: beat counts from 0")
         aborted = spec.get("pass", 0)
         self.passes = sorted(int(v) for v in (aborted if isinstance(aborted, list) else [aborted]))
         # The clean pass is submitted with the aborted ones, so it waits bound in the other context
