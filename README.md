@@ -216,5 +216,12 @@ Failing tests, missed targets and features not built, one line each:
 - `abort_fence_heap_grant` cannot show a move of its clock, because section 5.7 gives its error one outcome before the scan command, after it and in PARTIAL, so it checks only that such an abort completes.
 - The Wide back-end rate on the short scene of `make test` is 90.2%, so a small loss fails the test.
 - Mutant M41 is accepted as equivalent by a proof at a reduced tail store of 64 lines (`dv/mutants/m41_equiv.sh`), not at the full 8,192, and with the open synthesis tool's equivalence passes rather than eqy, whose partition step did not finish.
+- `heap_pages_rewrite` (HEAP_PAGES rewritten on an idle heap) also passes on a design whose count check reads the live register, so only the heap unit test catches that fault.
+- Found by reading and not tested: a `CTRL[0]` write in the same clock as the start of a heap rebuild is dropped, because the rebuild start clears the pending initialization.
+- The heap ownership proof rounds each harness region to its own 16-byte line, not to 64 bytes, and its region assertions fail on the old log ring only as an induction counterexample; bounded runs stopped about 40 steps short of the overrun, which the heap unit test and `heap_vertex_log_bound` catch in simulation.
+- `tb_ram` cannot catch a fault in the one-port wrapper's spare-row fill, because only an out-of-range address selects a spare row and the wrapper's assertion forbids it. `make coverage` compiles the flop form of the RAM wrappers only, so the macro form is checked by `tb_ram` alone.
+- Page-port retry: no top-level scene puts a request for an unbound pass ahead of the binning pass's request (the heap unit test does), no scene holds a binning pass's request that is then answered `PAGE_ABORTED` (`abort_page_wait` now reaches `PAGE_ABORTED` after retries), and no test-plan cover point counts a retry.
+- `make model`: the copy `overflow_watermark_on_first` (review finding M1-4) no longer shows its liveness failure since the message model was extended to the page port's retry, so `make model` fails that copy, and its five- and six-page runs took up to 510 s on a heavily loaded host against the five-minute limit (section 5.10).
+- The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
 - `make test-range` was run on this release's RTL without its scene range_frame_16384_stored (55 of 55 passed); that scene, which compares 1 GB, was not run again.
 - Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully laid out or proved, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
