@@ -36,6 +36,7 @@ module tpz_heap
     input  logic        [NUM_CTX-1:0][PASS_ID_W-1:0] ctx_pass_i,
     input  logic        [NUM_CTX-1:0]                ctx_hold_i,
     input  logic        [NUM_CTX-1:0]                ctx_abort_i,
+    input  logic        [NUM_CTX-1:0]                ctx_binning_i,
     input  logic        [  CTX_W-1:0]                bin_ctx_i,
     input  logic                                     oldest_valid_i,
     input  logic                                     oldest_eop_i,
@@ -231,7 +232,10 @@ module tpz_heap
   // ---------------------------------------------------------------------------
   // Requests are taken into a two-entry buffer, so the port's ready depends
   // on no input. The grant rules below apply to the request at the buffer
-  // head, which waits there in order.
+  // head. Only a request of the binning pass waits there. Any other request
+  // that cannot be granted is answered PAGE_RETRY at once, because its cap or
+  // binding can only be lifted by the binning pass, whose requests would queue
+  // behind it.
   logic            alive_q;
   logic            preq_ready;
   logic            preq_valid;
@@ -305,6 +309,7 @@ module tpz_heap
   logic [NUM_CTX-1:0]            ctx_cap_ok;
   logic [NUM_CTX-1:0]            ctx_open;
   logic [NUM_CTX-1:0]            ctx_room;
+  logic [NUM_CTX-1:0]            ctx_retry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,6 +378,7 @@ module tpz_heap
   logic                         lp_fail;
   logic                         pp_grant;
   logic                         pp_abort;
+  logic                         pp_retry;
   logic                         pp_take;
   logic                         pop_fire;
   logic                         push_fire;
@@ -394,11 +400,17 @@ module tpz_heap
   assign stack_empty = (free_count == '0) && !push_valid;
   assign rsp_free    = !page_rsp_valid_o || page_rsp_ready_i;
 
+  // Retry of a context that is not binning
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_retry
+    assign ctx_retry[ctx] = !ctx_binning_i[ctx] && !(ctx_open[ctx] && !stack_empty);
+  end
+
   always_comb begin
     lp_grant  = 1'b0;
     lp_fail   = 1'b0;
     pp_grant  = 1'b0;
     pp_abort  = 1'b0;
+    pp_retry  = 1'b0;
     empty_set = '0;
 
     // List pages first, they are rare and stall binning
@@ -414,9 +426,13 @@ module tpz_heap
       end
     end
 
-    if (preq_valid && rsp_free && req_found) begin
-      if (ctx_abort_i[req_ctx]) begin
+    if (preq_valid && rsp_free) begin
+      if (!req_found) begin
+        pp_retry = 1'b1;
+      end else if (ctx_abort_i[req_ctx]) begin
         pp_abort = 1'b1;
+      end else if (ctx_retry[req_ctx]) begin
+        pp_retry = 1'b1;
       end else if (ctx_open[req_ctx]) begin
         if (stack_empty) begin
           empty_set[req_ctx] = 1'b1;
@@ -427,7 +443,7 @@ module tpz_heap
     end
   end
 
-  assign pp_take    = pp_grant || pp_abort;
+  assign pp_take    = pp_grant || pp_abort || pp_retry;
   assign preq_pop   = pp_take;
   assign pop_fire   = lp_grant || pp_grant;
   assign push_ready = stack_can_push || pop_fire;
@@ -507,8 +523,8 @@ module tpz_heap
       end
       if (pp_take) begin
         page_rsp_valid_o <= 1'b1;
-        page_rsp_o.status <= pp_abort ? PAGE_ABORTED : PAGE_OK;
-        page_rsp_o.addr   <= pp_abort ? '0 :
+        page_rsp_o.status <= pp_abort ? PAGE_ABORTED : pp_retry ? PAGE_RETRY : PAGE_OK;
+        page_rsp_o.addr   <= !pp_grant ? '0 :
             {push_valid ? push_page_addr : top_page_addr, PAGE_SHIFT'(0)};
       end else if (page_rsp_ready_i) begin
         page_rsp_valid_o <= 1'b0;
@@ -747,6 +763,10 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_pop_avail, pop_fire |-> pop_avail)
   `TPZ_ASSERT(a_heap_page_range, pop_fire |-> (PAGE_W + 1)'(stack_pop_page) < cfg_q.heap_pages)
   `TPZ_ASSERT(a_heap_no_grant_held, pp_grant |-> !ctx_hold_i[req_ctx])
+  `TPZ_ASSERT(a_heap_one_answer, $onehot0({pp_grant, pp_abort, pp_retry}))
+  `TPZ_ASSERT(a_heap_unbound_retry, preq_valid && rsp_free && !req_found |-> pp_retry)
+  `TPZ_ASSERT(a_heap_held_binning, preq_valid && rsp_free && !pp_take |->
+              ctx_binning_i[req_ctx] || lp_grant || !ctx_room[req_ctx] || !pop_avail)
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cap_checks
     `TPZ_ASSERT(a_heap_window_cap, $stable(cfg_q.vertex_cap) |->
                 (WIN_W + 1)'(window_ahead[ctx]) <= (WIN_W + 1)'(cfg_q.vertex_cap) + 1'b1)

@@ -50,6 +50,7 @@ module tpz_pass_ctx
     // Heap
     output logic        [   NUM_CTX-1:0]                 ctx_hold_o,
     output logic        [   NUM_CTX-1:0]                 ctx_abort_o,
+    output logic        [   NUM_CTX-1:0]                 ctx_binning_o,
     output logic                                         low_mark_off_o,
     input  logic        [   NUM_CTX-1:0]                 overflow_i,
     input  logic                                         resume_ok_i,
@@ -859,9 +860,10 @@ module tpz_pass_ctx
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_hold_o[c]  = state_q[c] inside {CS_WAIT_OLDER, CS_FENCE, CS_PARTIAL, CS_FREEING};
-      ctx_abort_o[c] = aborted_q[c] && (state_q[c] != CS_IDLE);
-      ctx_state_o[c] = state_q[c];
+      ctx_hold_o[c]    = state_q[c] inside {CS_WAIT_OLDER, CS_FENCE, CS_PARTIAL, CS_FREEING};
+      ctx_abort_o[c]   = aborted_q[c] && (state_q[c] != CS_IDLE);
+      ctx_binning_o[c] = bin_role[c];
+      ctx_state_o[c]   = state_q[c];
     end
   end
 

@@ -187,9 +187,10 @@ package tpz_pkg;
     DEPTH_LATE  = 1'b1
   } depth_mode_e;
 
-  typedef enum logic {
-    PAGE_OK      = 1'b0,
-    PAGE_ABORTED = 1'b1
+  typedef enum logic [1:0] {
+    PAGE_OK      = 2'd0,
+    PAGE_ABORTED = 2'd1,
+    PAGE_RETRY   = 2'd2
   } page_status_e;
 
   // ---------------------------------------------------------------------------

@@ -134,6 +134,7 @@ module tpz_core
   // Heap control
   logic [NUM_CTX-1:0]                 ctx_hold;
   logic [NUM_CTX-1:0]                 ctx_abort;
+  logic [NUM_CTX-1:0]                 ctx_binning;
   logic                               low_mark_off;
   logic [NUM_CTX-1:0]                 overflow;
   logic                               resume_ok;
@@ -421,6 +422,7 @@ module tpz_core
     .ctx_pass_i       (ctx_pass),
     .ctx_hold_i       (ctx_hold),
     .ctx_abort_i      (ctx_abort),
+    .ctx_binning_i    (ctx_binning),
     .bin_ctx_i        (bin_ctx),
     .oldest_valid_i   (oldest_valid),
     .oldest_eop_i     (oldest_eop),
@@ -500,6 +502,7 @@ module tpz_core
     .heap_ready_i        (heap_ready),
     .ctx_hold_o          (ctx_hold),
     .ctx_abort_o         (ctx_abort),
+    .ctx_binning_o       (ctx_binning),
     .low_mark_off_o      (low_mark_off),
     .overflow_i          (overflow),
     .resume_ok_i         (resume_ok),

@@ -14,6 +14,8 @@ module tb_heap;
   localparam int unsigned LOG_STRIDE = 32'h0010_0000;
   localparam int FREE = -1;
   localparam int FREEING = -2;
+  localparam int unsigned RSP_ABORTED = 32'hffff_ffff;
+  localparam int unsigned RSP_RETRY = 32'hffff_fffe;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -38,6 +40,7 @@ module tb_heap;
   logic        [NUM_CTX-1:0][PASS_ID_W-1:0] ctx_pass;
   logic        [NUM_CTX-1:0]                ctx_hold;
   logic        [NUM_CTX-1:0]                ctx_abort;
+  logic        [NUM_CTX-1:0]                ctx_binning;
   logic        [  CTX_W-1:0]                bin_ctx;
   logic                                     oldest_valid;
   logic                                     oldest_eop;
@@ -81,6 +84,7 @@ module tb_heap;
       .ctx_pass_i      (ctx_pass),
       .ctx_hold_i      (ctx_hold),
       .ctx_abort_i     (ctx_abort),
+      .ctx_binning_i   (ctx_binning),
       .bin_ctx_i       (bin_ctx),
       .oldest_valid_i  (oldest_valid),
       .oldest_eop_i    (oldest_eop),
@@ -128,6 +132,7 @@ module tb_heap;
   int unsigned grants;
   int unsigned frees_done;
   int unsigned cap_checks;
+  int unsigned retries;
   bit cap_progress;
   bit freeing;
   int free_log[2];
@@ -183,6 +188,19 @@ module tb_heap;
   function automatic int cap_limit(int ctx);
     bit triangle = ctx == bin_ctx && oldest_valid && !oldest_eop;
     return int'(heap_cfg.vertex_cap) + (triangle ? 0 : 1);
+  endfunction
+
+  // A retry is legal for a pass that is not bound, or whose context is not
+  // binning and is at its cap, held, or finds no free page
+  function automatic void check_retry(logic [PASS_ID_W-1:0] pass);
+    int ctx = -1;
+    for (int c = 0; c < NUM_CTX; c++) if (ctx_bound[c] && ctx_pass[c] == pass) ctx = c;
+    retries++;
+    if (ctx < 0) return;
+    check(!ctx_abort[ctx] && !ctx_binning[ctx] && (!ready || ctx_hold[ctx]
+          || model_ahead(ctx) >= cap_limit(ctx) || pages == held_count()), $sformatf(
+          "retry for pass %0d of ctx %0d (binning %0d, %0d pages counted, limit %0d)", pass, ctx,
+          ctx_binning[ctx], model_ahead(ctx), cap_limit(ctx)));
   endfunction
 
   function automatic void model_reset();
@@ -292,16 +310,20 @@ module tb_heap;
       end
       if (u_dut.pp_grant) model_grant(u_dut.req_ctx * 2 + 1, u_dut.stack_pop_page);
       if (u_dut.lp_grant) model_grant(lpage_ctx * 2, u_dut.stack_pop_page);
+      if (u_dut.pp_retry) check_retry(u_dut.preq.pass);
       if (u_dut.pp_take)
-        expect_rsp.push_back(u_dut.pp_abort ? 32'hffff_ffff : u_dut.stack_pop_page);
+        expect_rsp.push_back(u_dut.pp_abort ? RSP_ABORTED :
+                             u_dut.pp_retry ? RSP_RETRY : u_dut.stack_pop_page);
       if (free_valid && free_ready) model_free(free_req);
 
       // Responses
       if (page_rsp_valid && page_rsp_ready) begin
         int unsigned want;
         want = expect_rsp.pop_front();
-        if (want == 32'hffff_ffff)
+        if (want == RSP_ABORTED)
           check(page_rsp.status == PAGE_ABORTED, "abort response expected");
+        else if (want == RSP_RETRY)
+          check(page_rsp.status == PAGE_RETRY && page_rsp.addr == '0, "retry response expected");
         else
           check(page_rsp.status == PAGE_OK && page_rsp.addr == HEAP_BASE + (ADDR_W'(want) << 12),
                 "page response address");
@@ -455,6 +477,7 @@ module tb_heap;
 
   task automatic set_bin(int ctx);
     bin_ctx = CTX_W'(ctx);
+    ctx_binning = NUM_CTX'(1) << ctx;
     oldest_valid = (oldest_page[ctx] >= 0);
     oldest_attr = HEAP_BASE + (ADDR_W'(oldest_page[ctx]) << 12);
   endtask
@@ -650,6 +673,7 @@ module tb_heap;
     ctx_hold       = '0;
     ctx_abort      = '0;
     bin_ctx        = '0;
+    ctx_binning    = NUM_CTX'(1);
     oldest_valid   = 1'b0;
     oldest_eop     = 1'b0;
     oldest_attr    = '0;
@@ -732,30 +756,48 @@ module tb_heap;
     check(lpage_fail, "list page request fails on an empty heap");
     lpage_req <= 1'b0;
     check(overflow[1], "overflow after a failed allocation");
-    request_page(ctx_pass[0]);
+    begin
+      int unsigned retries_before;
+      retries_before = retries;
+      request_page(ctx_pass[0]);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && retries == retries_before + 1,
+            "request of a context that is not binning answered retry on an empty heap");
+    end
+    request_page(ctx_pass[1]);
     wait_cycles(50);
     check(!page_rsp_valid && open_pass.size() == 1, $sformatf(
-          "vertex request waits on an empty heap (free %0d, rsp %0d, open %0d)",
+          "vertex request of the binning context waits on an empty heap (free %0d, rsp %0d, open %0d)",
           free_count,
           page_rsp_valid,
           open_pass.size()
           ));
-    check(overflow[0], "overflow while a vertex request waits on an empty heap");
-    do_free(1, FREE_CONTEXT, 0);
+    check(overflow[1], "overflow while a vertex request waits on an empty heap");
+    do_free(0, FREE_CONTEXT, 0);
     do @(negedge clk); while (open_pass.size() != 0);
     wait_cycles(4);
-    do_free(0, FREE_CONTEXT, 0);
+    do_free(1, FREE_CONTEXT, 0);
     check(free_count == pages, "every page back after freeing both contexts");
 
-    // A pass that is not bound waits, and an aborted one is answered at once
-    phase = "A pass that is not bound waits, and an aborted one is answered at once";
+    // A pass that is not bound is answered retry, and an aborted one aborted
+    phase = "A pass that is not bound is answered retry, and an aborted one aborted";
     heap_cfg.vertex_cap = 8'd16;
-    request_page(8'd99);
-    wait_cycles(60);
-    check(open_pass.size() == 1 && !page_rsp_valid, "request for an unbound pass waits");
-    ctx_pass[1] = 8'd99;
-    do @(negedge clk); while (open_pass.size() != 0);
-    wait_cycles(10);
+    set_bin(0);
+    begin
+      int unsigned retries_before;
+      int unsigned grants_before;
+      retries_before = retries;
+      grants_before = grants;
+      request_page(8'd99);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && retries == retries_before + 1,
+            "request for an unbound pass answered retry");
+      ctx_pass[1] = 8'd99;
+      request_page(8'd99);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && grants == grants_before + 1,
+            "request granted once its pass is bound");
+    end
     ctx_abort = 2'b01;
     request_page(ctx_pass[0]);
     wait_cycles(10);
@@ -763,6 +805,59 @@ module tb_heap;
     ctx_abort   = '0;
     ctx_pass[1] = 8'd21;
     do_free(1, FREE_CONTEXT, 0);
+
+    // Requests of a capped BOUND pass and of an unbound pass ahead of a
+    // request of the binning pass. Context 1 asks VERTEX_CAP + 2 pages before
+    // context 0 asks one; the last of them is answered retry and context 0's
+    // request is granted behind it.
+    phase = "Capped and unbound passes ahead of the binning pass";
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    heap_cfg.vertex_cap = 8'd2;
+    set_bin(0);
+    wait_cycles(4);
+    begin
+      int unsigned retries_before;
+      int unsigned limit;
+      retries_before = retries;
+      limit = 0;
+      repeat (int'(heap_cfg.vertex_cap) + 2) request_page(ctx_pass[1]);
+      request_page(ctx_pass[0]);
+      while (open_pass.size() != 0 && limit < 200) begin
+        @(posedge clk);
+        limit++;
+      end
+      check(open_pass.size() == 0, "binning pass granted behind a capped BOUND pass");
+      check(vertex_pages[1] == (PAGE_W + 1)'(heap_cfg.vertex_cap) + 1 && vertex_pages[0] == 1,
+            $sformatf("pages after the capped BOUND pass (%0d and %0d)", vertex_pages[1],
+                      vertex_pages[0]));
+      check(retries == retries_before + 1, "one retry for the capped BOUND pass");
+
+      request_page(8'd77);
+      request_page(ctx_pass[0]);
+      limit = 0;
+      while (open_pass.size() != 0 && limit < 200) begin
+        @(posedge clk);
+        limit++;
+      end
+      check(open_pass.size() == 0 && vertex_pages[0] == 2 && retries == retries_before + 2,
+            "binning pass granted behind an unbound pass");
+    end
+
+    // Once binning, the same pass waits at its cap until its anchor moves
+    set_bin(1);
+    request_page(ctx_pass[1]);
+    wait_cycles(50);
+    check(open_pass.size() == 1 && !page_rsp_valid, "binning pass waits at its cap");
+    oldest_page[1] = plog[3][plog[3].size()-1];
+    oldest_valid   = 1'b1;
+    oldest_attr    = HEAP_BASE + (ADDR_W'(oldest_page[1]) << 12);
+    wait_cycles(20);
+    check(open_pass.size() == 0 && vertex_pages[1] == (PAGE_W + 1)'(heap_cfg.vertex_cap) + 2,
+          "binning pass granted once its anchor moves");
+    oldest_valid = 1'b0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    heap_cfg.vertex_cap = 8'd16;
+    set_bin(0);
 
     // Stack lines popped and pushed again while their spill is held. The
     // spills' write responses are withheld, so memory still has the old
@@ -992,8 +1087,8 @@ module tb_heap;
              slice_full_clocks, slice_stack_full, slice_grants);
     check(slice_full_clocks != 0 && slice_stack_full != 0 && slice_grants != 0,
           "freed pages held in a full slice, behind a full stack cache, and granted from it");
-    $display("tb_heap: %0d grants, %0d frees, %0d cap checks, %0d memory errors injected", grants,
-             frees_done, cap_checks, u_mem.errors_given);
+    $display("tb_heap: %0d grants, %0d retries, %0d frees, %0d cap checks, %0d memory errors injected",
+             grants, retries, frees_done, cap_checks, u_mem.errors_given);
     $display("tb_heap: bursts: %0d stack writes, %0d stack reads, %0d log writes, %0d log reads",
              stack_writes, stack_reads, log_writes, log_reads);
     check(stack_reads > 0 && log_writes > 0 && log_reads > 0, "every burst kind exercised");
