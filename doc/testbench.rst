@@ -105,6 +105,8 @@ Plusarg             Default    Function
 +SHADE_DISCARD=1    0          shader discards enabled
 +GEOM_AHEAD=n       2          vertex pages the geometry stage may hold ahead, section 9.5
 +GEOM_GAP=p         10         ``tri_valid_i`` withheld and ``page_rsp_ready_i`` low
++GEOM_NEXT=n        0          pages asked for the next pass when a pass starts, section 9.5
++GEOM_RECORDS=n     128        position records written to a vertex page, 1 to 128
 +HOLD_CLASS=c       none       traffic class of the burst whose response is aimed, section 9.10
 +HOLD_NTH=k         1          the k-th burst of class ``c``, counted as for ``+ERR_NTH``
 +AIM_BEAT=n         none       the n-th beat taken on the triangle input, markers included
@@ -160,22 +162,31 @@ The geometry model walks ``geom.txt`` ahead of the triangle input. For each
 triangle it writes the 32-byte position record (``vertex_rec_t``, section
 2.9) into its current vertex page through a back door and queues the beat,
 with ``attr`` set to the record address. Records fill a page from offset 0,
-128 to a page. A new page is requested with the pass identity when a pass
-starts a triangle without a page or the page is full. At most one request is
-open, and it is made only while the new page would be at most
-``+GEOM_AHEAD`` pages beyond the page of the oldest queued beat. Up to four
-records are written per clock, so the queue runs ahead of the design and
-into the next pass.
+``+GEOM_RECORDS`` to a page. A new page is requested with the pass identity
+when a pass starts a triangle without a page or the page is full. One such
+request is open at a time, and it is made only while the new page would be
+at most ``+GEOM_AHEAD`` pages beyond the page of the oldest queued beat. Up
+to four records are written per clock, so the queue runs ahead of the design
+and into the next pass.
+
+With ``+GEOM_NEXT=n`` a pass that starts first asks for n pages for the next
+pass in ``geom.txt``, ahead of its own first request. Those pages are used
+first when the next pass starts, and its own request waits until they are
+answered, so that its pages are used in grant order. Requests leave one per
+clock, and responses are matched to them in order. On ``PAGE_RETRY`` a
+request for the current pass is made again in a later clock, and a page
+asked ahead is dropped.
 
 An end-of-pass marker is a beat with ``eop`` set and every other field zero.
 On a ``PAGE_ABORTED`` response the model queues the marker of that pass and
-skips to the next ``PASS`` line. Beats of that pass that were already queued
-are still presented before the marker.
+skips to the next ``PASS`` line, and a pass aborted on a page asked ahead is
+skipped when it starts. Beats of that pass that were already queued are
+still presented before the marker.
 
 Before each beat is presented ``tri_valid_i`` is withheld for a clock with
 the probability ``+GEOM_GAP``, and ``page_rsp_ready_i`` is low with the same
-probability. A page address that is not 4 KB aligned, or a response without a
-request, fails the test.
+probability. A page address that is not 4 KB aligned, a response without a
+request or an unknown status fails the test.
 
 9.6 Memory Model
 ================

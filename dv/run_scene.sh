@@ -184,7 +184,7 @@ fi
 # does not read would be ignored silently, so it fails here.
 mapfile -t plusargs < <(grep -v '^[[:space:]]*\(#\|$\)' "$out/plusargs.txt" | tr -d '\r')
 known=(MEM_LAT MEM_BP MEM_REORDER MEM_INTERLEAVE MEM_FILL LIST_ORDER SHADER_MIN SHADER_MAX SHADER_ORDER
-  SHADER_BP SHADE_ALPHA SHADE_DISCARD ERR_CLASS ERR_NTH ERR_RESP GEOM_AHEAD GEOM_GAP
+  SHADER_BP SHADE_ALPHA SHADE_DISCARD ERR_CLASS ERR_NTH ERR_RESP GEOM_AHEAD GEOM_GAP GEOM_NEXT GEOM_RECORDS
   HOLD_CLASS HOLD_NTH HOLD_QUADS AIM_BEAT AIM_DELAY WATCHDOG SEED)
 for arg in "${plusargs[@]}"; do
   key=${arg#+}

@@ -29,6 +29,8 @@ class tb_config;
   // Geometry source
   static int unsigned geom_ahead     = 2;
   static int unsigned geom_gap       = 10;
+  static int unsigned geom_next      = 0;
+  static int unsigned geom_records   = 128;
 
   // Aimed response
   static int          hold_class     = -1;
@@ -78,6 +80,8 @@ class tb_config;
 
     if ($value$plusargs("GEOM_AHEAD=%d", value)) geom_ahead = value;
     if ($value$plusargs("GEOM_GAP=%d", value)) geom_gap = value;
+    if ($value$plusargs("GEOM_NEXT=%d", value)) geom_next = value;
+    if ($value$plusargs("GEOM_RECORDS=%d", value)) geom_records = value;
 
     if ($value$plusargs("HOLD_CLASS=%d", value)) hold_class = value;
     if ($value$plusargs("HOLD_NTH=%d", value)) hold_nth = value;
@@ -96,6 +100,7 @@ class tb_config;
     if (hold_class >= 0 && (hold_class > 6 || hold_nth < 1 || aim_beat < 1))
       tb_error("HOLD_CLASS needs a class of 0 to 6, HOLD_NTH and AIM_BEAT of at least 1");
     if (hold_quads > 0 && hold_class < 0) tb_error("HOLD_QUADS needs HOLD_CLASS");
+    if (geom_records < 1 || geom_records > 128) tb_error("GEOM_RECORDS must be 1 to 128");
   endfunction
 
   static function void print();
@@ -105,7 +110,8 @@ class tb_config;
     $display("tb_config: shader latency %0d to %0d order %s ready low %0d%% alpha %0d discard %0d",
              shader_min, shader_max, shader_newest ? "newest" : "random", shader_bp, shade_alpha,
              shade_discard);
-    $display("tb_config: geometry ahead %0d pages, gaps %0d%%", geom_ahead, geom_gap);
+    $display("tb_config: geometry ahead %0d pages, next pass %0d pages, %0d records a page, gaps %0d%%",
+             geom_ahead, geom_next, geom_records, geom_gap);
     if (err_class >= 0)
       $display("tb_config: burst %0d of class %0d gets response %0d", err_nth, err_class, err_resp);
     if (hold_class >= 0)

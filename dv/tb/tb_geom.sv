@@ -23,7 +23,6 @@ module tb_geom
     output logic      program_done_o
 );
 
-  localparam int unsigned RECORDS_PER_PAGE = PAGE_BYTES / 32;
   localparam int unsigned STEPS_PER_CLOCK = 4;
 
   typedef enum {
@@ -45,6 +44,11 @@ module tb_geom
     logic [PASS_ID_W-1:0] pass;
   } queued_t;
 
+  typedef struct {
+    logic [PASS_ID_W-1:0] pass;
+    bit                   ahead;
+  } request_t;
+
   tb_random                    rng;
   command_t                    commands           [$];
   bit                          program_ok;
@@ -56,9 +60,17 @@ module tb_geom
   bit                          have_page;
   logic        [   ADDR_W-1:0] page_addr;
   int unsigned                 page_used;
-  bit                          request_open;
   longint                      pages_obtained;
   queued_t                     queue              [$];
+
+  // Page requests, and pages granted ahead of their pass
+  request_t                    to_send            [$];
+  request_t                    sent               [$];
+  logic        [   ADDR_W-1:0] pool               [$];
+  logic        [   ADDR_W-1:0] next_pool          [$];
+  bit                          next_valid;
+  logic        [PASS_ID_W-1:0] next_pass;
+  bit                          next_aborted;
 
   logic        [PASS_ID_W-1:0] presented_pass;
   int                          page_fd = 0;
@@ -66,6 +78,7 @@ module tb_geom
   longint                      stat_triangles = 0;
   longint                      stat_pages = 0;
   longint                      stat_aborted = 0;
+  longint                      stat_retries = 0;
   longint                      beats_taken = 0;
 
   // ---------------------------------------------------------------------------
@@ -189,6 +202,37 @@ module tb_geom
     return pages_obtained - front <= longint'(tb_config::geom_ahead);
   endfunction
 
+  // Requests of the current pass not yet answered, for its next page or ahead
+  function automatic bit open_request(bit ahead);
+    foreach (to_send[i]) if (to_send[i].ahead == ahead && to_send[i].pass == pass) return 1'b1;
+    foreach (sent[i]) if (sent[i].ahead == ahead && sent[i].pass == pass) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // With +GEOM_NEXT, a pass that starts asks that many pages for the next pass
+  function automatic void ask_next_pass();
+    next_valid   = 1'b0;
+    next_aborted = 1'b0;
+    next_pool.delete();
+    if (tb_config::geom_next == 0) return;
+    for (int i = pc; i < commands.size(); i++) begin
+      if (commands[i].kind == CMD_PASS) begin
+        next_valid = 1'b1;
+        next_pass  = commands[i].pass;
+        break;
+      end
+    end
+    if (!next_valid) return;
+    repeat (tb_config::geom_next) to_send.push_back('{pass: next_pass, ahead: 1'b1});
+  endfunction
+
+  function automatic void skip_pass();
+    push_eop();
+    pass_open = 1'b0;
+    pc++;
+    while (pc < commands.size() && commands[pc].kind != CMD_PASS) pc++;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Producer and presenter
   // ---------------------------------------------------------------------------
@@ -200,53 +244,82 @@ module tb_geom
       page_req_o       <= '0;
       page_rsp_ready_o <= 1'b0;
       queue.delete();
+      to_send.delete();
+      sent.delete();
+      pool.delete();
+      next_pool.delete();
+      next_valid     = 1'b0;
+      next_aborted   = 1'b0;
       pc             = 0;
       pass           = '0;
       pass_open      = 1'b0;
       have_page      = 1'b0;
       page_used      = 0;
-      request_open   = 1'b0;
       pages_obtained = 0;
     end else begin
       queued_t  entry;
       command_t command;
+      request_t request;
       bit       aim_wait;
 
-      // Page port
-      if (page_req_valid_o && page_req_ready_i) page_req_valid_o <= 1'b0;
+      // Page responses, in request order
       if (page_rsp_valid_i && page_rsp_ready_o) begin
-        if (!request_open) begin
+        if (sent.size() == 0) begin
           tb_error("geometry: page response without a request");
-        end else if (page_rsp_i.status == PAGE_ABORTED) begin
-          $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
-          log_page($sformatf("A %0d %0d", cycle, pass));
-          stat_aborted++;
-          push_eop();
-          pass_open = 1'b0;
-          pc++;
-          while (pc < commands.size() && commands[pc].kind != CMD_PASS) pc++;
         end else begin
-          if (page_rsp_i.addr[11:0] != 0)
-            tb_error($sformatf("geometry: page %010h is not 4 KB aligned", page_rsp_i.addr));
-          have_page = 1'b1;
-          page_addr = page_rsp_i.addr;
-          page_used = 0;
-          log_page($sformatf("G %0d %0d %010h", cycle, pass, page_rsp_i.addr));
-          pages_obtained++;
-          stat_pages++;
+          request = sent.pop_front();
+          if (page_rsp_i.status == PAGE_ABORTED) begin
+            if (pass_open && request.pass == pass) begin
+              $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
+              log_page($sformatf("A %0d %0d", cycle, pass));
+              stat_aborted++;
+              skip_pass();
+            end else if (next_valid && request.pass == next_pass && !next_aborted) begin
+              $display("[%0d] geometry: pass %0d aborted at a page request ahead", cycle,
+                       next_pass);
+              log_page($sformatf("A %0d %0d", cycle, next_pass));
+              stat_aborted++;
+              next_aborted = 1'b1;
+            end
+          end else if (page_rsp_i.status == PAGE_RETRY) begin
+            // Asked again when the page is needed; a page asked ahead is dropped
+            stat_retries++;
+          end else if (page_rsp_i.status == PAGE_OK) begin
+            if (page_rsp_i.addr[11:0] != 0)
+              tb_error($sformatf("geometry: page %010h is not 4 KB aligned", page_rsp_i.addr));
+            log_page($sformatf("G %0d %0d %010h", cycle, request.pass, page_rsp_i.addr));
+            stat_pages++;
+            if (!request.ahead) begin
+              have_page = 1'b1;
+              page_addr = page_rsp_i.addr;
+              page_used = 0;
+              pages_obtained++;
+            end else if (pass_open && request.pass == pass) begin
+              pool.push_back(page_rsp_i.addr);
+            end else if (next_valid && request.pass == next_pass) begin
+              next_pool.push_back(page_rsp_i.addr);
+            end
+          end else begin
+            tb_error($sformatf("geometry: page response status %0d", page_rsp_i.status));
+          end
         end
-        request_open = 1'b0;
       end
 
       // Records ahead of the triangle input
       for (int step = 0; step < STEPS_PER_CLOCK; step++) begin
-        if (!program_ok || pc >= commands.size() || request_open) break;
+        if (!program_ok || pc >= commands.size() || (pass_open && open_request(1'b0))) break;
         command = commands[pc];
         if (command.kind == CMD_PASS) begin
+          bit aborted_ahead;
+          aborted_ahead = next_valid && next_aborted && command.pass == next_pass;
+          pool.delete();
+          if (next_valid && command.pass == next_pass) pool = next_pool;
           pass      = command.pass;
           pass_open = 1'b1;
           have_page = 1'b0;
           pc++;
+          ask_next_pass();
+          if (aborted_ahead) skip_pass();
         end else if (command.kind == CMD_EOP) begin
           push_eop();
           pass_open = 1'b0;
@@ -254,7 +327,7 @@ module tb_geom
         end else if (!pass_open) begin
           tb_error("geometry: triangle outside a pass");
           pc++;
-        end else if (have_page && page_used < RECORDS_PER_PAGE) begin
+        end else if (have_page && page_used < tb_config::geom_records) begin
           entry.beat.eop  = 1'b0;
           entry.beat.seq  = command.seq;
           entry.beat.attr = page_addr + ADDR_W'(32 * page_used);
@@ -267,13 +340,29 @@ module tb_geom
           page_used++;
           stat_triangles++;
           pc++;
+        end else if (pool.size() != 0) begin
+          have_page = 1'b1;
+          page_addr = pool.pop_front();
+          page_used = 0;
+          pages_obtained++;
         end else begin
-          if (may_request()) begin
-            page_req_valid_o <= 1'b1;
-            page_req_o.pass  <= pass;
-            request_open = 1'b1;
-          end
+          // A page asked ahead and not yet answered comes first, so that the
+          // pass's pages are used in grant order
+          if (may_request() && !open_request(1'b1))
+            to_send.push_back('{pass: pass, ahead: 1'b0});
           break;
+        end
+      end
+
+      // Page requests, one a clock
+      if (!page_req_valid_o || page_req_ready_i) begin
+        if (to_send.size() != 0) begin
+          request = to_send.pop_front();
+          sent.push_back(request);
+          page_req_valid_o <= 1'b1;
+          page_req_o.pass  <= request.pass;
+        end else begin
+          page_req_valid_o <= 1'b0;
         end
       end
 
@@ -310,8 +399,8 @@ module tb_geom
 
   final begin
     if (page_fd != 0) $fclose(page_fd);
-    $display("geometry: %0d triangles, %0d pages, %0d passes aborted", stat_triangles, stat_pages,
-             stat_aborted);
+    $display("geometry: %0d triangles, %0d pages, %0d retries, %0d passes aborted", stat_triangles,
+             stat_pages, stat_retries, stat_aborted);
   end
 
   // ---------------------------------------------------------------------------
