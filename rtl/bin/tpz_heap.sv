@@ -36,7 +36,8 @@ module tpz_heap
     input  logic        [NUM_CTX-1:0][PASS_ID_W-1:0] ctx_pass_i,
     input  logic        [NUM_CTX-1:0]                ctx_hold_i,
     input  logic        [NUM_CTX-1:0]                ctx_abort_i,
-    input  logic        [NUM_CTX-1:0]                ctx_binning_i,
+    input  logic        [NUM_CTX-1:0]                ctx_port_open_i,
+    input  logic        [NUM_CTX-1:0]                ctx_port_wait_i,
     input  logic        [  CTX_W-1:0]                bin_ctx_i,
     input  logic                                     oldest_valid_i,
     input  logic                                     oldest_eop_i,
@@ -232,10 +233,10 @@ module tpz_heap
   // ---------------------------------------------------------------------------
   // Requests are taken into a two-entry buffer, so the port's ready depends
   // on no input. The grant rules below apply to the request at the buffer
-  // head. Only a request of the binning pass waits there. Any other request
-  // that cannot be granted is answered PAGE_RETRY at once, because its cap or
-  // binding can only be lifted by the binning pass, whose requests would queue
-  // behind it.
+  // head. Only a request of the binning pass before its marker waits there.
+  // Any other request that cannot be granted is answered PAGE_RETRY at once,
+  // because its cap or binding can only be lifted by the binning pass, whose
+  // requests would queue behind it.
   logic            alive_q;
   logic            preq_ready;
   logic            preq_valid;
@@ -363,7 +364,7 @@ module tpz_heap
                                    : ctx_holds_triangle[ctx]  ? window_below_cap[ctx]
                                    :                            window_at_cap[ctx];
 
-    assign ctx_open[ctx] = running && !ctx_hold_i[ctx] && ctx_cap_ok[ctx];
+    assign ctx_open[ctx] = running && ctx_port_open_i[ctx] && !ctx_hold_i[ctx] && ctx_cap_ok[ctx];
     assign ctx_room[ctx] = !(free_busy && free_ctx == CTX_W'(ctx)) && can_append[{CTX_W'(ctx), 1'b1}]
                         && !window_full[ctx];
   end
@@ -400,9 +401,9 @@ module tpz_heap
   assign stack_empty = (free_count == '0) && !push_valid;
   assign rsp_free    = !page_rsp_valid_o || page_rsp_ready_i;
 
-  // Retry of a context that is not binning
+  // Retry of a context whose requests do not wait
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_retry
-    assign ctx_retry[ctx] = !ctx_binning_i[ctx] && !(ctx_open[ctx] && !stack_empty);
+    assign ctx_retry[ctx] = !ctx_port_wait_i[ctx] && !(ctx_open[ctx] && !stack_empty);
   end
 
   always_comb begin
@@ -766,7 +767,8 @@ module tpz_heap
   `TPZ_ASSERT(a_heap_one_answer, $onehot0({pp_grant, pp_abort, pp_retry}))
   `TPZ_ASSERT(a_heap_unbound_retry, preq_valid && rsp_free && !req_found |-> pp_retry)
   `TPZ_ASSERT(a_heap_held_binning, preq_valid && rsp_free && !pp_take |->
-              ctx_binning_i[req_ctx] || lp_grant || !ctx_room[req_ctx] || !pop_avail)
+              ctx_port_wait_i[req_ctx] || lp_grant || !ctx_room[req_ctx] || !pop_avail)
+  `TPZ_ASSERT(a_heap_grant_open, pp_grant |-> ctx_port_open_i[req_ctx])
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cap_checks
     `TPZ_ASSERT(a_heap_window_cap, $stable(cfg_q.vertex_cap) |->
                 (WIN_W + 1)'(window_ahead[ctx]) <= (WIN_W + 1)'(cfg_q.vertex_cap) + 1'b1)
@@ -800,7 +802,8 @@ module tpz_heap
 
   `TPZ_ASSERT(a_heap_cap_ref, preq_valid && req_found |-> ctx_cap_ok[req_ctx] == cap_ok_ref)
   `TPZ_ASSERT(a_heap_grant_ref, preq_valid && req_found |->
-              ctx_open[req_ctx] == (running && !ctx_hold_i[req_ctx] && cap_ok_ref)
+              ctx_open[req_ctx] == (running && ctx_port_open_i[req_ctx] && !ctx_hold_i[req_ctx]
+                                    && cap_ok_ref)
               && ctx_room[req_ctx] == (!(free_busy && free_ctx == req_ctx)
                                        && can_append[{req_ctx, 1'b1}] && !window_full[req_ctx]))
 

@@ -50,7 +50,8 @@ module tpz_pass_ctx
     // Heap
     output logic        [   NUM_CTX-1:0]                 ctx_hold_o,
     output logic        [   NUM_CTX-1:0]                 ctx_abort_o,
-    output logic        [   NUM_CTX-1:0]                 ctx_binning_o,
+    output logic        [   NUM_CTX-1:0]                 ctx_port_open_o,
+    output logic        [   NUM_CTX-1:0]                 ctx_port_wait_o,
     output logic                                         low_mark_off_o,
     input  logic        [   NUM_CTX-1:0]                 overflow_i,
     input  logic                                         resume_ok_i,
@@ -860,10 +861,17 @@ module tpz_pass_ctx
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_hold_o[c]    = state_q[c] inside {CS_WAIT_OLDER, CS_FENCE, CS_PARTIAL, CS_FREEING};
-      ctx_abort_o[c]   = aborted_q[c] && (state_q[c] != CS_IDLE);
-      ctx_binning_o[c] = bin_role[c];
-      ctx_state_o[c]   = state_q[c];
+      ctx_hold_o[c]  = state_q[c] inside {CS_WAIT_OLDER, CS_FENCE, CS_PARTIAL, CS_FREEING};
+      ctx_abort_o[c] = aborted_q[c] && (state_q[c] != CS_IDLE);
+      ctx_state_o[c] = state_q[c];
+
+      // Page port: grant, wait, or else retry. A table clear inside a flush
+      // (step 4 of FREEING) waits like the flush around it.
+      ctx_port_open_o[c] = (state_q[c] inside {CS_BOUND, CS_BIN})
+                        || ((state_q[c] == CS_CLEAR) && (step_q[c] != 3'd4));
+      ctx_port_wait_o[c] = (state_q[c] inside {CS_BIN, CS_WAIT_OLDER, CS_FENCE, CS_PARTIAL,
+                                               CS_FREEING})
+                        || ((state_q[c] == CS_CLEAR) && (step_q[c] == 3'd4));
     end
   end
 

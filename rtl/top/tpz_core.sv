@@ -134,7 +134,8 @@ module tpz_core
   // Heap control
   logic [NUM_CTX-1:0]                 ctx_hold;
   logic [NUM_CTX-1:0]                 ctx_abort;
-  logic [NUM_CTX-1:0]                 ctx_binning;
+  logic [NUM_CTX-1:0]                 ctx_port_open;
+  logic [NUM_CTX-1:0]                 ctx_port_wait;
   logic                               low_mark_off;
   logic [NUM_CTX-1:0]                 overflow;
   logic                               resume_ok;
@@ -422,7 +423,8 @@ module tpz_core
     .ctx_pass_i       (ctx_pass),
     .ctx_hold_i       (ctx_hold),
     .ctx_abort_i      (ctx_abort),
-    .ctx_binning_i    (ctx_binning),
+    .ctx_port_open_i  (ctx_port_open),
+    .ctx_port_wait_i  (ctx_port_wait),
     .bin_ctx_i        (bin_ctx),
     .oldest_valid_i   (oldest_valid),
     .oldest_eop_i     (oldest_eop),
@@ -502,7 +504,8 @@ module tpz_core
     .heap_ready_i        (heap_ready),
     .ctx_hold_o          (ctx_hold),
     .ctx_abort_o         (ctx_abort),
-    .ctx_binning_o       (ctx_binning),
+    .ctx_port_open_o     (ctx_port_open),
+    .ctx_port_wait_o     (ctx_port_wait),
     .low_mark_off_o      (low_mark_off),
     .overflow_i          (overflow),
     .resume_ok_i         (resume_ok),

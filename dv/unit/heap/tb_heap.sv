@@ -40,7 +40,8 @@ module tb_heap;
   logic        [NUM_CTX-1:0][PASS_ID_W-1:0] ctx_pass;
   logic        [NUM_CTX-1:0]                ctx_hold;
   logic        [NUM_CTX-1:0]                ctx_abort;
-  logic        [NUM_CTX-1:0]                ctx_binning;
+  logic        [NUM_CTX-1:0]                ctx_port_open;
+  logic        [NUM_CTX-1:0]                ctx_port_wait;
   logic        [  CTX_W-1:0]                bin_ctx;
   logic                                     oldest_valid;
   logic                                     oldest_eop;
@@ -84,7 +85,8 @@ module tb_heap;
       .ctx_pass_i      (ctx_pass),
       .ctx_hold_i      (ctx_hold),
       .ctx_abort_i     (ctx_abort),
-      .ctx_binning_i   (ctx_binning),
+      .ctx_port_open_i (ctx_port_open),
+      .ctx_port_wait_i (ctx_port_wait),
       .bin_ctx_i       (bin_ctx),
       .oldest_valid_i  (oldest_valid),
       .oldest_eop_i    (oldest_eop),
@@ -190,17 +192,17 @@ module tb_heap;
     return int'(heap_cfg.vertex_cap) + (triangle ? 0 : 1);
   endfunction
 
-  // A retry is legal for a pass that is not bound, or whose context is not
-  // binning and is at its cap, held, or finds no free page
+  // A retry is legal for a pass that is not bound, or whose context does not
+  // wait and is closed, held, at its cap, or finds no free page
   function automatic void check_retry(logic [PASS_ID_W-1:0] pass);
     int ctx = -1;
     for (int c = 0; c < NUM_CTX; c++) if (ctx_bound[c] && ctx_pass[c] == pass) ctx = c;
     retries++;
     if (ctx < 0) return;
-    check(!ctx_abort[ctx] && !ctx_binning[ctx] && (!ready || ctx_hold[ctx]
+    check(!ctx_abort[ctx] && !ctx_port_wait[ctx] && (!ready || !ctx_port_open[ctx] || ctx_hold[ctx]
           || model_ahead(ctx) >= cap_limit(ctx) || pages == held_count()), $sformatf(
-          "retry for pass %0d of ctx %0d (binning %0d, %0d pages counted, limit %0d)", pass, ctx,
-          ctx_binning[ctx], model_ahead(ctx), cap_limit(ctx)));
+          "retry for pass %0d of ctx %0d (open %0d, wait %0d, %0d pages counted, limit %0d)", pass,
+          ctx, ctx_port_open[ctx], ctx_port_wait[ctx], model_ahead(ctx), cap_limit(ctx)));
   endfunction
 
   function automatic void model_reset();
@@ -222,6 +224,7 @@ module tb_heap;
       owner[page] = log;
     end
     if (log[0] == 1'b1) begin
+      check(ctx_port_open[log/2], $sformatf("vertex page granted to closed ctx %0d", log / 2));
       check(model_ahead(log / 2) < cap_limit(log / 2), $sformatf(
             "vertex cap exceeded in ctx %0d (limit %0d beyond the anchor)", log / 2, cap_limit(log / 2)));
       cap_checks++;
@@ -477,7 +480,7 @@ module tb_heap;
 
   task automatic set_bin(int ctx);
     bin_ctx = CTX_W'(ctx);
-    ctx_binning = NUM_CTX'(1) << ctx;
+    ctx_port_wait = NUM_CTX'(1) << ctx;
     oldest_valid = (oldest_page[ctx] >= 0);
     oldest_attr = HEAP_BASE + (ADDR_W'(oldest_page[ctx]) << 12);
   endtask
@@ -673,7 +676,8 @@ module tb_heap;
     ctx_hold       = '0;
     ctx_abort      = '0;
     bin_ctx        = '0;
-    ctx_binning    = NUM_CTX'(1);
+    ctx_port_open  = '1;
+    ctx_port_wait  = NUM_CTX'(1);
     oldest_valid   = 1'b0;
     oldest_eop     = 1'b0;
     oldest_attr    = '0;
@@ -858,6 +862,19 @@ module tb_heap;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
     heap_cfg.vertex_cap = 8'd16;
     set_bin(0);
+
+    // A bound context past its marker (QUEUED to DONE) gets no page
+    phase = "A bound context that is closed is answered retry";
+    ctx_port_open = 2'b01;
+    begin
+      int unsigned retries_before;
+      retries_before = retries;
+      request_page(ctx_pass[1]);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && retries == retries_before + 1 && vertex_pages[1] == 0,
+            "request of a closed context with no pages answered retry");
+    end
+    ctx_port_open = '1;
 
     // Stack lines popped and pushed again while their spill is held. The
     // spills' write responses are withheld, so memory still has the old
