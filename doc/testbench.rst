@@ -107,6 +107,7 @@ Plusarg             Default    Function
 +GEOM_GAP=p         10         ``tri_valid_i`` withheld and ``page_rsp_ready_i`` low
 +GEOM_NEXT=n        0          pages asked for the next pass when a pass starts, section 9.5
 +GEOM_RECORDS=n     128        position records written to a vertex page, 1 to 128
++GEOM_RETRIES=n     0          ``PAGE_RETRY`` answers the geometry stage must have received
 +HOLD_CLASS=c       none       traffic class of the burst whose response is aimed, section 9.10
 +HOLD_NTH=k         1          the k-th burst of class ``c``, counted as for ``+ERR_NTH``
 +AIM_BEAT=n         none       the n-th beat taken on the triangle input, markers included
@@ -175,7 +176,8 @@ first when the next pass starts, and its own request waits until they are
 answered, so that its pages are used in grant order. Requests leave one per
 clock, and responses are matched to them in order. On ``PAGE_RETRY`` a
 request for the current pass is made again in a later clock, and a page
-asked ahead is dropped.
+asked ahead is dropped. With ``+GEOM_RETRIES=n`` the test fails when fewer
+than n responses were ``PAGE_RETRY`` by the end of ``geom.txt``.
 
 An end-of-pass marker is a beat with ``eop`` set and every other field zero.
 On a ``PAGE_ABORTED`` response the model queues the marker of that pass and

@@ -31,6 +31,7 @@ class tb_config;
   static int unsigned geom_gap       = 10;
   static int unsigned geom_next      = 0;
   static int unsigned geom_records   = 128;
+  static int unsigned geom_retries   = 0;
 
   // Aimed response
   static int          hold_class     = -1;
@@ -82,6 +83,7 @@ class tb_config;
     if ($value$plusargs("GEOM_GAP=%d", value)) geom_gap = value;
     if ($value$plusargs("GEOM_NEXT=%d", value)) geom_next = value;
     if ($value$plusargs("GEOM_RECORDS=%d", value)) geom_records = value;
+    if ($value$plusargs("GEOM_RETRIES=%d", value)) geom_retries = value;
 
     if ($value$plusargs("HOLD_CLASS=%d", value)) hold_class = value;
     if ($value$plusargs("HOLD_NTH=%d", value)) hold_nth = value;

@@ -79,6 +79,7 @@ module tb_geom
   longint                      stat_pages = 0;
   longint                      stat_aborted = 0;
   longint                      stat_retries = 0;
+  bit                          retries_checked = 1'b0;
   longint                      beats_taken = 0;
 
   // ---------------------------------------------------------------------------
@@ -392,6 +393,13 @@ module tb_geom
       end
 
       page_rsp_ready_o <= !rng.chance(tb_config::geom_gap);
+
+      if (program_done_o && !retries_checked) begin
+        retries_checked = 1'b1;
+        if (stat_retries < longint'(tb_config::geom_retries))
+          tb_error($sformatf("geometry: %0d retries, at least %0d expected", stat_retries,
+                             tb_config::geom_retries));
+      end
     end
   end
 
