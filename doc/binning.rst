@@ -648,7 +648,10 @@ rare and stall binning. A vertex page is granted under the rules of section
 5.2, and the grant is appended to the vertex-page log of the context bound
 to the request's pass. Each context keeps a window of its recent vertex
 grants, which the manager uses to count the pages held beyond the context's
-anchor page, and a request waits while the window is full.
+anchor page, and a request waits while the window is full. The retry of a
+request whose context is not binning is decided in the same clock as its
+grant would be. Both are formed for each context ahead of the pass lookup,
+which settles late, and the lookup only selects one.
 
 An error on a heap transfer is fatal to the heap (section 5.7). Allocation
 and freeing stop, and the manager rebuilds the stack from ``HEAP_PAGES`` when

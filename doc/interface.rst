@@ -41,7 +41,7 @@ page_req_ready_o       out    1                         page request ready
 page_req_i             in     8 (page_req_t)            pass identity of the request
 page_rsp_valid_o       out    1                         page response valid
 page_rsp_ready_i       in     1                         page response ready
-page_rsp_o             out    41 (page_rsp_t)           status and page address
+page_rsp_o             out    42 (page_rsp_t)           status and page address
 quad_valid_o           out    1                         quad issue valid
 quad_ready_i           in     1                         quad issue ready
 quad_o                 out    115 / 230                 quads to the shader cores (shader_issue_t)
@@ -134,19 +134,43 @@ one per request. The fields of ``page_rsp_t`` are listed in the table below.
 ==========  ======  ==========================================================
 Field       Bits    Meaning
 ==========  ======  ==========================================================
-status      40      ``PAGE_OK`` (0) or ``PAGE_ABORTED`` (1)
-addr        39:0    page address, 4 KB aligned, valid with ``PAGE_OK``
+status      41:40   ``PAGE_OK`` (0), ``PAGE_ABORTED`` (1) or ``PAGE_RETRY`` (2)
+addr        39:0    page address, 4 KB aligned, valid with ``PAGE_OK``, zero
+                    otherwise
 ==========  ======  ==========================================================
 
 Requests enter a two-entry buffer, so ``page_req_ready_o`` depends on no
 input in the same clock. It is low while the buffer is full and in the first
-clock after reset. The oldest buffered request for a pass that is not yet
-bound to a context waits until the pass is bound. It also waits while its
-context is fenced or waiting for pages, and while the context holds its limit
-under the vertex cap of section 5.2 (``REG_VERTEX_CAP``). When the pass has
-been aborted the response is ``PAGE_ABORTED`` with no page. The geometry stage must then stop writing
-records for that pass and present the pass's end-of-pass marker, after which
-the block returns every page of the pass.
+clock after reset. The oldest buffered request is answered by the rules of
+section 5.2. Only a request of the binning pass waits in the buffer. It
+waits while its context is fenced or waiting
+for pages, while the context holds its limit under the vertex cap of section
+5.2 (``REG_VERTEX_CAP``), and while the free stack is empty. A request for
+any other pass that cannot be granted at once is answered ``PAGE_RETRY`` with
+no page. This is the case for a pass that is not yet bound, for a pass that
+is bound but not binning while its context holds its limit, the free stack
+is empty or the heap is not ready, and for a pass whose end-of-pass marker
+has reached the list writer.
+
+The geometry stage must take every response, of any pass and status, without
+waiting for a beat to be taken, for another response or for a pass to move
+on, because the port answers nothing behind a response that is not taken.
+After ``PAGE_RETRY`` the geometry stage asks for that page again later, as a
+new request behind every request it has already made. It must not make a
+beat, a marker, a response or a page request of an older pass wait for that
+page, because the retried request can only be granted once the older pass
+has moved on. The pages of a pass are granted in the order of the requests
+that are granted, and the geometry stage must use them in that order
+(section 2.3). A request for a pass whose marker has been presented gets no
+page. It is answered ``PAGE_RETRY``, after a wait if the pass is still in a
+flush, and is not asked again.
+
+When the pass has been aborted the response is ``PAGE_ABORTED`` with no page.
+The geometry stage must then stop writing records for that pass and present
+the pass's end-of-pass marker, after which the block returns every page of
+the pass. A later response to a request for that pass is ``PAGE_ABORTED`` or,
+once the pass has been released, ``PAGE_RETRY``, and the geometry stage asks
+no more for it.
 
 While a page request is held, the geometry stage must keep presenting, in
 order, every beat whose position record it has already written, and the

@@ -70,19 +70,38 @@ fields are listed in the table below.
 ========  ===================================================
 Field     Meaning
 ========  ===================================================
-status    OK (0) or ABORTED (1)
+status    OK (0), ABORTED (1) or RETRY (2)
 page      page address, valid with OK only
 ========  ===================================================
 
-A request is answered as follows:
+Requests are answered in request order, and the oldest request is answered
+as follows:
 
-- a request for a pass that is not bound waits;
 - a request for a pass whose context is aborting is answered ABORTED at once,
   with no page;
-- a request for a pass in BOUND or BIN is granted from the free stack when
-  the heap is not faulted, the stack is not empty and the vertex cap allows
-  it, and the page is written to that context's vertex-page log;
-- a request for a pass in any other state waits.
+- a request for a pass in BOUND, BIN or a table clear before binning (CLEAR
+  entered from BOUND) is granted from the free stack when the heap is ready,
+  the stack is not empty and the vertex cap allows it, and the page is
+  written to that context's vertex-page log;
+- any other request for a pass in BIN, WAIT_OLDER, FENCE, PARTIAL or
+  FREEING, or in a table clear within its flush, waits;
+- any other request is answered RETRY at once, with no page.
+
+A request therefore waits only for the binning pass, and at most until its
+marker reaches the list writer. A request for a pass that is not bound, is
+BOUND or CLEAR and at its limit, or whose marker has reached the list writer
+(ENDING and later) is answered RETRY, and so is a request in the clock
+between a context's return to IDLE and the end of its binding.
+
+A waiting request holds every request behind it. A request of the binning
+pass is released by that pass's own beats, its own flush or the render of
+the older pass, and none of these needs the page port. The limit of a BOUND
+pass and the binding of a pass that is not yet bound can only move after the
+binning pass has moved on, so such a request is answered RETRY and never
+stands in front of a request of the binning pass. The geometry stage asks
+again for a retried page later and keeps presenting the beats, taking the
+responses and making the requests of the older pass meanwhile (section 2.4
+of the interface specification).
 
 The vertex cap counts a context's vertex pages from its anchor page, and the
 limits are listed in the table below. A request is granted only if the
@@ -102,8 +121,11 @@ holds none, no triangle of the pass committed  none, every page      VERTEX_CAP 
 
 With the replay buffer empty the next triangle N has no record yet, and one
 of the pages beyond the anchor is the page that will hold it. A BOUND pass
-therefore holds at most VERTEX_CAP + 1 vertex pages, and the cap never stops
-a geometry stage that has presented every record it wrote.
+therefore holds at most VERTEX_CAP + 1 vertex pages, and a RETRY grants no
+page, so this bound and the minimum heap of section 5.9 do not depend on how
+often the geometry stage asks. For the binning pass the cap never stops a
+geometry stage that has presented every record it wrote, and a BOUND pass at
+its limit is answered RETRY until it is binning.
 
 After an ABORTED response the geometry stage writes no more vertex data for
 that pass and presents its end-of-pass marker next. Without the ABORTED
@@ -654,8 +676,8 @@ page logs of both contexts and sets every page count to zero.
 
 When a write of the rebuild gets an error, the heap is faulted
 (``STATUS[4]``), the error is captured, and the aborted passes stay in
-REBUILD with allocation stopped. A held page request for one of them is
-answered ABORTED, and a request for a queued pass waits. Software recovers by
+REBUILD with allocation stopped. A page request for one of them is
+answered ABORTED, and a request for a queued pass is answered RETRY. Software recovers by
 initializing the heap with ``CTRL[0]``, which is allowed while ``STATUS[4]``
 is set whatever the queue and the contexts hold. When the heap is ready the
 aborted passes are reported done and aborted in submission order, their
@@ -712,8 +734,8 @@ T_MAX is the number of tiles that one primitive can touch (the tiles of the
 scissor rectangle), and a page holds 64 list chunks. After a fence the
 binning context holds at most VERTEX_CAP + 2 vertex pages (the last committed
 triangle's page and VERTEX_CAP + 1 pages beyond it, one of them N's), and the
-other context, which can only hold a BOUND pass at that point, holds at most
-VERTEX_CAP + 1. The first primitive after the flush then finds
+other context, which can only hold a BOUND pass (or one in its table clear)
+at that point, holds at most VERTEX_CAP + 1. The first primitive after the flush then finds
 ceil(T_MAX / 64) pages on the stack. The watermarks are not part of the
 minimum, because ``low_mark_off`` holds them off for the first primitive
 after a flush. A heap below HEAP_MIN can abort a pass with the heap-too-small
@@ -725,44 +747,53 @@ error, and that pass still returns every page.
 Two Murphi models were checked with rumur, and `make model` builds and runs
 both, together with the modified copies described below. The figures in this
 section were measured by the runs that `make model` performs, on an 8-thread
-host shared with other jobs, so the times are upper bounds. The models explore every
-interleaving at the sizes given, and nothing is claimed outside those sizes.
+host shared with other jobs, so the times are upper bounds, except where a
+run below says otherwise. The models explore every interleaving at the sizes
+given, and nothing is claimed outside those sizes.
 
 Message model
 -------------
 
 The message model (tpz_overflow.m) contains two binning contexts, the heap
 manager (free stack, list and vertex page logs, watermarks, the page port
-with pass identity and status, and the vertex cap), the list writer (tail
-cache entries, evictions and write responses, list-page allocation), the back
-end (partial and final renders in submission order, render barrier, store
-responses), the geometry source, which writes vertex records ahead into the
-next pass and presents beats in order, and errors on a pass's transfers and
-on heap bookkeeping. Every message handler names the states in which it is
-expected, and any other state is an error. The sizes are listed in the table
-below.
+with its two-entry request buffer, pass identity, the OK, ABORTED and RETRY
+answers, and the vertex cap), the list writer (tail cache entries, evictions
+and write responses, list-page allocation), the back end (partial and final
+renders in submission order, render barrier, store responses), the geometry
+source, and errors on a pass's transfers and on heap bookkeeping. The
+geometry source writes vertex records in pass order, ahead into later passes,
+and presents beats in order. In the runs that ask ahead it may ask for any
+page its passes will need, up to one pass (two in the three-pass run) beyond
+the oldest, in any order across passes, with up to two requests in the
+buffer and one response in flight. It takes every response, asks again after
+RETRY, and uses a pass's pages in grant order. Every message handler names
+the states in which it is expected, and any other state is an error. The
+sizes are listed in the table below.
 
-=====================================  =======
+=====================================  ===============================
 Size                                   Value
-=====================================  =======
+=====================================  ===============================
 contexts                               2
-passes per run                         2
-triangles per pass                     3
-tiles                                  2
+passes per run                         2, 3 in the three-pass run
+triangles per pass                     3, 2 in the three-pass run
+tiles                                  2, 1 with one record a page
 pages                                  6, 5, and 4 with cap 0
-vertex records per page                2
+vertex records per page                2, 1 with one record a page
 list entries per page                  2
 replay buffer entries                  2
+page request buffer entries            2
 vertex cap                             1, and 0 with 4 pages
 low and resume watermarks              1, 2
-errors per run                         1
-=====================================  =======
+errors per run                         1, 0 in the three-pass run
+=====================================  ===============================
 
 The properties checked are the following:
 
 - every page is held exactly once across the free stack and the four logs,
   and the free count matches, including after an abort and a rebuild;
-- the geometry stage writes a record only into a page held by its own pass;
+- the geometry stage writes a record only into a page held by its own pass,
+  and that page is the one the port granted for that record's place in the
+  pass's grant order;
 - a render reads vertex records only from held pages;
 - every primitive-tile pair is rendered at most once, and exactly once by the
   end of its final render, across any number of flushes;
@@ -775,32 +806,45 @@ The properties checked are the following:
 - cover points: a fence with an empty replay buffer, a fence mid-triangle, a
   fence with the marker in the replay buffer, an overflow that waits for the
   older render, a second flush in one pass, the geometry stage writing the
-  next pass while one bins, an ABORTED response, a partial render with the
-  free stack empty and a pending rebuild.
+  next pass while one bins, an ABORTED response, a RETRY response, a request
+  of the binning pass behind a request of a later pass, a partial render with
+  the free stack empty and a pending rebuild.
 
-The results are listed in the table below. They come from an earlier run of
-`make model`. In the run of this release the first message-model run was
-stopped by the five-minute limit on two cores of a host at a load of about
-70, so the message model was not rerun, and it is unchanged.
+The results are listed in the table below. The 5- and 6-page runs keep one
+request outstanding in pass order, as the model did before the port buffer
+was added, because asking ahead took them past five minutes. Both were run
+directly from the model that `make model` generates, with the script's edits,
+at a host load of about 35. The other runs come from the `make model` script.
 
-=====================  ===========  ========  ===============================
-Run                    States       Time      Result
-=====================  ===========  ========  ===============================
-6 pages, cap 1         1,675,777    174 s     no error, one cover not hit
-5 pages, cap 1         1,731,292    183 s     no error, every cover hit
-4 pages, cap 0         240,142      10 s      no error, one cover not hit
-=====================  ===========  ========  ===============================
+============================================  ===========  ========  ==================================
+Run                                           States       Time      Result
+============================================  ===========  ========  ==================================
+6 pages, cap 1, one request outstanding       1,746,674    182 s     no error, two covers not hit
+5 pages, cap 1, one request outstanding       1,884,885    175 s     no error, one cover not hit
+4 pages, cap 0, asking ahead                  482,584      79 s      no error, one cover not hit
+one record a page, 1 tile, 6 pages, cap 1,    342,763      120 s     no error, one cover not hit
+asking ahead
+three passes, 4 pages, cap 0, asking ahead,   59,936       10 s      no error, four covers not hit
+no errors
+============================================  ===========  ========  ==================================
 
-At 6 pages a second flush in one pass is never reached, and at 5 pages the
-heap-too-small abort is reached and still returns every page. With three
-triangles per pass a cap of 1 never binds, so the cap and HEAP_MIN (4 pages
-at cap 0) are checked in the 4-page run.
+An earlier 6-page run of the same size took 510 s at a load of 60 to 100,
+over the five-minute limit of `make model`, so the 5- and 6-page runs can
+fail on a loaded host. Every cover is hit in one of the runs. With three
+triangles per pass and two records a page a cap of 1 never binds, so the cap
+and HEAP_MIN (4 pages at cap 0) are checked in the 4-page run, and a cap of 1
+binds in the one-record run.
 
 The model leaves out the following: sequence-number gaps, the stored bitmap
 and load and store selection, the contents of the tile table and victim
 buffer (a tile's entries are tracked as unwritten, in flight or in memory),
-the free-stack cache and its spills, more than one error per run, errors
-during a rebuild, reset, and a third pass waiting for a context.
+the free-stack cache and its spills, the table clear (CLEAR), more than one
+error per run, errors during a rebuild, reset, asking ahead at 5 and 6
+pages, errors with three passes (so a retried request for pass k+2 around a
+heap error and its rebuild is not checked), and a request after a pass's
+marker, because the geometry source never asks for more pages than its pass
+needs. Liveness is checked as reachability of the end from every state, so
+a geometry stage that only ever retries is not shown to make progress.
 
 Pipeline model
 --------------
@@ -881,14 +925,14 @@ error. Every counterexample must become the directed test named in the table.
    * - M1-2
      - No ABORTED status on the page port (overflow_no_aborted_status).
      - Deadlock in three steps. The geometry source requests a page for pass 0, the pass is bound, and a HEAP error aborts it. The request waits forever, so the marker is never sent.
-     - dv/tests/cases/abort_page_wait: the geometry source waits on the page port when a HEAP error aborts its pass. ABORTED is returned, the marker follows, every page returns, and the next pass is clean.
+     - dv/tests/cases/abort_page_wait: a HEAP error aborts the pass while the geometry source asks for its first page, which is answered RETRY until the abort and then ABORTED. The marker follows, every page returns, and the next pass is clean. A waiting request of the binning pass that is then answered ABORTED is shown by the model copy, and was not checked at the top level with the RETRY answer in place.
    * - M1-3
      - A tile's list is read when its tail is written but before its write responses (overflow_list_read_before_ack).
      - The partial render reads a list while the tile's write is in flight and misses its entries. The epoch advance then drops them, and the pair is never rendered.
      - dv/tests/cases/flush_first_tile: a fence with a full tail cache while the memory model delays write responses. The images match the model and the first tile starts within 300 cycles.
    * - M1-4
      - The low watermark is active for the first primitive after a flush (overflow_watermark_on_first, 5 pages).
-     - Liveness fails. Every replayed first triangle crosses the watermark again and fences with nothing below N.
+     - Liveness fails. Every replayed first triangle crosses the watermark again and fences with nothing below N. The copy of the present model at 5 pages, with one request outstanding, no longer reports this (1,923,155 states, no liveness failure), and the copy is a known failure of `make model`.
      - dv/tests/cases/overflow_first_after_flush: a heap of HEAP_MIN pages with the geometry source at its cap. The pass finishes and the images match the model.
    * - M1-5
      - No vertex cap (overflow_no_vertex_cap, 4 pages, cap 0).
@@ -896,8 +940,16 @@ error. Every counterexample must become the directed test named in the table.
      - dv/tests/cases/heap_min_geometry_ahead: a heap of HEAP_MIN pages with the geometry source running ahead into the next pass. No heap-too-small error is reported.
    * - M1-6
      - The free stack is rebuilt before the aborted passes' markers (overflow_rebuild_before_marker).
-     - The geometry source writes a record of the aborted pass after the rebuild has returned that pass's pages.
+     - The rebuild returns the aborted pass's pages and frees its context before its marker, after which the geometry source can write a record of that pass into a returned page or present a marker that no context takes. The present model reports the second first (deadlock, 68 states).
      - dv/tests/cases/heap_error_geometry_ahead: a HEAP error while the geometry source writes ahead into the next pass. No write lands in a rebuilt page and every page is free afterwards.
+   * - M1-7
+     - A request of a pass that is not binning waits at the head of the port instead of being answered RETRY (overflow_bound_request_holds, one record a page, no errors).
+     - Deadlock. Pass 1 is BOUND and holds VERTEX_CAP + 1 pages, and its next request waits for the cap at the head of the port. The request of pass 0, which is binning and has presented every record it wrote, waits behind it.
+     - dv/tests/cases/page_port_bound_cap: the geometry source asks VERTEX_CAP + 2 pages for the BOUND second pass ahead of the first pass's first page, one record a page. Every pass finishes, at least one RETRY is answered, and the images match the model. The heap unit testbench has the same case with VERTEX_CAP 2.
+   * - M1-8
+     - A request for a pass that is not bound waits (overflow_unbound_request_holds, three passes).
+     - Deadlock. The geometry source asks for pass 2 before pass 0's next page. Pass 2 is bound only after pass 0 is done, and pass 0 waits behind the request.
+     - The heap unit testbench asks for an unbound pass ahead of a request of the binning context, which must be granted. No top-level scene has this order of requests.
    * - M2-1
      - Retire ignores pending writes at the position (order_retire_ignores_writes).
      - A newer quad reads the destination while the older quad's blend write is still in the pipeline.
@@ -930,11 +982,15 @@ The models needed the following decisions, which the sections above make
 rules: N and the kept page for an empty replay buffer (section 5.4), no
 overflow while the marker is the oldest entry (section 5.3), the ABORTED
 status and the marker-first release of an aborted pass (sections 5.2 and
-5.7), a BOUND pass aborting on a HEAP error (section 5.7), the next pass's
-input taken after the previous marker's flush (section 5.1), per-tile flush
-ordering at the fence (section 5.5), the write stage counting as pending
-in the clock of its write, and an early depth forward that covers every row
-between a read and its compare, newest first (Render Path, section 6.4).
+5.7), a BOUND pass aborting on a HEAP error (section 5.7), the RETRY answer
+for every request that only a later pass's progress can release and the
+states in which a request is granted or waits (section 5.2), the geometry
+stage taking every response (section 2.4 of the interface specification),
+the next pass's input taken after the previous marker's flush (section 5.1),
+per-tile flush ordering at the fence (section 5.5), the write stage counting
+as pending in the clock of its write, and an early depth forward that covers
+every row between a read and its compare, newest first (Render Path, section
+6.4).
 
 5.11 Limits of this release
 ===========================

@@ -95,7 +95,13 @@ acknowledged.
 The page port grants a page for a request whose pass is bound to context
 ``c`` only while ``ctx_bound[c]`` is high and ``ctx_hold[c]`` is low. While
 ``ctx_abort[c]`` is high a request for that pass is answered with
-``PAGE_ABORTED`` and no page. A request for a pass that is not bound waits.
+``PAGE_ABORTED`` and no page. ``ctx_port_open[c]`` is high in BOUND, BIN
+and a table clear before binning, and only such a context is granted a page.
+``ctx_port_wait[c]`` is high in BIN, WAIT_OLDER, FENCE, PARTIAL, FREEING and
+a table clear within a flush, and only a request of such a context waits at
+the head of the port. Any other request that cannot be granted, including
+one for a pass that is not bound, is answered with ``PAGE_RETRY`` and no
+page.
 
 4.3 Render path
 ===============

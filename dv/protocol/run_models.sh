@@ -85,26 +85,39 @@ rm -f "$out"/covers.*
 # ----------------------------------------------------------------------------
 overflow="$here/tpz_overflow.m"
 
-run overflow_p6 "$overflow" clean
-run overflow_p5 "$overflow" clean 's/NPAGE  : 6;/NPAGE  : 5;/'
+# The 5- and 6-page runs keep one page request outstanding, in pass order.
+# The runs below them ask ahead with two requests in the port buffer.
+sequential='s/AHEAD  : true;/AHEAD  : false;/'
+one_record='s/RECS   : 2;/RECS   : 1;/; s/NTILE  : 2;/NTILE  : 1;/'
+three_passes='s/NPASS  : 2;/NPASS  : 3;/; s/NPRIM  : 3;/NPRIM  : 2;/; s/NTILE  : 2;/NTILE  : 1;/; s/RECS   : 2;/RECS   : 1;/; s/GAHEAD : 1;/GAHEAD : 2;/; s/NPAGE  : 6;/NPAGE  : 4;/; s/VCAP   : 1;/VCAP   : 0;/'
+no_errors='s/NERR   : 1;/NERR   : 0;/'
+
+run overflow_p6 "$overflow" clean "$sequential"
+run overflow_p5 "$overflow" clean "s/NPAGE  : 6;/NPAGE  : 5;/; $sequential"
 run overflow_cap0_p4 "$overflow" clean 's/NPAGE  : 6;/NPAGE  : 4;/; s/VCAP   : 1;/VCAP   : 0;/'
+run overflow_one_record "$overflow" clean "$one_record"
+run overflow_three_passes "$overflow" clean "$three_passes; $no_errors"
 covers "$overflow" overflow
 
 # Each rule below is removed from a copy, and the copy must fail.
 run overflow_no_empty_fence_rule "$overflow" "freed page\\|does not hold" \
-  's/NPAGE  : 6;/NPAGE  : 5;/; s/\(ctx\[c\]\.done - 1\) \/ RECS;/(ctx[c].done - 1) \/ RECS + 1;/'
+  "s/NPAGE  : 6;/NPAGE  : 5;/; $sequential; "'s/\(ctx\[c\]\.done - 1\) \/ RECS;/(ctx[c].done - 1) \/ RECS + 1;/'
 run overflow_fence_waits_for_entry "$overflow" "deadlock" \
-  's/ctx\[c\]\.state = WAIT_OLDER & !olderPending\(c\)\n/ctx[c].state = WAIT_OLDER & !olderPending(c) & (sp >= RESUME | rbCount > 0)\n/'
+  "$sequential; "'s/ctx\[c\]\.state = WAIT_OLDER & !olderPending\(c\)\n/ctx[c].state = WAIT_OLDER & !olderPending(c) & (sp >= RESUME | rbCount > 0)\n/'
 run overflow_no_aborted_status "$overflow" "deadlock" \
-  's/\(ctx\[c\]\.state = ABORT\n/(false\n/'
+  's/\(ctx\[c\]\.state = ABORT \| grantable\(c\)\)/(grantable(c))/'
 run overflow_list_read_before_ack "$overflow" "never rendered" \
-  's/beBusy & !beSeen\[t\] & tilesQuiet\(beCtx, t\)/beBusy & !beSeen[t] & !exists q : Prim do ctx[beCtx].lists[t][q] = TAIL endexists/'
+  "$sequential; "'s/beBusy & !beSeen\[t\] & tilesQuiet\(beCtx, t\)/beBusy & !beSeen[t] & !exists q : Prim do ctx[beCtx].lists[t][q] = TAIL endexists/'
 run overflow_watermark_on_first "$overflow" "liveness" \
-  's/NPAGE  : 6;/NPAGE  : 5;/; s/ctx\[c\]\.state = BIN & !ctx\[c\]\.first & sp < LOW/ctx[c].state = BIN & sp < LOW/'
+  "s/NPAGE  : 6;/NPAGE  : 5;/; $sequential; "'s/ctx\[c\]\.state = BIN & !ctx\[c\]\.first & sp < LOW/ctx[c].state = BIN & sp < LOW/'
 run overflow_no_vertex_cap "$overflow" "no abort for a heap at or above the minimum" \
-  's/NPAGE  : 6;/NPAGE  : 4;/; s/VCAP   : 1;/VCAP   : 0;/; s/\n\s*& ctx\[c\]\.vcount <= ctx\[c\]\.done \/ RECS \+ VCAP\)\)/))/'
-run overflow_rebuild_before_marker "$overflow" "record written for an unbound pass" \
-  's/\| \(ctx\[c\]\.state = ABORT & ctx\[c\]\.marker & /| (ctx[c].state = ABORT \& /'
+  's/NPAGE  : 6;/NPAGE  : 4;/; s/VCAP   : 1;/VCAP   : 0;/; s/\n\s*& ctx\[c\]\.vcount <= ctx\[c\]\.done \/ RECS \+ VCAP;/;/'
+run overflow_rebuild_before_marker "$overflow" "deadlock\\|record written for an unbound pass" \
+  "$sequential; "'s/\| \(ctx\[c\]\.state = ABORT & ctx\[c\]\.marker & /| (ctx[c].state = ABORT \& /'
+run overflow_bound_request_holds "$overflow" "deadlock" \
+  "$one_record; $no_errors; "'s/pqCount > 0 & !gRespV & retryDue\(pq\[0\]\)/false/'
+run overflow_unbound_request_holds "$overflow" "deadlock" \
+  "$three_passes; $no_errors; "'s/if !ownerOf\(p, c\) then return true; end;/if !ownerOf(p, c) then return false; end;/'
 
 # ----------------------------------------------------------------------------
 # Ordering buffer pipeline model

@@ -16,6 +16,9 @@ const
   LOW    : 1;
   RESUME : 2;
   NERR   : 1;
+  PORTQ  : 2;      -- page request buffer entries
+  AHEAD  : true;   -- geometry asks ahead, in any order across passes
+  GAHEAD : 1;      -- passes it may ask for beyond the oldest unfinished one
 
   -- Largest triangle covers every tile, so its lists take NTILE entries.
   NVPAGE  : (NPRIM + RECS - 1) / RECS;
@@ -39,7 +42,9 @@ type
   CState : enum { IDLE, BOUND, BIN, WAIT_OLDER, PARTIAL, FREEING,
                   ENDING, QUEUED, FINAL, RELEASE, ABORT };
   FJob   : enum { NO_FREE, FREE_FENCE, FREE_ALL };
-  Status : enum { OK, ABORTED };
+  Status : enum { OK, ABORTED, RETRY };
+  QIdx   : 0..PORTQ-1;
+  QCount : 0..PORTQ;
   Kind   : enum { RENDER_PARTIAL, RENDER_FINAL };
 
   CtxRec : record
@@ -77,14 +82,19 @@ var
   rbCount   : 0..DEPTH;
   rbTile    : TileN;
 
-  -- geometry source
-  gwPass    : PassN;
-  gwPrim    : Prim;
-  gPage     : Page;
-  gReq      : boolean;
+  -- page port
+  pq        : array [QIdx] of Pass;
+  pqCount   : QCount;
   gRespV    : boolean;
   gRespSt   : Status;
+  gRespPass : Pass;
   gRespPage : Page;
+
+  -- geometry source
+  gAsk      : array [Pass] of VCount;   -- pages asked for, answered or not
+  gGot      : array [Pass] of VCount;   -- pages granted
+  gw        : array [Pass] of Beat;     -- records written
+  gPg       : array [Pass] of array [VIdx] of Page;
   gAborted  : array [Pass] of boolean;
   gpPass    : PassN;
   gpBeat    : Beat;
@@ -147,6 +157,37 @@ begin
   -- the marker at the head needs no page and its final render frees the pass
   return ctx[c].state = BIN & !ctx[c].first & sp < LOW
        & !(rbCount > 0 & ctx[c].done = NPRIM);
+end;
+
+-- A request of the binning pass before its marker may wait at the head of
+-- the port buffer. Any other request that cannot be granted is answered RETRY.
+function portWaits(c : Ctx) : boolean;
+begin
+  return ctx[c].state = BIN | ctx[c].state = WAIT_OLDER
+       | ctx[c].state = PARTIAL | ctx[c].state = FREEING;
+end;
+
+function grantable(c : Ctx) : boolean;
+begin
+  return !heapFault & sp > 0
+       & (ctx[c].state = BOUND | ctx[c].state = BIN)
+       & ctx[c].vcount <= ctx[c].done / RECS + VCAP;
+end;
+
+function retryDue(p : Pass) : boolean;
+var c : Ctx;
+begin
+  if !ownerOf(p, c) then return true; end;
+  return ctx[c].state != ABORT & !portWaits(c) & !grantable(c);
+end;
+
+procedure popRequest();
+begin
+  for i : QIdx do
+    if i + 1 < pqCount then pq[i] := pq[i + 1]; end;
+  end;
+  pqCount := pqCount - 1;
+  undefine pq[pqCount];
 end;
 
 function tilesQuiet(c : Ctx; t : Tile) : boolean;
@@ -263,14 +304,19 @@ begin
   nextBind := 0;
   rbCount := 0;
   rbTile := 0;
-  gwPass := 0;
-  gwPrim := 0;
-  undefine gPage;
-  gReq := false;
+  undefine pq;
+  pqCount := 0;
   gRespV := false;
   undefine gRespSt;
+  undefine gRespPass;
   undefine gRespPage;
-  for p : Pass do gAborted[p] := false; end;
+  for p : Pass do
+    gAsk[p] := 0;
+    gGot[p] := 0;
+    gw[p] := 0;
+    undefine gPg[p];
+    gAborted[p] := false;
+  end;
   gpPass := 0;
   gpBeat := 0;
   chanV := false;
@@ -297,54 +343,82 @@ endstartstate;
 -- Geometry source
 -- ----------------------------------------------------------------------------
 
-rule "geometry requests a vertex page"
-  gwPass < NPASS & !gReq & !gRespV & gwPrim % RECS = 0 & isundefined(gPage)
-==>
-  gReq := true;
-endrule;
+-- Records are written in pass order, and a later pass's records once every
+-- record of the passes before it is written. With AHEAD, pages may be asked
+-- for ahead of the records, for the passes up to GAHEAD beyond the oldest and
+-- in any order across them, with up to PORTQ requests in the port buffer and
+-- one response in flight. Without it, the source asks only for the page of
+-- its next record, so one request is outstanding at a time.
+function writable(p : Pass) : boolean;
+begin
+  for q : Pass do
+    if gpPass <= q & q < p & !gAborted[q] & gw[q] < NPRIM then return false; end;
+  end;
+  return true;
+end;
+
+ruleset p : Pass do
+
+  rule "geometry asks for a vertex page"
+    gpPass <= p & p <= gpPass + GAHEAD & !gAborted[p]
+    & gAsk[p] < NVPAGE & pqCount < PORTQ
+    & (AHEAD | (writable(p) & gw[p] < NPRIM & gAsk[p] = gw[p] / RECS))
+  ==>
+    pq[pqCount] := p;
+    pqCount := pqCount + 1;
+    gAsk[p] := gAsk[p] + 1;
+  endrule;
+
+  rule "geometry writes a vertex record"
+    gpPass <= p & !gAborted[p] & gw[p] < NPRIM & gw[p] / RECS < gGot[p]
+    & writable(p)
+  ==>
+  var c : Ctx; v : VIdx;
+  begin
+    -- the page must still belong to the pass that writes it
+    assert ownerOf(p, c) "record written for an unbound pass";
+    v := gw[p] / RECS;
+    assert ctx[c].vbase <= v & v < ctx[c].vcount & ctx[c].vlog[v] = gPg[p][v]
+      "vertex record written to a page its pass does not hold";
+
+    gw[p] := gw[p] + 1;
+    if gw[p] % RECS = 0 | gw[p] = NPRIM then undefine gPg[p][v]; end;
+  endrule;
+
+endruleset;
 
 rule "geometry takes the page port response"
   gRespV
 ==>
-  switch gRespSt
-  case OK:
-    gPage := gRespPage;
-  case ABORTED:
-    -- stop vertex writes of the pass and go on to the next one
-    gAborted[gwPass] := true;
-    gwPass := gwPass + 1;
-    gwPrim := 0;
-  endswitch;
+var p : Pass;
+begin
+  p := gRespPass;
+  if !gAborted[p] then
+    switch gRespSt
+    case OK:
+      gPg[p][gGot[p]] := gRespPage;
+      gGot[p] := gGot[p] + 1;
+    case ABORTED:
+      -- stop vertex writes of the pass, its marker goes next
+      gAborted[p] := true;
+      gAsk[p] := 0;
+      gGot[p] := 0;
+      gw[p] := 0;
+      undefine gPg[p];
+    case RETRY:
+      gAsk[p] := gAsk[p] - 1;
+    endswitch;
+  end;
   gRespV := false;
   undefine gRespSt;
+  undefine gRespPass;
   undefine gRespPage;
-endrule;
-
-rule "geometry writes a vertex record"
-  gwPass < NPASS & !isundefined(gPage)
-==>
-var c : Ctx; v : VIdx;
-begin
-  -- the page must still belong to the pass that writes it
-  assert ownerOf(gwPass, c) "record written for an unbound pass";
-  v := gwPrim / RECS;
-  assert ctx[c].vbase <= v & v < ctx[c].vcount & ctx[c].vlog[v] = gPage
-    "vertex record written to a page its pass does not hold";
-
-  if gwPrim = NPRIM - 1 then
-    gwPass := gwPass + 1;
-    gwPrim := 0;
-    undefine gPage;
-  else
-    gwPrim := gwPrim + 1;
-    if gwPrim % RECS = 0 then undefine gPage; end;
-  end;
 endrule;
 
 rule "geometry presents a beat"
   gpPass < NPASS & !chanV
-  & (gpPass < gwPass
-     | (gpPass = gwPass & gpBeat < NPRIM & gpBeat < gwPrim))
+  & (gAborted[gpPass] | gpBeat < gw[gpPass]
+     | (gpBeat = NPRIM & gw[gpPass] = NPRIM))
 ==>
   chanV := true;
   chanPass := gpPass;
@@ -355,6 +429,11 @@ rule "geometry presents a beat"
   end;
 
   if chanBeat = NPRIM then
+    if !gAborted[gpPass] then
+      gAsk[gpPass] := 0;
+      gGot[gpPass] := 0;
+      gw[gpPass] := 0;
+    end;
     gpPass := gpPass + 1;
     gpBeat := 0;
   else
@@ -380,14 +459,12 @@ ruleset c : Ctx do
   endrule;
 
   rule "page port answers"
-    gReq & !gRespV & ctx[c].state != IDLE & ctx[c].pass = gwPass
-    & (ctx[c].state = ABORT
-       | (!heapFault & sp > 0
-          & (ctx[c].state = BOUND | ctx[c].state = BIN)
-          & ctx[c].vcount <= ctx[c].done / RECS + VCAP))
+    pqCount > 0 & !gRespV & ctx[c].state != IDLE & ctx[c].pass = pq[0]
+    & (ctx[c].state = ABORT | grantable(c))
   ==>
-    gReq := false;
     gRespV := true;
+    gRespPass := pq[0];
+    popRequest();
     if ctx[c].state = ABORT then
       gRespSt := ABORTED;
     else
@@ -427,6 +504,15 @@ ruleset c : Ctx do
   endrule;
 
 endruleset;
+
+rule "page port answers retry"
+  pqCount > 0 & !gRespV & retryDue(pq[0])
+==>
+  gRespV := true;
+  gRespPass := pq[0];
+  gRespSt := RETRY;
+  popRequest();
+endrule;
 
 rule "rebuild the free stack"
   heapFault
@@ -744,6 +830,7 @@ endrule;
 
 rule "all passes done"
   nextBind = NPASS & gpPass = NPASS & !chanV & !heapFault
+  & pqCount = 0 & !gRespV
   & forall c : Ctx do ctx[c].state = IDLE endforall
 ==>
   assert sp = NPAGE "page lost at the end of the run";
@@ -765,7 +852,7 @@ invariant "no abort for a heap at or above the minimum"
   NPAGE < MINHEAP | !tooSmall;
 
 liveness "every run of passes finishes"
-  nextBind = NPASS & gpPass = NPASS
+  nextBind = NPASS & gpPass = NPASS & pqCount = 0 & !gRespV
   & forall c : Ctx do ctx[c].state = IDLE endforall;
 
 -- ----------------------------------------------------------------------------
@@ -791,7 +878,14 @@ cover "second flush in one pass"
   endexists;
 
 cover "geometry writes the next pass while one bins"
-  gwPass > gpPass & exists c : Ctx do binning(c) endexists;
+  gpPass + 1 < NPASS & gw[gpPass + 1] > 0
+  & exists c : Ctx do binning(c) endexists;
+
+cover "page port answers retry"
+  gRespV & gRespSt = RETRY;
+
+cover "binning pass asks behind a later pass"
+  pqCount = PORTQ & pq[0] > gpPass & pq[PORTQ - 1] = gpPass;
 
 cover "page port answers aborted"
   gRespV & gRespSt = ABORTED;
