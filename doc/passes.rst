@@ -812,25 +812,25 @@ The properties checked are the following:
 
 The results are listed in the table below. The 5- and 6-page runs keep one
 request outstanding in pass order, as the model did before the port buffer
-was added, because asking ahead took them past five minutes. Both were run
-directly from the model that `make model` generates, with the script's edits,
-at a host load of about 35. The other runs come from the `make model` script.
+was added, because asking ahead took them past five minutes. The figures come
+from one run of `make model` at a host load of 14 to 26, which took 12 min
+51 s in all and failed only the copy of finding M1-4 (see below).
 
 ============================================  ===========  ========  ==================================
 Run                                           States       Time      Result
 ============================================  ===========  ========  ==================================
-6 pages, cap 1, one request outstanding       1,746,674    182 s     no error, two covers not hit
-5 pages, cap 1, one request outstanding       1,884,885    175 s     no error, one cover not hit
-4 pages, cap 0, asking ahead                  482,584      79 s      no error, one cover not hit
-one record a page, 1 tile, 6 pages, cap 1,    342,763      120 s     no error, one cover not hit
+6 pages, cap 1, one request outstanding       1,746,674    143 s     no error, two covers not hit
+5 pages, cap 1, one request outstanding       1,884,885    80 s      no error, one cover not hit
+4 pages, cap 0, asking ahead                  482,584      14 s      no error, one cover not hit
+one record a page, 1 tile, 6 pages, cap 1,    342,763      49 s      no error, one cover not hit
 asking ahead
-three passes, 4 pages, cap 0, asking ahead,   59,936       10 s      no error, four covers not hit
+three passes, 4 pages, cap 0, asking ahead,   59,936       4 s       no error, four covers not hit
 no errors
 ============================================  ===========  ========  ==================================
 
 An earlier 6-page run of the same size took 510 s at a load of 60 to 100,
 over the five-minute limit of `make model`, so the 5- and 6-page runs can
-fail on a loaded host. Every cover is hit in one of the runs. With three
+fail on a heavily loaded host. Every cover is hit in one of the runs. With three
 triangles per pass and two records a page a cap of 1 never binds, so the cap
 and HEAP_MIN (4 pages at cap 0) are checked in the 4-page run, and a cap of 1
 binds in the one-record run.
@@ -940,7 +940,7 @@ error. Every counterexample must become the directed test named in the table.
      - dv/tests/cases/heap_min_geometry_ahead: a heap of HEAP_MIN pages with the geometry source running ahead into the next pass. No heap-too-small error is reported.
    * - M1-6
      - The free stack is rebuilt before the aborted passes' markers (overflow_rebuild_before_marker).
-     - The rebuild returns the aborted pass's pages and frees its context before its marker, after which the geometry source can write a record of that pass into a returned page or present a marker that no context takes. The present model reports the second first (deadlock, 68 states).
+     - The rebuild returns the aborted pass's pages and frees its context before its marker, after which the geometry source can write a record of that pass into a returned page or present a marker that no context takes. The present model reports the second first (deadlock, 57 states).
      - dv/tests/cases/heap_error_geometry_ahead: a HEAP error while the geometry source writes ahead into the next pass. No write lands in a rebuilt page and every page is free afterwards.
    * - M1-7
      - A request of a pass that is not binning waits at the head of the port instead of being answered RETRY (overflow_bound_request_holds, one record a page, no errors).
