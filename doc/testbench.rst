@@ -106,6 +106,9 @@ Plusarg             Default    Function
 +SHADE_DISCARD=1    0          shader discards enabled
 +GEOM_AHEAD=n       2          vertex pages the geometry stage may hold ahead, section 9.5
 +GEOM_GAP=p         10         ``tri_valid_i`` withheld and ``page_rsp_ready_i`` low
++GEOM_NEXT=n        0          pages asked for the next pass when a pass starts, section 9.5
++GEOM_RECORDS=n     128        position records written to a vertex page, 1 to 128
++GEOM_RETRIES=n     0          ``PAGE_RETRY`` answers the geometry stage must have received
 +HOLD_CLASS=c       none       traffic class of the burst whose response is aimed, section 9.10
 +HOLD_NTH=k         1          the k-th burst of class ``c``, counted as for ``+ERR_NTH``
 +AIM_BEAT=n         none       the n-th beat taken on the triangle input, markers included
@@ -161,18 +164,36 @@ The geometry model walks ``geom.txt`` ahead of the triangle input. For each
 triangle it writes the 32-byte position record (``vertex_rec_t``, section
 2.9) into its current vertex page through a back door and queues the beat,
 with ``attr`` set to the record address. Records fill a page from offset 0,
-128 to a page. A new page is requested with the pass identity when a pass
-starts a triangle without a page or the page is full. Without the directed
-lines below at most one request is open, and it is made only while the new
-page would be at most ``+GEOM_AHEAD`` pages beyond the page of the oldest
-queued beat. Up to four
-records are written per clock, so the queue runs ahead of the design and
-into the next pass.
+``+GEOM_RECORDS`` to a page. A new page is requested with the pass identity
+when a pass starts a triangle without a page or the page is full. Without the
+directed lines below at most one such request is open, and it is made only
+while the new page would be at most ``+GEOM_AHEAD`` pages beyond the page of
+the oldest queued beat. Up to four records are written per clock, so the
+queue runs ahead of the design and into the next pass.
+
+With ``+GEOM_NEXT=n`` a pass that starts first asks for n pages for the next
+pass in ``geom.txt``, ahead of its own first request. Those pages are used
+first when the next pass starts, and its own request waits until they are
+answered, so that its pages are used in grant order. Requests leave one per
+clock, and responses are matched to them in order. Every response is taken
+whatever the state of the passes. With ``+GEOM_RETRIES=n`` the test fails
+when fewer than n responses were ``PAGE_RETRY`` by the end of ``geom.txt``.
+
+A page answered ``PAGE_RETRY`` is asked for again 16 clocks later, as a new
+request behind every request already made. A page asked ahead is asked for
+again while its pass has not queued its marker, and the page a pass needs
+for its next record is asked for again by the pass itself. Beats and markers
+already queued, and requests already made, do not wait for a retried page.
+The model walks ``geom.txt`` in order, however, so the records of an older
+pass after a ``GO`` line wait while the pass started inside it waits for a
+retried page. Such a scene would end at the watchdog, so a pass started
+inside another must fit in the pages granted to it ahead.
 
 An end-of-pass marker is a beat with ``eop`` set and every other field zero.
 On a ``PAGE_ABORTED`` response the model queues the marker of that pass and
-skips to the next ``PASS`` line. Beats of that pass that were already queued
-are still presented before the marker.
+skips to the next ``PASS`` line, and a pass aborted on a page asked ahead is
+skipped when it starts. Beats of that pass that were already queued are
+still presented before the marker.
 
 The directed lines of ``geom.txt`` are listed in the table below. Requests
 wait in the model in request order and go out one per accepted transfer, so
@@ -182,27 +203,31 @@ request that has had no response for 1,024 clocks counts as held.
 ==============  ================================================================
 Line            Effect
 ==============  ================================================================
-``RECORDS n``   the current pass writes ``n`` records to a page instead of 128
+``RECORDS n``   the current pass writes ``n`` records to a page instead of
+                ``+GEOM_RECORDS``
 ``PAGES n``     once every queued beat has been taken, ``n`` requests for the
                 current pass are queued at once, ahead of its records
-``PAGES HELD``  as ``PAGES``, one request at a time until one is held
+``PAGES HELD``  as ``PAGES``, one request at a time until one is held, where
+                a request answered ``PAGE_RETRY`` is not held
 ``GO id``       production continues with the open pass ``id``
 ``EOP HELD d``  the marker is presented ``d`` clocks after a request made
-                later than it is held
+                later than it is held or answered ``PAGE_RETRY``
 ==============  ================================================================
 
 Beats are presented pass by pass in the order of the ``PASS`` lines. A pass
 started inside an older one, as ``GO`` allows, keeps its beats back until the
 older pass's marker is queued. A record needs a granted page of its own pass,
 and pages asked ahead are used in grant order before a new request is made.
-A held marker waits for one of the model's own requests to be held and then
-for a fixed number of clocks, so it is always presented in bounded time and
-the model stays within section 2.4 of the interface specification.
+A held marker waits for one of the model's own later requests to be held or
+retried and then for a fixed number of clocks. A retried request releases it
+because that request can only be granted once the marker has been presented.
+The marker is therefore presented in bounded time, as section 2.4 of the
+interface specification requires.
 
 Before each beat is presented ``tri_valid_i`` is withheld for a clock with
 the probability ``+GEOM_GAP``, and ``page_rsp_ready_i`` is low with the same
-probability. A page address that is not 4 KB aligned, or a response without a
-request, fails the test.
+probability. A page address that is not 4 KB aligned, a response without a
+request or an unknown status fails the test.
 
 9.6 Memory Model
 ================

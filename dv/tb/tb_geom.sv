@@ -23,12 +23,15 @@ module tb_geom
     output logic      program_done_o
 );
 
-  localparam int unsigned RECORDS_PER_PAGE = PAGE_BYTES / 32;
   localparam int unsigned STEPS_PER_CLOCK = 4;
 
   // A request unanswered this long counts as held on the port. It is well
   // above a grant that waits for a free-stack fill from memory.
   localparam longint HELD_CLOCKS = 1024;
+
+  // A request answered PAGE_RETRY is asked again this many clocks later, to
+  // keep the port free for the older pass meanwhile
+  localparam longint RETRY_GAP = 16;
 
   typedef enum {
     CMD_PASS,
@@ -55,44 +58,50 @@ module tb_geom
     logic [PASS_ID_W-1:0] pass;
     longint               hold;
     longint               hold_after;
+    longint               released;
   } queued_t;
 
-  // ---------------------------------------------------------------------------
-  // Directed page requests
-  // ---------------------------------------------------------------------------
   typedef struct {
     logic [PASS_ID_W-1:0] pass;
+    bit                   ahead;
     longint               serial;
     longint               sent;
   } request_t;
 
   typedef struct {
     logic [PASS_ID_W-1:0] pass;
+    longint               due;
+  } retried_t;
+
+  // ---------------------------------------------------------------------------
+  // Directed controls
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [PASS_ID_W-1:0] pass;
     logic [ADDR_W-1:0]    addr;
-    longint               index;
-  } granted_t;
+  } banked_t;
 
   typedef struct {
     bit                open;
     bit                have_page;
     logic [ADDR_W-1:0] page_addr;
     int unsigned       page_used;
-    longint            page_index;
     int unsigned       per_page;
   } stream_t;
 
-  request_t                    requests           [  $];
-  int                          presented;
   longint                      request_serial;
   longint                      held_serial;
-  longint                      held_cycle;
-  granted_t                    granted            [  $];
+  longint                      refused_serial;
+  longint                      refused_cycle;
+  longint                      pages_first;
+  int unsigned                 per_page;
   stream_t                     streams            [256];
-  bit                          aborted            [256];
+  banked_t                     banked             [  $];
   logic        [PASS_ID_W-1:0] started            [  $];
   queued_t                     parked             [  $];
-  longint                      page_index;
-  int unsigned                 per_page;
+  bit                          finished           [256];
+  longint                      retry_cycle        [256];
+  retried_t                    retried            [  $];
 
   tb_random                    rng;
   command_t                    commands           [  $];
@@ -108,12 +117,23 @@ module tb_geom
   longint                      pages_obtained;
   queued_t                     queue              [  $];
 
+  // Page requests, and pages granted ahead of their pass
+  request_t                    to_send            [  $];
+  request_t                    sent               [  $];
+  logic        [   ADDR_W-1:0] pool               [  $];
+  logic        [   ADDR_W-1:0] next_pool          [  $];
+  bit                          next_valid;
+  logic        [PASS_ID_W-1:0] next_pass;
+  bit                          next_aborted;
+
   logic        [PASS_ID_W-1:0] presented_pass;
   int                          page_fd = 0;
 
   longint                      stat_triangles = 0;
   longint                      stat_pages = 0;
   longint                      stat_aborted = 0;
+  longint                      stat_retries = 0;
+  bit                          retries_checked = 1'b0;
   longint                      beats_taken = 0;
 
   // ---------------------------------------------------------------------------
@@ -178,7 +198,7 @@ module tb_geom
         command.pass = PASS_ID_W'(pass_id);
       end else if (words[0] == "RECORDS" && words.size() == 2) begin
         ok = parse_decimal(words[1], command.count) && command.count >= 1 &&
-            command.count <= RECORDS_PER_PAGE;
+            command.count <= PAGE_BYTES / 32;
         command.kind = CMD_RECORDS;
       end else if (words[0] == "PAGES" && words.size() == 2) begin
         command.kind = CMD_PAGES;
@@ -223,7 +243,7 @@ module tb_geom
     memory.write_word(addr + ADDR_W'(4 * word), record[32*word+:32], 4'hf);
   endfunction
 
-  function automatic void push_eop(longint hold);
+  function automatic void push_eop(longint hold = -1);
     queued_t entry;
     entry.beat       = '0;
     entry.beat.eop   = 1'b1;
@@ -231,12 +251,11 @@ module tb_geom
     entry.pass       = pass;
     entry.hold       = hold;
     entry.hold_after = request_serial;
+    entry.released   = -1;
+    finished[pass]   = 1'b1;
     push_beat(entry);
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Directed controls
-  // ---------------------------------------------------------------------------
   // Beats go out pass by pass in the order of the PASS lines. A pass started
   // ahead of an older one parks its beats until the older marker is queued.
   function automatic void push_beat(queued_t entry);
@@ -264,45 +283,24 @@ module tb_geom
     end
   endfunction
 
-  function automatic void ask_page(logic [PASS_ID_W-1:0] for_pass);
+  function automatic request_t new_request(logic [PASS_ID_W-1:0] for_pass, bit ahead);
     request_t request;
     request.pass   = for_pass;
+    request.ahead  = ahead;
     request.serial = ++request_serial;
     request.sent   = -1;
-    requests.push_back(request);
+    return request;
   endfunction
 
-  function automatic bit asking(logic [PASS_ID_W-1:0] for_pass);
-    foreach (requests[i]) if (requests[i].pass == for_pass) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  // The newest request of the pass has been held on the port
-  function automatic bit asked_until_held(logic [PASS_ID_W-1:0] for_pass);
-    for (int i = requests.size() - 1; i >= 0; i--)
-    if (requests[i].pass == for_pass) return requests[i].serial <= held_serial;
-    return 1'b0;
-  endfunction
-
-  function automatic bit take_granted(logic [PASS_ID_W-1:0] for_pass);
-    foreach (granted[i]) begin
-      if (granted[i].pass == for_pass) begin
-        have_page  = 1'b1;
-        page_addr  = granted[i].addr;
-        page_index = granted[i].index;
-        page_used  = 0;
-        granted.delete(i);
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // A marker with a hold waits until a later request has been held, and
-  // then for its hold in clocks
+  // A marker with a hold waits until a later request has been held or
+  // answered PAGE_RETRY, and then for its hold in clocks. A retried request
+  // releases it because that request can only be granted after the marker.
+  // The hold counts from the first such answer, as retries keep coming.
   function automatic bit marker_held();
     if (queue.size() == 0 || !queue[0].beat.eop || queue[0].hold < 0) return 1'b0;
-    return held_serial <= queue[0].hold_after || cycle < held_cycle + queue[0].hold;
+    if (queue[0].released < 0 && refused_serial > queue[0].hold_after)
+      queue[0].released = refused_cycle;
+    return queue[0].released < 0 || cycle < queue[0].released + queue[0].hold;
   endfunction
 
   // Only a held marker may stay in the queue when a pass asks for pages ahead
@@ -310,23 +308,30 @@ module tb_geom
     return !tri_valid_o && (queue.size() == 0 || queue.size() == 1 && marker_held());
   endfunction
 
+  // Ahead pages of a pass that GO leaves are banked until it is current again
   function automatic void save_stream();
-    streams[pass].open       = pass_open;
-    streams[pass].have_page  = have_page;
-    streams[pass].page_addr  = page_addr;
-    streams[pass].page_used  = page_used;
-    streams[pass].page_index = page_index;
-    streams[pass].per_page   = per_page;
+    streams[pass].open      = pass_open;
+    streams[pass].have_page = have_page;
+    streams[pass].page_addr = page_addr;
+    streams[pass].page_used = page_used;
+    streams[pass].per_page  = per_page;
+    foreach (pool[i]) banked.push_back('{pass: pass, addr: pool[i]});
+    pool.delete();
   endfunction
 
   function automatic void restore_stream(logic [PASS_ID_W-1:0] next);
-    pass       = next;
-    pass_open  = streams[next].open;
-    have_page  = streams[next].have_page;
-    page_addr  = streams[next].page_addr;
-    page_used  = streams[next].page_used;
-    page_index = streams[next].page_index;
-    per_page   = streams[next].per_page;
+    banked_t kept[$];
+    pass      = next;
+    pass_open = streams[next].open;
+    have_page = streams[next].have_page;
+    page_addr = streams[next].page_addr;
+    page_used = streams[next].page_used;
+    per_page  = streams[next].per_page;
+    foreach (banked[i]) begin
+      if (banked[i].pass == next) pool.push_back(banked[i].addr);
+      else kept.push_back(banked[i]);
+    end
+    banked = kept;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -354,6 +359,57 @@ module tb_geom
     return pages_obtained - front <= longint'(tb_config::geom_ahead);
   endfunction
 
+  // Requests of the current pass not yet answered, for its next page or ahead
+  function automatic bit open_request(bit ahead);
+    foreach (to_send[i]) if (to_send[i].ahead == ahead && to_send[i].pass == pass) return 1'b1;
+    foreach (sent[i]) if (sent[i].ahead == ahead && sent[i].pass == pass) return 1'b1;
+    if (ahead) foreach (retried[i]) if (retried[i].pass == pass) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A retried page is still needed until its pass has queued its marker or
+  // was aborted ahead
+  function automatic bit still_needed(logic [PASS_ID_W-1:0] for_pass);
+    if (finished[for_pass]) return 1'b0;
+    return !(next_valid && next_aborted && for_pass == next_pass);
+  endfunction
+
+  // Retried pages asked ahead go back on the port behind every earlier request
+  function automatic void ask_retried();
+    retried_t kept[$];
+    foreach (retried[i]) begin
+      if (!still_needed(retried[i].pass)) continue;
+      if (cycle >= retried[i].due) to_send.push_back(new_request(retried[i].pass, 1'b1));
+      else kept.push_back(retried[i]);
+    end
+    retried = kept;
+  endfunction
+
+  // With +GEOM_NEXT, a pass that starts asks that many pages for the next pass
+  function automatic void ask_next_pass();
+    next_valid   = 1'b0;
+    next_aborted = 1'b0;
+    next_pool.delete();
+    if (tb_config::geom_next == 0) return;
+    for (int i = pc; i < commands.size(); i++) begin
+      if (commands[i].kind == CMD_PASS) begin
+        next_valid = 1'b1;
+        next_pass  = commands[i].pass;
+        break;
+      end
+    end
+    if (!next_valid) return;
+    finished[next_pass] = 1'b0;
+    repeat (tb_config::geom_next) to_send.push_back(new_request(next_pass, 1'b1));
+  endfunction
+
+  function automatic void skip_pass();
+    push_eop();
+    pass_open = 1'b0;
+    pc++;
+    while (pc < commands.size() && commands[pc].kind != CMD_PASS) pc++;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Producer and presenter
   // ---------------------------------------------------------------------------
@@ -365,89 +421,118 @@ module tb_geom
       page_req_o       <= '0;
       page_rsp_ready_o <= 1'b0;
       queue.delete();
+      to_send.delete();
+      sent.delete();
+      pool.delete();
+      next_pool.delete();
+      next_valid     = 1'b0;
+      next_aborted   = 1'b0;
       pc             = 0;
       pass           = '0;
       pass_open      = 1'b0;
       have_page      = 1'b0;
       page_used      = 0;
       pages_obtained = 0;
-      page_index     = 0;
-      per_page       = RECORDS_PER_PAGE;
-      requests.delete();
-      presented      = 0;
+      per_page       = tb_config::geom_records;
       request_serial = 0;
       held_serial    = 0;
-      held_cycle     = 0;
-      granted.delete();
+      refused_serial = 0;
+      refused_cycle  = 0;
+      pages_first    = 0;
+      banked.delete();
       started.delete();
       parked.delete();
+      retried.delete();
+      foreach (finished[i]) finished[i] = 1'b0;
+      foreach (retry_cycle[i]) retry_cycle[i] = -RETRY_GAP;
       foreach (streams[i]) streams[i] = '{default: 0};
-      foreach (aborted[i]) aborted[i] = 1'b0;
     end else begin
       queued_t  entry;
       command_t command;
+      request_t request;
       bit       aim_wait;
       bit       beat_ready;
 
-      // Page port
+      // Page responses, in request order
       if (page_rsp_valid_i && page_rsp_ready_o) begin
-        if (presented == 0) begin
+        if (sent.size() == 0) begin
           tb_error("geometry: page response without a request");
-        end else if (page_rsp_i.status == PAGE_ABORTED) begin
-          request_t request;
-          request = requests.pop_front();
-          presented--;
-          if (aborted[request.pass]) begin
-            // Later requests of an aborted pass are answered ABORTED as well
-          end else if (request.pass != pass || !pass_open) begin
-            tb_error($sformatf(
-                     "geometry: pass %0d aborted while another pass is produced", request.pass));
-          end else begin
-            $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
-            log_page($sformatf("A %0d %0d", cycle, pass));
-            stat_aborted++;
-            aborted[pass] = 1'b1;
-            push_eop(-1);
-            pass_open = 1'b0;
-            pc++;
-            while (pc < commands.size() && commands[pc].kind != CMD_PASS) pc++;
-          end
         end else begin
-          granted_t grant;
-          request_t request;
-          request = requests.pop_front();
-          presented--;
-          if (page_rsp_i.addr[11:0] != 0)
-            tb_error($sformatf("geometry: page %010h is not 4 KB aligned", page_rsp_i.addr));
-          grant.pass  = request.pass;
-          grant.addr  = page_rsp_i.addr;
-          grant.index = pages_obtained;
-          granted.push_back(grant);
-          log_page($sformatf("G %0d %0d %010h", cycle, request.pass, page_rsp_i.addr));
-          pages_obtained++;
-          stat_pages++;
+          request = sent.pop_front();
+          if (page_rsp_i.status == PAGE_ABORTED) begin
+            if (pass_open && request.pass == pass) begin
+              $display("[%0d] geometry: pass %0d aborted at page request", cycle, pass);
+              log_page($sformatf("A %0d %0d", cycle, pass));
+              stat_aborted++;
+              skip_pass();
+            end else if (next_valid && request.pass == next_pass && !next_aborted) begin
+              $display("[%0d] geometry: pass %0d aborted at a page request ahead", cycle,
+                       next_pass);
+              log_page($sformatf("A %0d %0d", cycle, next_pass));
+              stat_aborted++;
+              next_aborted = 1'b1;
+            end
+          end else if (page_rsp_i.status == PAGE_RETRY) begin
+            // A page asked ahead is asked again after the gap. The producer
+            // asks again for its next page itself once the gap has passed.
+            stat_retries++;
+            refused_serial            = request.serial;
+            refused_cycle             = cycle;
+            retry_cycle[request.pass] = cycle;
+            if (request.ahead && still_needed(request.pass))
+              retried.push_back('{pass: request.pass, due: cycle + RETRY_GAP});
+          end else if (page_rsp_i.status == PAGE_OK) begin
+            if (page_rsp_i.addr[11:0] != 0)
+              tb_error($sformatf("geometry: page %010h is not 4 KB aligned", page_rsp_i.addr));
+            log_page($sformatf("G %0d %0d %010h", cycle, request.pass, page_rsp_i.addr));
+            stat_pages++;
+            if (!request.ahead) begin
+              have_page = 1'b1;
+              page_addr = page_rsp_i.addr;
+              page_used = 0;
+              pages_obtained++;
+            end else if (pass_open && request.pass == pass) begin
+              pool.push_back(page_rsp_i.addr);
+            end else if (next_valid && request.pass == next_pass) begin
+              next_pool.push_back(page_rsp_i.addr);
+            end else begin
+              banked.push_back('{pass: request.pass, addr: page_rsp_i.addr});
+            end
+          end else begin
+            tb_error($sformatf("geometry: page response status %0d", page_rsp_i.status));
+          end
         end
       end
 
-      if (presented > 0 && requests[0].serial > held_serial &&
-          cycle - requests[0].sent >= HELD_CLOCKS) begin
-        held_serial = requests[0].serial;
-        held_cycle  = cycle;
-        $display("[%0d] geometry: page request for pass %0d held", cycle, requests[0].pass);
+      if (sent.size() > 0 && sent[0].serial > held_serial &&
+          cycle - sent[0].sent >= HELD_CLOCKS) begin
+        held_serial    = sent[0].serial;
+        refused_serial = sent[0].serial;
+        refused_cycle  = cycle;
+        $display("[%0d] geometry: page request for pass %0d held", cycle, sent[0].pass);
       end
+
+      ask_retried();
 
       // Records ahead of the triangle input
       for (int step = 0; step < STEPS_PER_CLOCK; step++) begin
-        if (!program_ok || pc >= commands.size()) break;
+        if (!program_ok || pc >= commands.size() || (pass_open && open_request(1'b0))) break;
         command = commands[pc];
         if (command.kind == CMD_PASS) begin
+          bit aborted_ahead;
+          aborted_ahead = next_valid && next_aborted && command.pass == next_pass;
           if (pass_open) save_stream();
+          pool.delete();
+          if (next_valid && command.pass == next_pass) pool = next_pool;
           pass      = command.pass;
           pass_open = 1'b1;
           have_page = 1'b0;
-          per_page  = RECORDS_PER_PAGE;
+          per_page  = tb_config::geom_records;
+          finished[pass] = 1'b0;
           started.push_back(pass);
           pc++;
+          ask_next_pass();
+          if (aborted_ahead) skip_pass();
         end else if (command.kind == CMD_GO) begin
           if (!streams[command.pass].open)
             tb_error($sformatf("geometry: GO to pass %0d, which is not open", command.pass));
@@ -466,46 +551,60 @@ module tb_geom
           per_page = int'(command.count);
           pc++;
         end else if (command.kind == CMD_PAGES) begin
+          // PAGES HELD asks one page at a time until a request is held. A
+          // retried request is asked again and does not count as held.
           if (!earlier_beats_taken()) break;
           if (command.count > 0) begin
-            for (longint i = 0; i < command.count; i++) ask_page(pass);
+            repeat (command.count) to_send.push_back(new_request(pass, 1'b1));
             pc++;
-          end else if (!asking(pass)) begin
-            ask_page(pass);
-            break;
-          end else if (asked_until_held(pass)) begin
+          end else if (pages_first > 0 && held_serial >= pages_first) begin
+            pages_first = 0;
             pc++;
           end else begin
+            if (!open_request(1'b1)) begin
+              to_send.push_back(new_request(pass, 1'b1));
+              if (pages_first == 0) pages_first = request_serial;
+            end
             break;
           end
-        end else if ((have_page && page_used < per_page) || take_granted(pass)) begin
-          entry.beat.eop   = 1'b0;
-          entry.beat.seq   = command.seq;
-          entry.beat.attr  = page_addr + ADDR_W'(32 * page_used);
-          entry.beat.v     = command.v;
-          entry.page       = page_index;
-          entry.pass       = pass;
-          entry.hold       = -1;
-          entry.hold_after = 0;
+        end else if (have_page && page_used < per_page) begin
+          entry.beat.eop  = 1'b0;
+          entry.beat.seq  = command.seq;
+          entry.beat.attr = page_addr + ADDR_W'(32 * page_used);
+          entry.beat.v    = command.v;
+          entry.page      = pages_obtained - 1;
+          entry.pass      = pass;
           write_record(entry.beat.attr, command.v);
           log_page($sformatf("W %0d %0d %010h", cycle, pass, entry.beat.attr));
+          entry.hold       = -1;
+          entry.hold_after = 0;
+          entry.released   = -1;
           push_beat(entry);
           page_used++;
           stat_triangles++;
           pc++;
+        end else if (pool.size() != 0) begin
+          have_page = 1'b1;
+          page_addr = pool.pop_front();
+          page_used = 0;
+          pages_obtained++;
         end else begin
-          if (!asking(pass) && may_request()) ask_page(pass);
+          // A page asked ahead and not yet answered comes first, so that the
+          // pass's pages are used in grant order
+          if (may_request() && !open_request(1'b1) && cycle >= retry_cycle[pass] + RETRY_GAP)
+            to_send.push_back(new_request(pass, 1'b0));
           break;
         end
       end
 
-      // Requests go out one at a time, in order
+      // Page requests, one a clock
       if (!page_req_valid_o || page_req_ready_i) begin
-        if (presented < requests.size()) begin
+        if (to_send.size() != 0) begin
+          request = to_send.pop_front();
+          request.sent = cycle;
+          sent.push_back(request);
           page_req_valid_o <= 1'b1;
-          page_req_o.pass  <= requests[presented].pass;
-          requests[presented].sent = cycle;
-          presented++;
+          page_req_o.pass  <= request.pass;
         end else begin
           page_req_valid_o <= 1'b0;
         end
@@ -538,6 +637,13 @@ module tb_geom
       end
 
       page_rsp_ready_o <= !rng.chance(tb_config::geom_gap);
+
+      if (program_done_o && !retries_checked) begin
+        retries_checked = 1'b1;
+        if (stat_retries < longint'(tb_config::geom_retries))
+          tb_error($sformatf("geometry: %0d retries, at least %0d expected", stat_retries,
+                             tb_config::geom_retries));
+      end
     end
   end
 
@@ -546,8 +652,8 @@ module tb_geom
 
   final begin
     if (page_fd != 0) $fclose(page_fd);
-    $display("geometry: %0d triangles, %0d pages, %0d passes aborted", stat_triangles, stat_pages,
-             stat_aborted);
+    $display("geometry: %0d triangles, %0d pages, %0d retries, %0d passes aborted", stat_triangles,
+             stat_pages, stat_retries, stat_aborted);
   end
 
   // ---------------------------------------------------------------------------

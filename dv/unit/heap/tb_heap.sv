@@ -14,6 +14,8 @@ module tb_heap;
   localparam int unsigned LOG_STRIDE = 32'h0010_0000;
   localparam int FREE = -1;
   localparam int FREEING = -2;
+  localparam int unsigned RSP_ABORTED = 32'hffff_ffff;
+  localparam int unsigned RSP_RETRY = 32'hffff_fffe;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -38,6 +40,8 @@ module tb_heap;
   logic        [NUM_CTX-1:0][PASS_ID_W-1:0] ctx_pass;
   logic        [NUM_CTX-1:0]                ctx_hold;
   logic        [NUM_CTX-1:0]                ctx_abort;
+  logic        [NUM_CTX-1:0]                ctx_port_open;
+  logic        [NUM_CTX-1:0]                ctx_port_wait;
   logic        [  CTX_W-1:0]                bin_ctx;
   logic                                     oldest_valid;
   logic                                     oldest_eop;
@@ -81,6 +85,8 @@ module tb_heap;
       .ctx_pass_i      (ctx_pass),
       .ctx_hold_i      (ctx_hold),
       .ctx_abort_i     (ctx_abort),
+      .ctx_port_open_i (ctx_port_open),
+      .ctx_port_wait_i (ctx_port_wait),
       .bin_ctx_i       (bin_ctx),
       .oldest_valid_i  (oldest_valid),
       .oldest_eop_i    (oldest_eop),
@@ -128,6 +134,7 @@ module tb_heap;
   int unsigned grants;
   int unsigned frees_done;
   int unsigned cap_checks;
+  int unsigned retries;
   bit cap_progress;
   bit freeing;
   int free_log[2];
@@ -192,6 +199,19 @@ module tb_heap;
     return int'(heap_cfg.vertex_cap) + (triangle ? 0 : 1);
   endfunction
 
+  // A retry is legal for a pass that is not bound, or whose context does not
+  // wait and is closed, held, at its cap, or finds no free page
+  function automatic void check_retry(logic [PASS_ID_W-1:0] pass);
+    int ctx = -1;
+    for (int c = 0; c < NUM_CTX; c++) if (ctx_bound[c] && ctx_pass[c] == pass) ctx = c;
+    retries++;
+    if (ctx < 0) return;
+    check(!ctx_abort[ctx] && !ctx_port_wait[ctx] && (!ready || !ctx_port_open[ctx] || ctx_hold[ctx]
+          || model_ahead(ctx) >= cap_limit(ctx) || pages == held_count()), $sformatf(
+          "retry for pass %0d of ctx %0d (open %0d, wait %0d, %0d pages counted, limit %0d)", pass,
+          ctx, ctx_port_open[ctx], ctx_port_wait[ctx], model_ahead(ctx), cap_limit(ctx)));
+  endfunction
+
   function automatic void model_reset();
     owner = new[pages];
     foreach (owner[p]) owner[p] = FREE;
@@ -211,6 +231,7 @@ module tb_heap;
       owner[page] = log;
     end
     if (log[0] == 1'b1) begin
+      check(ctx_port_open[log/2], $sformatf("vertex page granted to closed ctx %0d", log / 2));
       check(model_ahead(log / 2) < cap_limit(log / 2), $sformatf(
             "vertex cap exceeded in ctx %0d (limit %0d beyond the anchor)", log / 2, cap_limit(log / 2)));
       cap_checks++;
@@ -299,16 +320,20 @@ module tb_heap;
       end
       if (u_dut.pp_grant) model_grant(u_dut.req_ctx * 2 + 1, u_dut.stack_pop_page);
       if (u_dut.lp_grant) model_grant(lpage_ctx * 2, u_dut.stack_pop_page);
+      if (u_dut.pp_retry) check_retry(u_dut.preq.pass);
       if (u_dut.pp_take)
-        expect_rsp.push_back(u_dut.pp_abort ? 32'hffff_ffff : u_dut.stack_pop_page);
+        expect_rsp.push_back(u_dut.pp_abort ? RSP_ABORTED :
+                             u_dut.pp_retry ? RSP_RETRY : u_dut.stack_pop_page);
       if (free_valid && free_ready) model_free(free_req);
 
       // Responses
       if (page_rsp_valid && page_rsp_ready) begin
         int unsigned want;
         want = expect_rsp.pop_front();
-        if (want == 32'hffff_ffff)
+        if (want == RSP_ABORTED)
           check(page_rsp.status == PAGE_ABORTED, "abort response expected");
+        else if (want == RSP_RETRY)
+          check(page_rsp.status == PAGE_RETRY && page_rsp.addr == '0, "retry response expected");
         else
           check(page_rsp.status == PAGE_OK && page_rsp.addr == HEAP_BASE + (ADDR_W'(want) << 12),
                 "page response address");
@@ -466,6 +491,7 @@ module tb_heap;
 
   task automatic set_bin(int ctx);
     bin_ctx = CTX_W'(ctx);
+    ctx_port_wait = NUM_CTX'(1) << ctx;
     oldest_valid = (oldest_page[ctx] >= 0);
     oldest_attr = HEAP_BASE + (ADDR_W'(oldest_page[ctx]) << 12);
   endtask
@@ -780,6 +806,8 @@ module tb_heap;
     ctx_hold       = '0;
     ctx_abort      = '0;
     bin_ctx        = '0;
+    ctx_port_open  = '1;
+    ctx_port_wait  = NUM_CTX'(1);
     oldest_valid   = 1'b0;
     oldest_eop     = 1'b0;
     oldest_attr    = '0;
@@ -862,30 +890,48 @@ module tb_heap;
     check(lpage_fail, "list page request fails on an empty heap");
     lpage_req <= 1'b0;
     check(overflow[1], "overflow after a failed allocation");
-    request_page(ctx_pass[0]);
+    begin
+      int unsigned retries_before;
+      retries_before = retries;
+      request_page(ctx_pass[0]);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && retries == retries_before + 1,
+            "request of a context that is not binning answered retry on an empty heap");
+    end
+    request_page(ctx_pass[1]);
     wait_cycles(50);
     check(!page_rsp_valid && open_pass.size() == 1, $sformatf(
-          "vertex request waits on an empty heap (free %0d, rsp %0d, open %0d)",
+          "vertex request of the binning context waits on an empty heap (free %0d, rsp %0d, open %0d)",
           free_count,
           page_rsp_valid,
           open_pass.size()
           ));
-    check(overflow[0], "overflow while a vertex request waits on an empty heap");
-    do_free(1, FREE_CONTEXT, 0);
+    check(overflow[1], "overflow while a vertex request waits on an empty heap");
+    do_free(0, FREE_CONTEXT, 0);
     do @(negedge clk); while (open_pass.size() != 0);
     wait_cycles(4);
-    do_free(0, FREE_CONTEXT, 0);
+    do_free(1, FREE_CONTEXT, 0);
     check(free_count == pages, "every page back after freeing both contexts");
 
-    // A pass that is not bound waits, and an aborted one is answered at once
-    phase = "A pass that is not bound waits, and an aborted one is answered at once";
+    // A pass that is not bound is answered retry, and an aborted one aborted
+    phase = "A pass that is not bound is answered retry, and an aborted one aborted";
     heap_cfg.vertex_cap = 8'd16;
-    request_page(8'd99);
-    wait_cycles(60);
-    check(open_pass.size() == 1 && !page_rsp_valid, "request for an unbound pass waits");
-    ctx_pass[1] = 8'd99;
-    do @(negedge clk); while (open_pass.size() != 0);
-    wait_cycles(10);
+    set_bin(0);
+    begin
+      int unsigned retries_before;
+      int unsigned grants_before;
+      retries_before = retries;
+      grants_before = grants;
+      request_page(8'd99);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && retries == retries_before + 1,
+            "request for an unbound pass answered retry");
+      ctx_pass[1] = 8'd99;
+      request_page(8'd99);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && grants == grants_before + 1,
+            "request granted once its pass is bound");
+    end
     ctx_abort = 2'b01;
     request_page(ctx_pass[0]);
     wait_cycles(10);
@@ -893,6 +939,72 @@ module tb_heap;
     ctx_abort   = '0;
     ctx_pass[1] = 8'd21;
     do_free(1, FREE_CONTEXT, 0);
+
+    // Requests of a capped BOUND pass and of an unbound pass ahead of a
+    // request of the binning pass. Context 1 asks VERTEX_CAP + 2 pages before
+    // context 0 asks one; the last of them is answered retry and context 0's
+    // request is granted behind it.
+    phase = "Capped and unbound passes ahead of the binning pass";
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    heap_cfg.vertex_cap = 8'd2;
+    set_bin(0);
+    wait_cycles(4);
+    begin
+      int unsigned retries_before;
+      int unsigned limit;
+      retries_before = retries;
+      limit = 0;
+      repeat (int'(heap_cfg.vertex_cap) + 2) request_page(ctx_pass[1]);
+      request_page(ctx_pass[0]);
+      while (open_pass.size() != 0 && limit < 200) begin
+        @(posedge clk);
+        limit++;
+      end
+      check(open_pass.size() == 0, "binning pass granted behind a capped BOUND pass");
+      check(vertex_pages[1] == (PAGE_W + 1)'(heap_cfg.vertex_cap) + 1 && vertex_pages[0] == 1,
+            $sformatf("pages after the capped BOUND pass (%0d and %0d)", vertex_pages[1],
+                      vertex_pages[0]));
+      check(retries == retries_before + 1, "one retry for the capped BOUND pass");
+
+      request_page(8'd77);
+      request_page(ctx_pass[0]);
+      limit = 0;
+      while (open_pass.size() != 0 && limit < 200) begin
+        @(posedge clk);
+        limit++;
+      end
+      check(open_pass.size() == 0 && vertex_pages[0] == 2 && retries == retries_before + 2,
+            "binning pass granted behind an unbound pass");
+    end
+
+    // Once binning, the same pass waits at its cap until its anchor moves
+    set_bin(1);
+    request_page(ctx_pass[1]);
+    wait_cycles(50);
+    check(open_pass.size() == 1 && !page_rsp_valid, "binning pass waits at its cap");
+    oldest_page[1] = plog[3][plog[3].size()-1];
+    oldest_valid   = 1'b1;
+    oldest_attr    = HEAP_BASE + (ADDR_W'(oldest_page[1]) << 12);
+    wait_cycles(20);
+    check(open_pass.size() == 0 && vertex_pages[1] == (PAGE_W + 1)'(heap_cfg.vertex_cap) + 2,
+          "binning pass granted once its anchor moves");
+    oldest_valid = 1'b0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) do_free(ctx, FREE_CONTEXT, 0);
+    heap_cfg.vertex_cap = 8'd16;
+    set_bin(0);
+
+    // A bound context past its marker (QUEUED to DONE) gets no page
+    phase = "A bound context that is closed is answered retry";
+    ctx_port_open = 2'b01;
+    begin
+      int unsigned retries_before;
+      retries_before = retries;
+      request_page(ctx_pass[1]);
+      wait_cycles(10);
+      check(open_pass.size() == 0 && retries == retries_before + 1 && vertex_pages[1] == 0,
+            "request of a closed context with no pages answered retry");
+    end
+    ctx_port_open = '1;
 
     // Stack lines popped and pushed again while their spill is held. The
     // spills' write responses are withheld, so memory still has the old
@@ -1220,8 +1332,8 @@ module tb_heap;
              slice_full_clocks, slice_stack_full, slice_grants);
     check(slice_full_clocks != 0 && slice_stack_full != 0 && slice_grants != 0,
           "freed pages held in a full slice, behind a full stack cache, and granted from it");
-    $display("tb_heap: %0d grants, %0d frees, %0d cap checks, %0d memory errors injected", grants,
-             frees_done, cap_checks, u_mem.errors_given);
+    $display("tb_heap: %0d grants, %0d retries, %0d frees, %0d cap checks, %0d memory errors injected",
+             grants, retries, frees_done, cap_checks, u_mem.errors_given);
     $display("tb_heap: bursts: %0d stack writes, %0d stack reads, %0d log writes, %0d log reads",
              stack_writes, stack_reads, log_writes, log_reads);
     check(stack_reads > 0 && log_writes > 0 && log_reads > 0, "every burst kind exercised");
