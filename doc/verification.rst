@@ -211,8 +211,9 @@ depend on them.
                      (default 128)
    pages_ahead       pages asked for the pass before its first record, back
                      to back, or ``"held"`` to ask one at a time until a
-                     request is held on the port. Records fill these pages
-                     in grant order.
+                     request is held on the port. A request answered
+                     ``PAGE_RETRY`` is asked again and is not held. Records
+                     fill these pages in grant order.
    pages_after       ``[k, n]``: n pages asked back to back once the first k
                      triangles of the pass are taken, ahead of the next
                      record
@@ -220,8 +221,8 @@ depend on them.
                      before it are written, and that pass goes on after this
                      pass's marker is queued. Its beats are still presented
                      after the older marker.
-   hold_marker       the marker waits until a later page request is held,
-                     then this many clocks
+   hold_marker       the marker waits until a later page request is held or
+                     answered ``PAGE_RETRY``, then this many clocks
    ================  ==========================================================
 
 Coordinates are in pixels and are rounded to the nearest 1/256 pixel (ties

@@ -386,8 +386,8 @@ class Geometry:
     pages_after asks for pages in the same way after the first triangles.
     start_after starts the pass once that many triangles of the pass before
     it are written, and the older pass continues after this one's marker.
-    hold_marker keeps the marker back until a later request is held, and
-    then for that many clocks. The page port's rules still apply, so every
+    hold_marker keeps the marker back until a later request is held or
+    retried, and then for that many clocks. The page port's rules still apply, so every
     request is answered in request order.
     """
 
