@@ -1715,3 +1715,135 @@ previous render has completed, with its blend writes done, before a render
 starts, and a partition is fixed while its pass is bound, so neither the
 earlier blend read nor the held scan command can see another pass. No case
 failed.
+
+20 Review of the page-port retry
+================================
+
+The page port change answers a request that cannot be granted with
+``PAGE_RETRY`` unless its pass is binning, so that a capped request of a
+BOUND pass, or a request for a pass not yet bound, no longer holds the
+requests of the binning pass (section 2.4 of the interface, sections 5.2 and
+5.7, section 3.5 of the binning chapter). It was reviewed from the
+requirements, the proposal, the RTL and testbench changes, the specification
+text as revised for the change, and the revised message model with its run
+logs. The RTL was not changed for the review. One top-level scene was run in
+the simulator on a copy whose geometry model asks for a page after the
+pass's marker and asks again after every retry. The message model, the
+formal proofs, the unit testbench and synthesis were not run by the review.
+
+The cases worked were a retry answered in the clock a pass is bound and in
+the clock it enters BIN, a retry outstanding for a pass that a heap error
+aborts and the rebuild that follows, requests of a BOUND pass and of pass
+k+2 behind and ahead of the binning pass, the binning pass at its own cap,
+WAIT_OLDER, FENCE and ENDING of the binning pass with a request of the next
+pass behind it, a reset in mid-request, the two-entry buffer full of
+requests of a pass that is not binning, the minimum heap of section 5.9 with
+both contexts at their caps, progress of a geometry stage under the rules of
+section 2.4, and one answer per clock. A retry grants nothing and changes no
+count, so a retry in the clock of a bind or a BIN entry only costs a second
+request. An aborted pass keeps its context, and so answers ``PAGE_ABORTED``,
+until its marker has arrived. The geometry stage holds back that marker only
+while it still needs a page of the pass, and its next request for the page
+is then answered ``PAGE_ABORTED``, so the rebuild never waits on a retried
+request. Apart from the cases of PP-2, a held request is the binning pass's,
+and what releases it (its own beats, its own flush, the older pass's render)
+needs no page, so the port keeps moving, and a retried request is granted
+once its pass bins. The vertex counts of section 5.9 are unchanged at
+2 * VERTEX_CAP + 3 pages for the two contexts. Only one request leaves the
+buffer per clock and only one of grant, abort and retry is taken. These
+cases did not fail. The cases that failed are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - PP-1
+     - The RTL and testbench commits of the change leave section 2.4 of the
+       interface with a one-bit status and a 41-bit ``page_rsp_t``, section
+       5.2 with a request for an unbound pass that waits, and the message
+       model without a retry. Every scene then answers with a status code
+       that the committed text does not define (the branch's first_light log
+       shows 123 retries). The revised text and model were not committed,
+       and section 5.10 still gives the sizes, runs and omissions of the
+       model before the change.
+     - medium
+     - The specification and the model land with the RTL, and section 5.10
+       lists the runs with the page buffer, one record a page and three
+       passes, the two copies without the retry, and what they leave out
+       (PP-5).
+     - not yet run
+   * - PP-2
+     - The port grants a vertex page to any bound context that is not held
+       and is under its cap, whatever its state, while section 5.2 grants
+       only in BOUND or BIN and answers RETRY otherwise. In CLEAR the RTL
+       grants, as the proposal and section 4.2 of the units chapter intend.
+       In ENDING, QUEUED, FINAL, DONE and in the clock after the release,
+       before ``ctx_bound`` drops, it grants too. With no context binning
+       ``bin_ctx`` is 0, so context 0 then takes the binning cap and not the
+       count cap. A geometry stage asks a page for the last pass of
+       page_port_bound_cap after its marker and asks again after every
+       retry, as section 2.4 allows and asks. It gets two pages in QUEUED
+       with 20 pages held at VERTEX_CAP 1, 1,564 retries, and two pages in
+       DONE after the release has freed the log. The context goes idle
+       holding two pages, and the scene fails on ``HEAP_FREE`` (0x76 read,
+       0x78 expected). A request waits at the head while its context frees
+       in RELEASE, and a flush whose epoch advance clears the table puts the
+       binning pass in CLEAR, where its request is retried or granted by the
+       rule for passes that are not binning.
+     - medium
+     - The port must grant only to a context in BOUND, CLEAR or BIN, or
+       binning, and answer RETRY in every other state, including the clock
+       between the release and the drop of ``ctx_bound``. Section 5.2 names
+       CLEAR, states whether a request in ENDING is granted and whether a
+       clear inside a flush is binning, and section 2.4 says that a request
+       for a pass whose marker was sent is answered RETRY and need not be
+       made again.
+     - The copy of the geometry model that asks after the marker reproduces
+       the lost pages (simulator, Base, seed 1). A unit phase of the heap
+       testbench with a bound context that may not be granted is not yet
+       run.
+   * - PP-3
+     - After a rebuild write error, section 5.7 still says that a request
+       for a queued pass waits, while the RTL and section 5.2 answer it
+       RETRY.
+     - low
+     - Section 5.7 says RETRY.
+     - not yet run
+   * - PP-4
+     - The rule that the geometry stage takes every response, which the
+       proposal and the message model assume, is not in section 2.4. The
+       response register is single. A geometry stage that takes responses in
+       the order of the passes it writes leaves a RETRY of BOUND pass B
+       untaken while it waits for a page of the binning pass A, whose
+       request is next in the buffer and is never answered. Both passes
+       hang.
+     - medium
+     - Section 2.4 requires every response to be taken, whatever its pass
+       and status, without waiting for a beat to be taken or a page to be
+       granted, and a retried page that is still needed to be asked for
+       again within a bounded time, which the bound of use case 2 needs.
+     - not yet run
+   * - PP-5
+     - A retried request is granted after a later request of its pass. With
+       VERTEX_CAP 1 and pass B BOUND with two pages, B1 is answered RETRY, B
+       enters BIN, B2 waits at the head and is granted, and the new B1
+       follows it, while section 2.4 says the pages of a pass are granted in
+       the order of its requests. No top-level cover point counts a retry,
+       page_port_bound_cap does not check that one occurred, and
+       abort_page_wait now reaches ``PAGE_ABORTED`` through 268 retries, not
+       through a held request as row M1-2 of section 5.10 says. The model
+       run with three passes has no error, its geometry never asks more
+       pages than its pass uses, and its liveness check cannot show a retry
+       loop.
+     - low
+     - Section 2.4 says that a retried request is a new request and that the
+       pages of a pass are used in grant order. Cover points count a retry
+       of a bound pass at its cap and of an unbound pass, the scene checks
+       its retry count, the test of row M1-2 is named again, and section
+       5.10 states what the runs leave out.
+     - not yet run
