@@ -1726,10 +1726,11 @@ requests of the binning pass (section 2.4 of the interface, sections 5.2 and
 5.7, section 3.5 of the binning chapter). It was reviewed from the
 requirements, the proposal, the RTL and testbench changes, the specification
 text as revised for the change, and the revised message model with its run
-logs. The RTL was not changed for the review. One top-level scene was run in
-the simulator on a copy whose geometry model asks for a page after the
-pass's marker and asks again after every retry. The message model, the
-formal proofs, the unit testbench and synthesis were not run by the review.
+logs. The RTL was not changed for the review. Two top-level scenes were run
+in the simulator on copies of the geometry model, one that asks for a page
+after the pass's marker and asks again after every retry, and one that
+prints every page response. The message model, the formal proofs, the unit
+testbench and synthesis were not run by the review.
 
 The cases worked were a retry answered in the clock a pass is bound and in
 the clock it enters BIN, a retry outstanding for a pass that a heap error
@@ -1835,11 +1836,12 @@ cases did not fail. The cases that failed are listed in the table below.
        follows it, while section 2.4 says the pages of a pass are granted in
        the order of its requests. No top-level cover point counts a retry,
        page_port_bound_cap does not check that one occurred, and
-       abort_page_wait now reaches ``PAGE_ABORTED`` through 268 retries, not
-       through a held request as row M1-2 of section 5.10 says. The model
-       run with three passes has no error, its geometry never asks more
-       pages than its pass uses, and its liveness check cannot show a retry
-       loop.
+       abort_page_wait now reaches ``PAGE_ABORTED`` after 124 retries, with
+       its context in CLEAR and no request held (shown by a copy of the
+       geometry model that prints every response), not through a held
+       request as row M1-2 of section 5.10 says. The model run with three
+       passes has no error, its geometry never asks more pages than its pass
+       uses, and its liveness check cannot show a retry loop.
      - low
      - Section 2.4 says that a retried request is a new request and that the
        pages of a pass are used in grant order. Cover points count a retry
