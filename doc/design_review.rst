@@ -1803,11 +1803,17 @@ cases did not fail. The cases that failed are listed in the table below.
        CLEAR, states whether a request in ENDING is granted and whether a
        clear inside a flush is binning, and section 2.4 says that a request
        for a pass whose marker was sent is answered RETRY and need not be
-       made again.
+       made again. A revision not yet committed gives the heap a port-open
+       and a port-wait signal per context from the context unit. BOUND, BIN
+       and a clear outside a flush are open, BIN, WAIT_OLDER, FENCE,
+       PARTIAL, FREEING and a clear inside a flush wait, and every other
+       request that cannot be granted is retried.
      - The copy of the geometry model that asks after the marker reproduces
-       the lost pages (simulator, Base, seed 1). A unit phase of the heap
-       testbench with a bound context that may not be granted is not yet
-       run.
+       the lost pages (simulator, Base, seed 1). On the revision not yet
+       committed the same copy gets only RETRY after the marker (1,567
+       answers) and the scene passes with every page free. A unit phase of
+       the heap testbench with a bound context that may not be granted is
+       not yet run.
    * - PP-3
      - After a rebuild write error, section 5.7 still says that a request
        for a queued pass waits, while the RTL and section 5.2 answer it
