@@ -1778,7 +1778,8 @@ cases did not fail. The cases that failed are listed in the table below.
        lists the runs with the page buffer, one record a page and three
        passes, the two copies without the retry, and what they leave out
        (PP-5).
-     - not yet run
+     - Section 5.10 gives the runs of ``make model`` with the retry, and
+       the two copies without it each end in a deadlock.
    * - PP-2
      - The port grants a vertex page to any bound context that is not held
        and is under its cap, whatever its state, while section 5.2 grants
@@ -1804,24 +1805,25 @@ cases did not fail. The cases that failed are listed in the table below.
        CLEAR, states whether a request in ENDING is granted and whether a
        clear inside a flush is binning, and section 2.4 says that a request
        for a pass whose marker was sent is answered RETRY and need not be
-       made again. A revision not yet committed gives the heap a port-open
-       and a port-wait signal per context from the context unit. BOUND, BIN
-       and a clear outside a flush are open, BIN, WAIT_OLDER, FENCE,
-       PARTIAL, FREEING and a clear inside a flush wait, and every other
-       request that cannot be granted is retried.
+       made again. The heap takes a port-open and a port-wait signal per
+       context from the context unit. BOUND, BIN and a clear entered from
+       BOUND are open, BIN, WAIT_OLDER, FENCE, PARTIAL, FREEING and a clear
+       inside a flush wait, and every other request that cannot be granted
+       is retried. An assertion checks that every grant goes to an open
+       context.
      - The copy of the geometry model that asks after the marker reproduces
-       the lost pages (simulator, Base, seed 1). On the revision not yet
-       committed the same copy gets only RETRY after the marker (1,567
-       answers) and the scene passes with every page free. A unit phase of
-       the heap testbench with a bound context that may not be granted is
-       not yet run.
+       the lost pages on the design before the fix (simulator, Base, seed
+       1), and after it gets only RETRY after the marker (1,567 answers)
+       with every page free. A phase of the heap unit test asks for a bound
+       context that may not be granted (``make test``).
    * - PP-3
      - After a rebuild write error, section 5.7 still says that a request
        for a queued pass waits, while the RTL and section 5.2 answer it
        RETRY.
      - low
      - Section 5.7 says RETRY.
-     - not yet run
+     - Text only. No test reaches a request for a queued pass after a
+       failed rebuild.
    * - PP-4
      - The rule that the geometry stage takes every response, which the
        proposal and the message model assume, is not in section 2.4. The
@@ -1835,7 +1837,8 @@ cases did not fail. The cases that failed are listed in the table below.
        and status, without waiting for a beat to be taken or a page to be
        granted, and a retried page that is still needed to be asked for
        again within a bounded time, which the bound of use case 2 needs.
-     - not yet run
+     - Text only. The testbench's geometry model takes every response in
+       the clock it is offered, apart from its random ready gaps.
    * - PP-5
      - A retried request is granted after a later request of its pass. With
        VERTEX_CAP 1 and pass B BOUND with two pages, B1 is answered RETRY, B
@@ -1855,4 +1858,7 @@ cases did not fail. The cases that failed are listed in the table below.
        of a bound pass at its cap and of an unbound pass, the scene checks
        its retry count, the test of row M1-2 is named again, and section
        5.10 states what the runs leave out.
-     - not yet run
+     - Partly. Section 2.4 and row M1-2 are reworded, section 5.10 lists
+       what the runs leave out, and page_port_bound_cap fails with no retry
+       (``make test``). No cover point counts a retry, which the known-issues
+       list of the README carries.
