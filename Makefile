@@ -117,9 +117,10 @@ synth:
 # -----------------------------------------------------------------------------
 # Layout of each unit, equivalence of the routed netlists, outside CI
 # -----------------------------------------------------------------------------
-PNR_UNITS ?= tpz_regs tpz_setup tpz_walker tpz_list_writer tpz_heap tpz_pass_seq \
-             tpz_list_reader tpz_raster tpz_depth tpz_order tpz_blend           \
-             tpz_tile_buffer tpz_ldst tpz_axi_fabric
+PNR_BLOCK_UNITS := tpz_regs tpz_setup tpz_walker tpz_list_writer tpz_heap tpz_pass_seq \
+                   tpz_list_reader tpz_raster tpz_depth tpz_order tpz_blend           \
+                   tpz_tile_buffer tpz_ldst tpz_axi_fabric
+PNR_UNITS       ?= $(PNR_BLOCK_UNITS)
 PNR_BUILD ?= base
 PNR_OUT    = $(BUILD)/pnr/$(PNR_BUILD)
 
@@ -151,6 +152,21 @@ pnr-%:
 	if [ -n "$(PNR_PARAMS_$*)" ]; then \
 	  echo "$* laid out at reduced size: $(PNR_PARAMS_$*)" >> $(PNR_OUT)/$*/signoff.txt; \
 	fi; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Routed units of a build timed together, after make pnr, outside CI
+# -----------------------------------------------------------------------------
+ASSEMBLED_OUT = $(BUILD)/assembled/$(PNR_BUILD)
+
+.PHONY: pnr-assembled
+pnr-assembled:
+	@echo "pnr assembled $(PNR_BUILD)"
+	@rm -f $(ASSEMBLED_OUT)/signoff.txt
+	@status=0; \
+	bash $(call ASSEMBLED_CMD,$(PNR_BUILD),$(PNR_OUT),$(ASSEMBLED_OUT),$(PNR_BLOCK_UNITS)) || status=1; \
+	python3 $(TPZ_ROOT)/syn/pnr/check_assembled.py $(PNR_BUILD) $(ASSEMBLED_OUT)/reports/assembled.rpt \
+	  --units $(PNR_BLOCK_UNITS) --summary $(ASSEMBLED_OUT)/signoff.txt || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
