@@ -19,5 +19,8 @@ PNR_CMD     = $(TPZ_ROOT)/tools/pnr.sh $(1) $(2)
 # Equivalence of a routed unit with its RTL: UNIT OUTDIR (of PNR_CMD)
 EQUIV_CMD = $(TPZ_ROOT)/tools/eqcheck.sh $(1) $(2)
 
+# Timing of a build's routed units joined by its top: BUILD PNRDIR OUTDIR UNITS
+ASSEMBLED_CMD = $(TPZ_ROOT)/tools/pnr_assembled.sh $(1) $(2) $(3) $(4)
+
 # Reset check and one scene on a synthesized build: BUILD NETLIST OUTDIR
 GATESIM_CMD = $(TPZ_ROOT)/tools/gatesim.sh $(1) $(2) $(3)
