@@ -135,9 +135,13 @@ proc reference_latency {register corner} {
 # -----------------------------------------------------------------------------
 # Reports of one clock model in one corner
 # -----------------------------------------------------------------------------
-proc owner_of {pin_name} {
-  if {[regexp {^([^/]+)/} $pin_name -> instance] && [dict exists $::reference_of $instance]} {
+proc owner_of {pin} {
+  set name [get_full_name $pin]
+  if {[regexp {^([^/]+)/} $name -> instance] && [dict exists $::reference_of $instance]} {
     return $instance
+  }
+  if {[get_property $pin is_port]} {
+    return port
   }
   return top
 }
@@ -145,7 +149,7 @@ proc owner_of {pin_name} {
 proc path_owners {end} {
   set owners {}
   foreach point [get_property $end points] {
-    set owner [owner_of [get_full_name [get_property $point pin]]]
+    set owner [owner_of [get_property $point pin]]
     if {[lindex $owners end] ne $owner} {
       lappend owners $owner
     }
@@ -178,7 +182,8 @@ proc report_model {model corner} {
     summary_line [format "worst %s %s %s %.1f tns %.1f failing %d" \
       $model $corner $check $worst $total [llength $failing]]
 
-    # Worst failing paths, then the worst paths from one unit into another
+    # Worst failing paths, then the worst paths that start in one unit, or in
+    # the top's own registers, and end in another
     set count 0
     foreach end $ends {
       if {[get_property $end slack] >= 0 || $count == $::listed_paths} {
@@ -192,7 +197,9 @@ proc report_model {model corner} {
       if {[get_property $end slack] > $::near_slack || $count == $::listed_paths} {
         break
       }
-      if {[string first , [path_owners $end]] >= 0} {
+      set start_owner [owner_of [get_property $end startpoint]]
+      set end_owner [owner_of [get_property $end endpoint]]
+      if {$start_owner ne $end_owner && "port" ni [list $start_owner $end_owner]} {
         summary_line "crossing $model $corner $check [path_words $end]"
         incr count
       }
