@@ -22,9 +22,8 @@ set chains {
 }
 
 # Paths listed per model, corner and check
-set listed_paths 40
+set listed_paths 25
 set searched_paths 4000
-set near_slack 300
 
 # -----------------------------------------------------------------------------
 # Libraries, netlists and parasitics
@@ -95,6 +94,12 @@ if {![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated] ||
   error "parasitic annotation report not understood"
 }
 summary_line "annotation unannotated $unannotated partial $partial"
+
+# Every port pin of every unit, through which each path between units passes
+set unit_pins {}
+dict for {module instances} $instance_of {
+  lappend unit_pins {*}[get_pins [lindex $instances 0]/*]
+}
 
 # -----------------------------------------------------------------------------
 # Reference registers
@@ -193,8 +198,10 @@ proc report_model {model corner} {
       incr count
     }
     set count 0
-    foreach end $ends {
-      if {[get_property $end slack] > $::near_slack || $count == $::listed_paths} {
+    set crossing [find_timing_paths -through $::unit_pins -path_delay $check -scenes $corner \
+      -group_path_count $::searched_paths -endpoint_path_count 1 -sort_by_slack]
+    foreach end $crossing {
+      if {$count == $::listed_paths} {
         break
       }
       set start_owner [owner_of [get_property $end startpoint]]
