@@ -125,8 +125,8 @@ foreach unit $units {
 }
 
 # Clock arrival at a reference register, the latest at WC and the earliest at
-# BC. The timer gives the extremes over both corners, and every cell is slower
-# at WC.
+# BC. The timer gives the extremes over the corners read, and every cell is
+# slower at WC.
 set arrival_of_corner {WC arrival_max_rise BC arrival_min_rise}
 
 proc reference_latency {register corner} {
