@@ -24,7 +24,7 @@ done
 
 mkdir -p "$out/top" "$out/reports"
 out=$(cd "$out" && pwd)
-rm -f "$out"/reports/* "$out/units.txt" "$out/top/box_parameters.txt"
+rm -rf "$out"/reports/* "$out/units.txt" "$out/top/box_parameters.txt" "$out/time.rpt"
 
 # Routed netlist and parasitics of every unit, or stop
 for unit in "${units[@]}"; do
@@ -104,15 +104,22 @@ if grep -q -E '^ +tpz_[a-z_]+ #\(' "$out/top/$top.v"; then
   exit 1
 fi
 
-# Timing of the whole build
-start=$(date +%s)
-status=0
-ASSEMBLED_TOP=$top ASSEMBLED_NETLIST="$out/top/$top.v" ASSEMBLED_UNITS="$out/units.txt" \
-ASSEMBLED_SDC="$root/syn/pnr/assembled.sdc" ASSEMBLED_REPORTS="$out/reports" \
-  laypnr -no_init -no_splash -threads "$cores" -exit "$root/syn/pnr/assembled.tcl" \
-  > "$out/timing.log" 2>&1 || status=$?
-echo "assembled: $build timed in $(( $(date +%s) - start )) s with status $status" | tee "$out/time.rpt"
-if (( status != 0 )); then
-  grep -E '^(Error|\[ERROR)' "$out/timing.log" | head -20 >&2
-  exit 1
-fi
+# Timing of the whole build, one corner a run to bound the memory
+rm -rf "$out/reports"/*
+for corner in $CORNERS; do
+  mkdir -p "$out/reports/$corner"
+  start=$(date +%s)
+  status=0
+  CORNERS=$corner ASSEMBLED_TOP=$top ASSEMBLED_NETLIST="$out/top/$top.v" \
+  ASSEMBLED_UNITS="$out/units.txt" ASSEMBLED_SDC="$root/syn/pnr/assembled.sdc" \
+  ASSEMBLED_REPORTS="$out/reports/$corner" \
+    laypnr -no_init -no_splash -threads "$cores" -exit "$root/syn/pnr/assembled.tcl" \
+    > "$out/timing_$corner.log" 2>&1 || status=$?
+  echo "assembled: $build timed at $corner in $(( $(date +%s) - start )) s with status $status" \
+    | tee -a "$out/time.rpt"
+  if (( status != 0 )); then
+    grep -E '^(Error|\[ERROR)' "$out/timing_$corner.log" | head -20 >&2
+    exit 1
+  fi
+  cat "$out/reports/$corner/assembled.rpt" >> "$out/reports/assembled.rpt"
+done
