@@ -97,6 +97,7 @@ Outside CI:
 | `make rates` | the binning rate, back-end rate and flush-start measurements |
 | `make synth` | synthesis of both builds at the ASAP7 slow corner with the SRAM macros |
 | `make pnr` | layout of one build unit by unit (`PNR_BUILD=base` by default, or `wide`), each unit's top from one config and SDC (`syn/pnr/config.mk` and `syn/constraints.sdc`), the list writer at a reduced tail store of 512 lines; report check and equivalence of each routed netlist |
+| `make pnr-assembled` | after `make pnr` of a build, timing of its routed units joined by the build's top, with the block's own port budgets, at WC and BC (`syn/pnr/assembled.tcl`) |
 | `make gatesim` | the synthesized netlist of each build from unknown state through reset, and one scene on it |
 | `make model` | the two Murphi protocol models (needs the `rumur` package) |
 
@@ -138,32 +139,33 @@ again.
 | Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | +100 ps | +13.3 ps (miss) | +6.6 ps (miss) | `make synth` | this release |
 | Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -55.8 ps (miss) | -1,181.3 ps (miss) | `make synth` | this release |
 | Cells, registers and SRAM or register-file macros | none | 1,155,421, 261,493, 469 | 1,701,489, 380,647, 768 | `make synth` | this release |
-| Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC) slack, routed netlist proved equal to its RTL | every unit | 14 of 14 units sign off and are proved equal, the list writer at a 512-line store (table below) | 12 of 14 units sign off and 11 are proved equal; two units not laid out (table below) | `make pnr` | this release |
+| Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC and WC) slack, routed netlist proved equal to its RTL | every unit | 14 of 14 units sign off and are proved equal, the list writer at a 512-line store (table below) | 14 of 14 units sign off and 13 are proved equal; the list writer's proof was stopped (table below) | `make pnr` | this release |
+| Routed units of a build joined by its top at 3.0 ns, unit trees balanced at each unit's reference register: no negative setup or hold slack at WC and BC | no negative slack | WC: setup +468.0 ps, hold +22.1 ps; BC not obtained, the run ended twice by the out-of-memory handler | not run | `make pnr-assembled` | this release |
 | Synthesized netlist from unknown state, control outputs known through reset, and scene frame_1x1 against the model | pass | pass | pass | `make gatesim` | this release |
 
 The layout of each unit at 3.0 ns is listed in the table below as the worst
-setup slack at WC and hold slack at BC, in ps. Every unit listed has every
-net routed and no router violation. The port budgets count the unit's own
-clock tree, as `syn/constraints.sdc` states. Units marked "not laid out"
-were not run on this release's RTL, or their run ended when the disk filled
-and was not repeated in time.
+setup slack at WC and hold slack at BC and WC, in ps. Every unit listed has
+every net routed and no router violation. The port budgets count the unit's
+own clock tree, as `syn/constraints.sdc` states. Each figure is of this
+release's RTL, and `tools/README.rst` gives cells, layout times, proof times
+and the joined timing of the Base units.
 
-| Unit | Base setup, hold | Base proof | Wide setup, hold | Wide proof |
+| Unit | Base setup WC, hold BC, hold WC | Base proof | Wide setup WC, hold BC, hold WC | Wide proof |
 |---|---|---|---|---|
-| registers | +885.4, +11.7 | equal | +749.3, +8.0 | equal |
-| setup | +384.3, +7.8 | equal | +354.5, +7.9 | equal |
-| walker | +451.6, +10.5 | equal | +461.8, +7.7 | equal |
-| list writer (512-line store) | +312.7, +8.8 | equal | not laid out | |
-| heap | +383.0, +5.2 | equal | +383.0, +5.2 | equal |
-| pass sequencer | +77.0, +6.3 | equal | +79.0, +10.8 | equal |
-| list reader | +123.2, +5.3 | equal | +125.2, +13.1 | equal |
-| rasterizer | +316.1, +10.0 | equal | +313.9, +7.2 | equal |
-| depth | +278.7, +1.9 | equal | +276.7, +6.2 | equal |
-| ordering buffer | +782.3, +5.2 | equal | +579.2, +10.9 | equal |
-| blend | +137.9, +5.0 | equal | +76.3, +5.6 | not finished |
-| tile buffer | +526.9, +7.9 | equal | not laid out | |
-| load and store | +108.8, +4.9 | equal | +143.4, +6.7 | equal |
-| AXI fabric | +69.9, +1.6 | equal | +171.4, +2.4 | equal |
+| registers | +885.4, +11.7, +35.9 | equal | +749.3, +8.0, +26.2 | equal |
+| setup | +384.3, +7.8, +23.7 | equal | +354.5, +7.9, +19.0 | equal |
+| walker | +451.6, +10.5, +28.2 | equal | +461.8, +7.7, +23.5 | equal |
+| list writer (512-line store) | +316.6, +12.5, +25.4 | equal | +288.4, +5.8, +24.2 | not proved (stopped) |
+| heap | +363.4, +7.7, +19.2 | equal | +363.4, +7.7, +19.2 | equal |
+| pass sequencer | +70.6, +7.8, +18.6 | equal | +82.4, +11.7, +24.2 | equal |
+| list reader | +135.6, +5.5, +20.8 | equal | +121.8, +2.5, +10.6 | equal |
+| rasterizer | +316.1, +10.0, +25.8 | equal | +313.9, +7.2, +14.9 | equal |
+| depth | +278.7, +1.9, +14.5 | equal | +276.7, +6.2, +9.7 | equal |
+| ordering buffer | +782.3, +5.2, +9.9 | equal | +579.2, +10.9, +24.3 | equal |
+| blend | +137.9, +5.0, +11.8 | equal | +76.3, +5.6, +12.9 | equal |
+| tile buffer | +526.9, +7.9, +20.6 | equal | +588.5, +2.5, +15.2 | equal |
+| load and store | +108.8, +4.9, +11.9 | equal | +143.4, +6.7, +19.0 | equal |
+| AXI fabric | +69.9, +1.6, +11.1 | equal | +171.4, +2.4, +11.2 | equal |
 
 Coverage, proofs and mutants:
 
@@ -202,7 +204,9 @@ Failing tests, missed targets and features not built, one line each:
 - Small triangles: one-quad triangles render at 0.248 (Base) and 0.298 (Wide) triangles per clock and 8-pixel triangles at 0.119 and 0.183 (`make rates`). Every tile after the first is bounded by the rasterizer's walk (3.16 and 2.49 clocks per one-quad entry), and the first tile by its own list chain, one chunk per memory round trip, which cannot be shortened without a change of the chunk format (render chapter, sections 6.9 and 6.10).
 - Timing: `make synth` at 3.0 ns gives +13.3 ps (Base) and +6.6 ps (Wide) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, +13.3 ps), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
 - In the netlist report before layout buffering the Base build misses by 55.8 ps (load and store unit, store state into its next-row register, 3 endpoints, and the heap's grant input into the spill line, 9.2 ps) and the Wide build by 1,181.3 ps, on the store side's drain queue head into the write address of the staging register files, which fans out to every macro of the group (the load side's command queue into the read address misses in the same way); a registered address with one copy per macro group is not built.
-- `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines; the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC and the run stopped before the GDS merge and the proof. In the Wide build the tile buffer and the list writer were not laid out on this release's RTL (their first runs ended when the disk filled, and the repeated runs had not reached them when this release was landed), and the proof of the blend unit's routed netlist had not finished.
+- `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines, where its 32 store banks fall under the macro size and become flip-flops (582,065 cells in synthesis); the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC. The proof of the Wide list writer's routed netlist was stopped to free memory and has not been run again.
+- `make pnr-assembled`: the joined Base units gave no BC figures, because the out-of-memory handler ended the run twice on a machine shared with other jobs, so the check fails; the Wide units were not joined (some 2.3 million cells). The joined timing has no top-level floorplan or clock tree: wires between units carry no parasitics, the timer drops the resistance of the wire from each unit's input pin to its first cell (the ordering buffer's input buffer on `result_i[342]` went from 36.4 ps alone to 15.6 ps), and the sign-off model assumes a tree that balances every unit's reference register exactly in each corner.
+- With the raw unit trees from one ideal clock and no top-level tree, hold at WC misses by up to 332.9 ps on 4,542 endpoints (`make pnr-assembled`), from the block's inputs and the top's own slices into units whose trees are up to 471.2 ps deep; a top-level clock tree has to balance the units.
 - Mutants M21 and M26 left the table because this release's timing changes rewrote their lines; no new rows were drawn for the rewritten lines of the heap's stack, the resolve units and the list writer's victim counts.
 - Exactly once and no heap wait are proved to bounded depths only (34 and 31 steps, 38 and 32 in the short environment of one context and three primitives), with no invariants for the sequencer harness. No proof reaches a final render after a flush (step 54 in the short environment) or a second flush of one pass (step 49), the end-of-render checks are made only in the short environment, and no cover reached a tile of a skip command taken on the flush progress before the tail flush ends, so that path of the harness may be vacuous (section 8.9.5).
 - The proof harness of the sequencer ties the load and store unit's `jobs_idle` to its old idle abstraction, so the proofs check the stricter render start of the previous release, not the start on `jobs_idle` of this one.
@@ -224,4 +228,4 @@ Failing tests, missed targets and features not built, one line each:
 - `make model`: the copy `overflow_watermark_on_first` (review finding M1-4) no longer shows its liveness failure since the message model was extended to the page port's retry, so `make model` fails that copy, and its five- and six-page runs took up to 510 s on a heavily loaded host against the five-minute limit (section 5.10).
 - The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
 - `make test-range` was run on this release's RTL without its scene range_frame_16384_stored (55 of 55 passed); that scene, which compares 1 GB, was not run again.
-- Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully laid out or proved, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
+- Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully proved and its units were not timed together, the joined Base timing lacks its BC figures, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
