@@ -105,43 +105,46 @@ Outside CI:
 
 Every figure below names the make target that measured it. Rates are in the
 event simulator with the memory model at a 200-cycle latency unless stated.
-The RTL column says which RTL a figure is of: this release's, this release's
-before its last timing changes (the heap's stack counts, the resolve units'
-row indices and the list writer's victim counts, which change no clock of
-the design), or the previous release's where the row was not measured
-again.
+The RTL column says which RTL a figure is of: this release's; this
+release's before its defect mends (the list writer's page request after a
+resume, the page port's retry, the page-log ring and the heap size taken at
+initialization, the epoch and the flush count, and the response of the first
+failing read beat); the same before its last timing changes as well (the
+heap's stack counts, the resolve units' row indices and the list writer's
+victim counts, which change no clock of the design); or the previous
+release's where the row was not measured again.
 
 | Measure | Target | Base | Wide | Make target | RTL |
 |---|---|---|---|---|---|
-| Back end, full-screen opaque pass, 32x32 tiles, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 91.9% | `make rates` | this release before its last timing changes |
-| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.3% | `make rates` | this release before its last timing changes |
+| Back end, full-screen opaque pass, 32x32 tiles, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 91.9% | `make rates` | this release before its defect mends and last timing changes |
+| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.3% | `make rates` | this release before its defect mends and last timing changes |
 | Back end, short full-screen pass of 512x256 | 90% of peak | 95.2% | 90.2% | `make test` | this release |
-| Back end in tiles below 32x32, share of the blend bound (recorded only) | none | 32x16 72.2%, 16x16 75.3%, 16x8 77.6% | 32x16 77.8%, 16x16 74.0%, 16x8 87.9%, 8x8 88.2% | `make rates` | this release before its last timing changes |
-| Back end, 4,096 one-quad triangles (recorded only) | none | 0.248 tri/clk | 0.298 tri/clk | `make rates` | this release before its last timing changes |
-| Back end, 1,024 triangles of 8 pixels (recorded only) | none | 0.119 tri/clk | 0.183 tri/clk | `make rates` | this release before its last timing changes |
-| Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
+| Back end in tiles below 32x32, share of the blend bound (recorded only) | none | 32x16 72.2%, 16x16 75.3%, 16x8 77.6% | 32x16 77.8%, 16x16 74.0%, 16x8 87.9%, 8x8 88.2% | `make rates` | this release before its defect mends and last timing changes |
+| Back end, 4,096 one-quad triangles (recorded only) | none | 0.248 tri/clk | 0.298 tri/clk | `make rates` | this release before its defect mends and last timing changes |
+| Back end, 1,024 triangles of 8 pixels (recorded only) | none | 0.119 tri/clk | 0.183 tri/clk | `make rates` | this release before its defect mends and last timing changes |
+| Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its defect mends and last timing changes |
 | Binning, one mesh and scattered single-tile triangles over 256 tiles, short scenes | 0.9 tri/clk | 1.000 each | 1.000 each | `make test` | this release |
-| Binning, scattered single-tile triangles over 256, 2,040, 4,080, 5,120 and 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its last timing changes |
-| Binning, two rounds of single-tile triangles over 10,240 tiles in the stride-97 order, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its last timing changes |
-| Binning, two rounds of single-tile triangles over 10,240 tiles, each in a random order, above the tail store (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.718 (miss), 0.828 over the whole pass | 0.718 (miss), 0.828 over the whole pass | `make rates` | this release |
+| Binning, scattered single-tile triangles over 256, 2,040, 4,080, 5,120 and 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its defect mends and last timing changes |
+| Binning, two rounds of single-tile triangles over 10,240 tiles in the stride-97 order, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its defect mends and last timing changes |
+| Binning, two rounds of single-tile triangles over 10,240 tiles, each in a random order, above the tail store (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.718 (miss), 0.828 over the whole pass | 0.718 (miss), 0.828 over the whole pass | `make rates` | this release before its defect mends |
 | Binning in the list writer alone, a stream on distinct tiles of one of the 32 store banks, and diagonals of a frame 32 tiles wide | 0.9 tri/clk | 0.574 (miss), 0.996 entries/clk | 0.574 (miss), 0.996 entries/clk | list-writer unit test in `make test` | this release |
-| Binning, four rounds over the 256 tail-store tiles of one bank in a frame 32 tiles wide (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.505 (miss), 0.786 over the whole pass | 0.505 (miss), 0.786 over the whole pass | `make rates` | this release |
-| Binning, eight short passes back to back | 0.9 tri/clk | 0.014 (miss) | 0.026 (miss) | `make rates` | this release before its last timing changes |
+| Binning, four rounds over the 256 tail-store tiles of one bank in a frame 32 tiles wide (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.505 (miss), 0.786 over the whole pass | 0.505 (miss), 0.786 over the whole pass | `make rates` | this release before its defect mends |
+| Binning, eight short passes back to back | 0.9 tri/clk | 0.014 (miss) | 0.026 (miss) | `make rates` | this release before its defect mends and last timing changes |
 | Flush start with the back end idle, cycles from the fence to the first clear write or reload read, short scenes, first and later flushes | 300 | 29 to 230 | 29 to 230 | `make test` | this release |
-| Flush start with the back end idle, the flush scenes of `make rates` (standby, oldest and resident tiles, above and within the tail store) | 300 | 18 to 230 | 18 to 230 | `make rates` | this release before its last timing changes |
-| Flush start with the back end busy at the fence (recorded only) | none | 226 to 1,193 | 226 to 624 | `make rates` | this release before its last timing changes |
-| Partial render, cycles from the fence to the second, tenth and last tile of 256, 4,096 and 8,160 store tiles and of a 1920x1080 frame with ten touched tiles (recorded only) | none | 256 tiles: 651, 7,394, 72,830; 4,096: 652, 8,304, 1,100,323; 8,160: 652, 8,649, 2,192,929; 1920x1080: 675, 10,285, 10,285 | 256 tiles: 651, 7,072, 54,398; 4,096: 652, 7,148, 788,821; 8,160: 652, 7,382, 1,565,763; 1920x1080: 675, 10,126, 10,126 | `make rates` | this release before its last timing changes |
+| Flush start with the back end idle, the flush scenes of `make rates` (standby, oldest and resident tiles, above and within the tail store) | 300 | 18 to 230 | 18 to 230 | `make rates` | this release before its defect mends and last timing changes |
+| Flush start with the back end busy at the fence (recorded only) | none | 226 to 1,193 | 226 to 624 | `make rates` | this release before its defect mends and last timing changes |
+| Partial render, cycles from the fence to the second, tenth and last tile of 256, 4,096 and 8,160 store tiles and of a 1920x1080 frame with ten touched tiles (recorded only) | none | 256 tiles: 651, 7,394, 72,830; 4,096: 652, 8,304, 1,100,323; 8,160: 652, 8,649, 2,192,929; 1920x1080: 675, 10,285, 10,285 | 256 tiles: 651, 7,072, 54,398; 4,096: 652, 7,148, 788,821; 8,160: 652, 7,382, 1,565,763; 1920x1080: 675, 10,126, 10,126 | `make rates` | this release before its defect mends and last timing changes |
 | Render-target bytes across flushes equal to the model | exact | every scene of `make test` | every Wide scene of `make test` | `make test` | this release |
-| Passes of 8,160 and 10,240 tiles fenced after every touched tile: image and bytes equal to the model | exact | pass | pass | `make test-long` (135 of 135 passed) | this release |
+| Passes of 8,160 and 10,240 tiles fenced after every touched tile: image and bytes equal to the model | exact | pass | pass | `make test-long` (135 of 135 passed) | this release before its defect mends |
 | Rejected quads on the per-tile depth bounds equal to the model | exact | every bounds scene of `make test` | every bounds scene of `make test` | `make test` | this release |
-| Parameter-range scenes: every tile shape, sample count, format and target count of each build, 1x1 and frames that are not a multiple of the tile, images and bytes against the model | exact | pass | pass | `make test-range` without range_frame_16384_stored, 55 of 55 passed | this release |
+| Parameter-range scenes: every tile shape, sample count, format and target count of each build, 1x1 and frames that are not a multiple of the tile, images and bytes against the model | exact | pass | pass | `make test-range` without range_frame_16384_stored, 55 of 55 passed | this release before its defect mends |
 | 16384x16384 frame, RGBA8 cleared and stored (1 GB compared), D16 cleared and tested, fenced inside full-width triangles: image and bytes equal to the model | exact | pass, 136,407,223 clocks | pass, 69,024,842 clocks | `make test-range` | previous |
 | Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | +100 ps | +13.3 ps (miss) | +6.6 ps (miss) | `make synth` | this release |
 | Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -55.8 ps (miss) | -1,181.3 ps (miss) | `make synth` | this release |
 | Cells, registers and SRAM or register-file macros | none | 1,155,421, 261,493, 469 | 1,701,489, 380,647, 768 | `make synth` | this release |
 | Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC and WC) slack, routed netlist proved equal to its RTL | every unit | 14 of 14 units sign off and are proved equal, the list writer at a 512-line store (table below) | 14 of 14 units sign off and 13 are proved equal; the list writer's proof was stopped (table below) | `make pnr` | this release |
 | Routed units of a build joined by its top at 3.0 ns, unit trees balanced at each unit's reference register: no negative setup or hold slack at WC and BC | no negative slack | WC: setup +468.0 ps, hold +22.1 ps; BC not obtained, the run ended twice by the out-of-memory handler | not run | `make pnr-assembled` | this release |
-| Synthesized netlist from unknown state, control outputs known through reset, and scene frame_1x1 against the model | pass | pass | pass | `make gatesim` | this release |
+| Synthesized netlist from unknown state, control outputs known through reset, and scene frame_1x1 against the model | pass | pass | pass | `make gatesim` | this release before its defect mends |
 
 The layout of each unit at 3.0 ns is listed in the table below as the worst
 setup slack at WC and hold slack at BC and WC, in ps. Every unit listed has
@@ -227,5 +230,5 @@ Failing tests, missed targets and features not built, one line each:
 - Page-port retry: no top-level scene puts a request for an unbound pass ahead of the binning pass's request (the heap unit test does), no scene holds a binning pass's request that is then answered `PAGE_ABORTED` (`abort_page_wait` now reaches `PAGE_ABORTED` after retries), and no test-plan cover point counts a retry.
 - `make model`: the copy `overflow_watermark_on_first` (review finding M1-4) no longer shows its liveness failure since the message model was extended to the page port's retry, so `make model` fails that copy, and its five- and six-page runs took up to 510 s on a heavily loaded host against the five-minute limit (section 5.10).
 - The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
-- `make test-range` was run on this release's RTL without its scene range_frame_16384_stored (55 of 55 passed); that scene, which compares 1 GB, was not run again.
+- `make test-range` and `make test-long` were last run before this release's defect mends (55 of 55 passed without the scene range_frame_16384_stored, which compares 1 GB, and 135 of 135), and `make gatesim` and `make rates` likewise; none of them was run on the final RTL.
 - Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully proved and its units were not timed together, the joined Base timing lacks its BC figures, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
