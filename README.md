@@ -231,4 +231,5 @@ Failing tests, missed targets and features not built, one line each:
 - `make model`: the copy `overflow_watermark_on_first` (review finding M1-4) no longer shows its liveness failure since the message model was extended to the page port's retry, so `make model` fails that copy, and its five- and six-page runs took up to 510 s on a heavily loaded host against the five-minute limit (section 5.10).
 - The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
 - `make test-range` and `make test-long` were last run before this release's defect mends (55 of 55 passed without the scene range_frame_16384_stored, which compares 1 GB, and 135 of 135), and `make gatesim` and `make rates` likewise; none of them was run on the final RTL.
+- Failing tests of `make test-known` (`dv/tests/known.list`), each in both builds: `flush_count_no_tile`, whose page requests after the fourth triangle are answered `PAGE_RETRY` (29 retries, 5 pages granted) while its pass bins, so the pass never fences and FLUSHES is not shown at 0 for a fence with no tile below N (not yet explained; the pass sequencer unit test checks that count); `reset_mid_heap_init`, in which no page request is open at the reset since the page port answers with retries, so the reset with page traffic open is no longer reached; and `fence_marker_after_wait`, whose fence no longer falls after the last triangle with the retry's timing. All three passed before the page port's retry.
 - Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully proved and its units were not timed together, the joined Base timing lacks its BC figures, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
