@@ -139,9 +139,9 @@ release's where the row was not measured again.
 | Rejected quads on the per-tile depth bounds equal to the model | exact | every bounds scene of `make test` | every bounds scene of `make test` | `make test` | this release |
 | Parameter-range scenes: every tile shape, sample count, format and target count of each build, 1x1 and frames that are not a multiple of the tile, images and bytes against the model | exact | pass | pass | `make test-range` without range_frame_16384_stored, 55 of 55 passed | this release before its defect mends |
 | 16384x16384 frame, RGBA8 cleared and stored (1 GB compared), D16 cleared and tested, fenced inside full-width triangles: image and bytes equal to the model | exact | pass, 136,407,223 clocks | pass, 69,024,842 clocks | `make test-range` | previous |
-| Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | +100 ps | +13.3 ps (miss) | +6.6 ps (miss) | `make synth` | this release |
-| Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -55.8 ps (miss) | -1,181.3 ps (miss) | `make synth` | this release |
-| Cells, registers and SRAM or register-file macros | none | 1,155,421, 261,493, 469 | 1,701,489, 380,647, 768 | `make synth` | this release |
+| Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | +100 ps | +24 ps (miss) | +6.6 ps (miss) | `make synth` | Base this release; Wide before its defect mends, because the Wide run on the final RTL reached the one-hour limit of the synthesis step on a loaded machine |
+| Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -274.5 ps (miss) | -1,181.3 ps (miss) | `make synth` | Base this release; Wide before its defect mends |
+| Cells, registers and SRAM or register-file macros | none | 1,151,013, 261,570, 469 | 1,701,489, 380,647, 768 | `make synth` | Base this release; Wide before its defect mends |
 | Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC and WC) slack, routed netlist proved equal to its RTL | every unit | 14 of 14 units sign off and are proved equal, the list writer at a 512-line store (table below) | 14 of 14 units sign off and 13 are proved equal; the list writer's proof was stopped (table below) | `make pnr` | this release |
 | Routed units of a build joined by its top at 3.0 ns, unit trees balanced at each unit's reference register: no negative setup or hold slack at WC and BC | no negative slack | WC: setup +468.0 ps, hold +22.1 ps; BC not obtained, the run ended twice by the out-of-memory handler | not run | `make pnr-assembled` | this release |
 | Synthesized netlist from unknown state, control outputs known through reset, and scene frame_1x1 against the model | pass | pass | pass | `make gatesim` | this release before its defect mends |
@@ -205,8 +205,8 @@ Failing tests, missed targets and features not built, one line each:
 - A flush with the back end busy starts its first tile about 215 cycles after the previous render completes, because the stored-bit word is read only then, so busy flushes start 226 to 1,193 (Base) and 226 to 624 (Wide) cycles after the fence (`make rates`, outside the target's condition of an idle back end).
 - Full-screen passes in tiles below 32x32 reach 72.2% to 88.2% of their blend bound (`make rates`), below the 90% design goal of that work. The Base 32x16 pass is bound by its slot round trip, in which the clear writes one row per clock; a clear of every slice at once is not built. The loss of the other shapes beyond their trip account was not located, and the Wide 8x8 pass fell from 92.6% to 88.2% with the four resolve units.
 - Small triangles: one-quad triangles render at 0.248 (Base) and 0.298 (Wide) triangles per clock and 8-pixel triangles at 0.119 and 0.183 (`make rates`). Every tile after the first is bounded by the rasterizer's walk (3.16 and 2.49 clocks per one-quad entry), and the first tile by its own list chain, one chunk per memory round trip, which cannot be shortened without a change of the chunk format (render chapter, sections 6.9 and 6.10).
-- Timing: `make synth` at 3.0 ns gives +13.3 ps (Base) and +6.6 ps (Wide) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, +13.3 ps), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
-- In the netlist report before layout buffering the Base build misses by 55.8 ps (load and store unit, store state into its next-row register, 3 endpoints, and the heap's grant input into the spill line, 9.2 ps) and the Wide build by 1,181.3 ps, on the store side's drain queue head into the write address of the staging register files, which fans out to every macro of the group (the load side's command queue into the read address misses in the same way); a registered address with one copy per macro group is not built.
+- Timing: `make synth` at 3.0 ns gives +24 ps (Base, this release) and +6.6 ps (Wide, before this release's defect mends; the Wide run on the final RTL reached the one-hour limit of the synthesis step on a loaded machine) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, also the latest path of this release's run), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
+- In the netlist report before layout buffering the Base build misses by 274.5 ps on this release's RTL (load and store unit, store state into its next-row register `next0_q`, 8 endpoints, whose adder chain synthesis built as a ripple of full adders in this run, and the rasterizer walk's `e2_step_q`, 21.0 ps) and the Wide build by 1,181.3 ps, on the store side's drain queue head into the write address of the staging register files, which fans out to every macro of the group (the load side's command queue into the read address misses in the same way); a registered address with one copy per macro group is not built.
 - `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines, where its 32 store banks fall under the macro size and become flip-flops (582,065 cells in synthesis); the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC. The proof of the Wide list writer's routed netlist was stopped to free memory and has not been run again.
 - `make pnr-assembled`: the joined Base units gave no BC figures, because the out-of-memory handler ended the run twice on a machine shared with other jobs, so the check fails; the Wide units were not joined (some 2.3 million cells). The joined timing has no top-level floorplan or clock tree: wires between units carry no parasitics, the timer drops the resistance of the wire from each unit's input pin to its first cell (the ordering buffer's input buffer on `result_i[342]` went from 36.4 ps alone to 15.6 ps), and the sign-off model assumes a tree that balances every unit's reference register exactly in each corner.
 - With the raw unit trees from one ideal clock and no top-level tree, hold at WC misses by up to 332.9 ps on 4,542 endpoints (`make pnr-assembled`), from the block's inputs and the top's own slices into units whose trees are up to 471.2 ps deep; a top-level clock tree has to balance the units.
