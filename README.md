@@ -143,7 +143,7 @@ release's where the row was not measured again.
 | Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -274.5 ps (miss) | -1,181.3 ps (miss) | `make synth` | Base this release; Wide before its defect mends |
 | Cells, registers and SRAM or register-file macros | none | 1,151,013, 261,570, 469 | 1,701,489, 380,647, 768 | `make synth` | Base this release; Wide before its defect mends |
 | Layout by unit at 3.0 ns: every net routed, no router violation, no negative setup (WC) or hold (BC and WC) slack, routed netlist proved equal to its RTL | every unit | 14 of 14 units sign off and are proved equal, the list writer at a 512-line store (table below) | 14 of 14 units sign off and 13 are proved equal; the list writer's proof was stopped (table below) | `make pnr` | this release |
-| Routed units of a build joined by its top at 3.0 ns, unit trees balanced at each unit's reference register: no negative setup or hold slack at WC and BC | no negative slack | WC: setup +468.0 ps, hold +22.1 ps; BC not obtained, the run ended twice by the out-of-memory handler | not run | `make pnr-assembled` | this release |
+| Routed units of a build joined by its top at 3.0 ns, unit trees balanced at each unit's reference register: no negative setup or hold slack at WC and BC | no negative slack | WC: setup +468.0 ps, hold +22.1 ps; BC: setup +1,230.0 ps, hold -1.3 ps (miss, 10 endpoints, total -11.3 ps) | not run | `make pnr-assembled` | this release |
 | Synthesized netlist from unknown state, control outputs known through reset, and scene frame_1x1 against the model | pass | pass | pass | `make gatesim` | this release before its defect mends |
 
 The layout of each unit at 3.0 ns is listed in the table below as the worst
@@ -174,8 +174,8 @@ Coverage, proofs and mutants:
 
 | Measure | Target | Figure | Make target |
 |---|---|---|---|
-| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 98.1% (7,817 of 7,970), Wide 98.4% (7,849 of 7,979) | `make coverage` |
-| RTL branches, after the exclusions | 90% | Base 97.0% (2,966 of 3,058), Wide 97.3% (2,978 of 3,061) | `make coverage` |
+| RTL lines, after the exclusions of `dv/coverage/exclusions` | 90% | Base 98.2% (7,902 of 8,047), Wide 98.5% (7,934 of 8,056) | `make coverage` |
+| RTL branches, after the exclusions | 90% | Base 97.4% (3,003 of 3,084), Wide 97.6% (3,014 of 3,087) | `make coverage` |
 | Test-plan cover points | every one | 71 of 71 | `make coverage` |
 | No page held twice or lost, including after an abort, and every heap burst inside the free stack or one page log (heap, 6 pages, with the freed-page slice) | proof | unbounded (k-induction, depth 2), pass | `make formal` |
 | The same with a stack cache that spills at 6 pages (`FILL_BELOW` of 1), a stale spill dropped after an abort | proof | unbounded (k-induction, depth 2), pass; its cover task reaches a spill by step 14 and a stale spill dropped after an abort by step 19 | `make formal` |
@@ -186,7 +186,7 @@ Coverage, proofs and mutants:
 | The same in the short environment | proof | bounded, 32 steps, pass; holds a whole partial render while the second copy sees overflow and no resume, free or heap ready (step 30) | `make formal` |
 | The same properties as assertions in the unit testbenches, each reaching the cases it counts | pass | pass in both builds; the heap twin reaches one free of an aborted context holding pages, the order twin 5,439 (Base) and 5,205 (Wide) retires after an early result, the sequencer twin 24 tiles started ahead, 42 final render ends after a flush and 21 second flushes of a pass | `make formal` |
 | Mutants (deliberate test bugs on copies), 40 rows | 30, at most 2 waived | 36 killed, M12 waived, M41 proved equivalent at a reduced tail store; M21 and M26 gone, their lines rewritten by this release's timing changes | `make mutants` |
-| Time of `bash .ci/run` on a clean clone, 8 cores | about half an hour | 1,110 s (lint 64 s, elab 6 s, test 489 s, mutants 372 s, coverage 990 s and formal 1,110 s side by side), with layout and rate runs at low priority beside it | `.ci/run` |
+| Time of `bash .ci/run` on a clean clone, 8 cores | about half an hour | 3,183 s (lint 187 s, elab 19 s, test 1,873 s, mutants 1,839 s, coverage 3,083 s and formal 3,180 s side by side) on a machine also running layout, synthesis and the joined timing; the earlier figure on a quieter machine was 1,110 s. That run failed `make test` on the three scenes now in `dv/tests/known.list`, and was not repeated after they moved | `.ci/run` |
 
 The Murphi protocol models (`make model`) are described with their results
 in section 5.10 of the specification. The pipeline model was rerun this
@@ -208,7 +208,7 @@ Failing tests, missed targets and features not built, one line each:
 - Timing: `make synth` at 3.0 ns gives +24 ps (Base, this release) and +6.6 ps (Wide, before this release's defect mends; the Wide run on the final RTL reached the one-hour limit of the synthesis step on a loaded machine) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, also the latest path of this release's run), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
 - In the netlist report before layout buffering the Base build misses by 274.5 ps on this release's RTL (load and store unit, store state into its next-row register `next0_q`, 8 endpoints, whose adder chain synthesis built as a ripple of full adders in this run, and the rasterizer walk's `e2_step_q`, 21.0 ps) and the Wide build by 1,181.3 ps, on the store side's drain queue head into the write address of the staging register files, which fans out to every macro of the group (the load side's command queue into the read address misses in the same way); a registered address with one copy per macro group is not built.
 - `make pnr`: the list writer is laid out only at a reduced tail store of 512 lines, where its 32 store banks fall under the macro size and become flip-flops (582,065 cells in synthesis); the full store of 8,192 lines was laid out once on an earlier RTL, with hold missed by 1.4 ps at WC. The proof of the Wide list writer's routed netlist was stopped to free memory and has not been run again.
-- `make pnr-assembled`: the joined Base units gave no BC figures, because the out-of-memory handler ended the run twice on a machine shared with other jobs, so the check fails; the Wide units were not joined (some 2.3 million cells). The joined timing has no top-level floorplan or clock tree: wires between units carry no parasitics, the timer drops the resistance of the wire from each unit's input pin to its first cell (the ordering buffer's input buffer on `result_i[342]` went from 36.4 ps alone to 15.6 ps), and the sign-off model assumes a tree that balances every unit's reference register exactly in each corner.
+- `make pnr-assembled`: the joined Base units miss hold at BC by 1.3 ps on 10 endpoints (total -11.3 ps), on `result_i` bits into the ordering buffer, which meet +16.4 ps in the unit's own layout; the difference comes from the timer dropping the input wire's resistance (below), and the check fails. The Wide units were not joined (some 2.3 million cells). The joined timing has no top-level floorplan or clock tree: wires between units carry no parasitics, the timer drops the resistance of the wire from each unit's input pin to its first cell (the ordering buffer's input buffer on `result_i[342]` went from 36.4 ps alone to 15.6 ps), and the sign-off model assumes a tree that balances every unit's reference register exactly in each corner.
 - With the raw unit trees from one ideal clock and no top-level tree, hold at WC misses by up to 332.9 ps on 4,542 endpoints (`make pnr-assembled`), from the block's inputs and the top's own slices into units whose trees are up to 471.2 ps deep; a top-level clock tree has to balance the units.
 - Mutants M21 and M26 left the table because this release's timing changes rewrote their lines; no new rows were drawn for the rewritten lines of the heap's stack, the resolve units and the list writer's victim counts.
 - Exactly once and no heap wait are proved to bounded depths only (34 and 31 steps, 38 and 32 in the short environment of one context and three primitives), with no invariants for the sequencer harness. No proof reaches a final render after a flush (step 54 in the short environment) or a second flush of one pass (step 49), the end-of-render checks are made only in the short environment, and no cover reached a tile of a skip command taken on the flush progress before the tail flush ends, so that path of the harness may be vacuous (section 8.9.5).
@@ -232,4 +232,4 @@ Failing tests, missed targets and features not built, one line each:
 - The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
 - `make test-range` and `make test-long` were last run before this release's defect mends (55 of 55 passed without the scene range_frame_16384_stored, which compares 1 GB, and 135 of 135), and `make gatesim` and `make rates` likewise; none of them was run on the final RTL.
 - Failing tests of `make test-known` (`dv/tests/known.list`), each in both builds: `flush_count_no_tile`, whose page requests after the fourth triangle are answered `PAGE_RETRY` (29 retries, 5 pages granted) while its pass bins, so the pass never fences and FLUSHES is not shown at 0 for a fence with no tile below N (not yet explained; the pass sequencer unit test checks that count); `reset_mid_heap_init`, in which no page request is open at the reset since the page port answers with retries, so the reset with page traffic open is no longer reached; and `fence_marker_after_wait`, whose fence no longer falls after the last triangle with the retry's timing. All three passed before the page port's retry.
-- Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully proved and its units were not timed together, the joined Base timing lacks its BC figures, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
+- Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully proved and its units were not timed together, the joined Base timing misses hold at BC by 1.3 ps, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
