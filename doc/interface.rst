@@ -153,7 +153,7 @@ any other pass that cannot be granted at once is answered ``PAGE_RETRY`` with
 no page. This is the case for a pass that is not yet bound, for a pass that
 is bound but not binning while its context holds its limit, the free stack
 is empty or the heap is not ready, and for a pass whose end-of-pass marker
-has reached the list writer.
+has been taken.
 
 The geometry stage must take every response, of any pass and status, without
 waiting for a beat to be taken, for another response or for a pass to move
@@ -164,9 +164,15 @@ beat, a marker, a response or a page request of an older pass wait for that
 page, because the retried request can only be granted once the older pass
 has moved on. The pages of a pass are granted in the order of the requests
 that are granted, and the geometry stage must use them in that order
-(section 2.3). A request for a pass whose marker has been presented gets no
-page. It is answered ``PAGE_RETRY``, after a wait if the pass is still in a
-flush, and is not asked again.
+(section 2.3).
+
+A request is answered from the state of its pass when it leaves the buffer,
+and a pass stops binning in the second clock after its end-of-pass marker is
+taken. A request taken in the same clock as the marker or earlier can
+therefore still be granted, and that page is returned with the other pages of
+the pass at its release. A request taken after the marker gets no page. It is
+answered ``PAGE_RETRY``, after a wait while its context is fenced or waiting
+for pages, and is not asked again.
 
 When the pass has been aborted the response is ``PAGE_ABORTED`` with no page.
 The geometry stage must then stop writing records for that pass and present

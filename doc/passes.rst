@@ -31,7 +31,7 @@ Code  State         Meaning
 1     CLEAR         tile-table clear running (section 5.8)
 2     BOUND         pass bound, page port open, input not yet at this pass
 3     BIN           binning, input taken into the replay buffer
-4     ENDING        end-of-pass marker reached the list writer, tail flush
+4     ENDING        end-of-pass marker taken, tail flush
 5     QUEUED        final render waiting for the back end
 6     FINAL         final render running
 7     RELEASE       every page of the pass being freed
@@ -87,11 +87,12 @@ as follows:
   FREEING, or in a table clear within its flush, waits;
 - any other request is answered RETRY at once, with no page.
 
-A request therefore waits only for the binning pass, and at most until its
-marker reaches the list writer. A request for a pass that is not bound, is
-BOUND or CLEAR and at its limit, or whose marker has reached the list writer
-(ENDING and later) is answered RETRY, and so is a request in the clock
-between a context's return to IDLE and the end of its binding.
+A request therefore waits only for the binning pass, until its marker is
+taken, and after that only while its context is fenced or waits for the older
+pass. A request for a pass that is not bound, is BOUND or CLEAR and at its
+limit, or whose marker has been taken (ENDING and later) is answered RETRY,
+after that wait where there is one, and so is a request in the clock between
+a context's return to IDLE and the end of its binding.
 
 A waiting request holds every request behind it. A request of the binning
 pass is released by that pass's own beats, its own flush or the render of
@@ -576,9 +577,10 @@ budget on a first flush and up to 6 on a later flush.
 5.6 End of pass
 ===============
 
-The end-of-pass marker enters the replay buffer like a triangle. When it
-reaches the list writer the context enters ENDING and flushes its tail cache.
-When every write response is back, the marker leaves the replay buffer and
+The end-of-pass marker enters the replay buffer like a triangle. The context
+enters ENDING in the second clock after setup takes the marker, and the list
+writer flushes its tail cache when the marker reaches it. When every write
+response is back, the marker leaves the replay buffer and
 the final render is queued. The final render visits every tile of the frame,
 with the loads and stores of the load and store selection table. When its
 stores are acknowledged, every list page and every vertex page of the pass is
