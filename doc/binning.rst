@@ -752,31 +752,35 @@ buffer and the read-data registers add about 1,300.
 
 The measured rates are given in the table below, from ``make rates`` at a
 200-cycle memory latency, in triangles per clock. Each figure is the lower of
-the rate over the whole pass and the rate over its last quarter.
+the rate over the whole pass and the rate over its last quarter, and the
+whole-pass rate follows in parentheses where it is higher. Both builds give
+the same figures.
 
-=============================================  ===========  ===========  ===========
-Stream                                         Target       Base         Wide
-=============================================  ===========  ===========  ===========
-one mesh (4,096 triangles, 128 tiles)          0.9          1.000        1.000
-a second mesh over the first                   0.9          1.000        1.000
-A B A B                                        0.9          1.000        1.000
-A B C A B C                                    0.9          1.000        1.000
-scattered, 8 rounds over 256 tiles             0.9          1.000        1.000
-scattered, 3 rounds over 2,040 tiles           0.9          1.000        1.000
-scattered, 2 rounds over 4,080 tiles           0.9          1.000        1.000
-scattered, 2 rounds over 5,120 tiles           0.9          0.714        0.714
-=============================================  ===========  ===========  ===========
+=================================================  ===========  ==============
+Stream                                             Target       Base and Wide
+=================================================  ===========  ==============
+one mesh (4,096 triangles, 128 tiles)              0.9          1.000
+a second mesh over the first                       0.9          1.000
+A B A B                                            0.9          1.000
+A B C A B C                                        0.9          1.000
+scattered, 8 rounds over 256 tiles                 0.9          1.000
+scattered, 3 rounds over 2,040 tiles               0.9          1.000
+scattered, 2 rounds over 4,080 tiles               0.9          1.000
+scattered, 2 rounds over 5,120 tiles               0.9          1.000
+scattered, 2 rounds over 8,160 tiles               0.9          1.000
+stride 97, 2 rounds over 10,240 tiles              0.9          0.715 (0.735)
+random order, 2 rounds over 10,240 tiles           0.9          0.718 (0.828)
+distinct tiles of one bank, 4 rounds over 256      0.9          0.505 (0.786)
+=================================================  ===========  ==============
 
-These figures were measured with the earlier store of 4,096 lines, and
-``make rates`` has not been rerun on the store of 8,192 lines. With that
-store, the pass of 5,120 tiles put a fifth of its triangles in cache tiles
-and missed the target, as section 3.4 describes. Over the whole pass it
-binned at 0.758 triangles per clock.
+The passes over 10,240 tiles miss by the tail-cache cost derived above. On
+one bank, each entry's write-back waits for the bank that the next entry
+reads (section 3.4).
 
-The list-writer unit test measures the list writer alone with the store of
-8,192 lines, from its entry input to the last commit, at a 200-cycle memory
-latency (``dv/run_unit.sh list_writer base event 1``). The figures are given
-in the table below, in entries per clock.
+The list-writer unit test measures the list writer alone, from its entry
+input to the last commit, at a 200-cycle memory latency (``make test``, unit
+list_writer). The figures are given in the table below, in entries per
+clock.
 
 =================================================  ===========
 Stream                                             Base
@@ -789,10 +793,6 @@ diagonal and anti-diagonal, 32 tiles wide          0.996
 read and write-back of one bank in one clock       0.991
 distinct tiles of one bank, 4 rounds over 256      0.574
 =================================================  ===========
-
-The pass of 10,240 tiles puts a fifth of its entries in cache tiles and
-misses the target. The rate scenes of ``make rates`` were not rerun with
-this store.
 
 Eight passes of 192 scattered triangles over 64 tiles, bound to the two
 contexts in turn, bin at 1.000 triangles per clock within each pass. The

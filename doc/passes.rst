@@ -519,11 +519,11 @@ Scene                           Flushes  Load    Base          Wide
 flush_start                     1        clear   29            29
 overflow_heap_half              1, 2     both    33, 230       33, 230
 flush_start_bottom_row          1        clear   29            29
-overflow_wide_triangle          1, 2     clear   33, 230       33, 230
-flush_start_standby_reload      1, 3     clear   33, 223       33, 225
-flush_start_standby_reload      5        reload  222           222
+overflow_wide_triangle          1, 2     clear   33, 231       33, 230
+flush_start_standby_reload      1, 3     clear   33, 224       33, 223
+flush_start_standby_reload      5        reload  223           222
 flush_start_standby_reload      4        reload  busy          223
-flush_first_tile                1        clear   33            33
+flush_first_tile                1        clear   32            33
 flush_start_drain               1        clear   29            29
 flush_start_evicted             1, 2     clear   26, 223       26, 223
 flush_start_store_at_fence      1        clear   18            18
@@ -545,15 +545,15 @@ so the ranges compare scenes and not single flushes.
 ==========================  =======  =====  ===============  =============  =============
 Scene                       Flushes  Build  Render complete  First access   Before
 ==========================  =======  =====  ===============  =============  =============
-flush_first_tile            2 to 6   Base   0 to 401         466 to 895     522 to 1,340
-flush_first_tile            2 to 6   Wide   0                465 to 624     480 to 624
-flush_start_drain           2 to 5   Base   83 to 767        299 to 1,193   399 to 1,197
-flush_start_drain           2 to 5   Wide   0 to 92          230 to 309     230 to 292
-flush_start                 2 to 6   Base   0 to 574         226 to 790     226 to 993
-flush_start                 2 to 6   Wide   0 to 20          226 to 236     226 to 246
+flush_first_tile            2 to 6   Base   0 to 326         523 to 858     522 to 1,340
+flush_first_tile            2 to 6   Wide   0 to 93          456 to 661     480 to 624
+flush_start_drain           2 to 5   Base   67 to 403        283 to 645     399 to 1,197
+flush_start_drain           2 to 5   Wide   0 to 75          230 to 292     230 to 292
+flush_start                 2 to 6   Base   0 to 391         226 to 607     226 to 993
+flush_start                 2 to 6   Wide   0                226 to 230     226 to 246
 flush_start_bottom_row      2, 4     Base   0, 2             226, 222       226, 222
-flush_start_bottom_row      2, 4     Wide   0, 9             226, 225       226, 225
-flush_start_standby_reload  4        Base   62               295            501
+flush_start_bottom_row      2, 4     Wide   0, 10            226, 226       226, 225
+flush_start_standby_reload  4        Base   48               283            501
 ==========================  =======  =====  ===============  =============  =============
 
 A first tile now starts about 215 cycles after the previous render has
@@ -572,7 +572,7 @@ been evicted. The budget gives the first clear write by cycle 25 on a first
 flush and the first reload read by cycle 224, in a pass within the tail
 store or above it, with the back end idle at the fence as the target
 requires. The idle flushes measured above run up to 8 cycles past the
-budget on a first flush and up to 6 on a later flush.
+budget on a first flush and up to 7 on a later flush.
 
 5.6 End of pass
 ===============

@@ -620,18 +620,30 @@ measured on this release's RTL with the command given.
    ========================  =====  =================================================
    Scene                     Build  Result
    ========================  =====  =================================================
-   rate_bin_scattered_8160   Wide   0.510 triangles per clock (16,320 in 32,031
-                                    clocks), 0.489 over the last quarter, against
+   rate_bin_scattered_8160   Wide   1.000 triangles per clock (16,320 in 16,320
+                                    clocks), 1.000 over the last quarter, against
                                     the target of 0.9
-   rate_bin_scattered_8160   Base   0.510 triangles per clock, the same binning
+   rate_bin_scattered_8160   Base   1.000 triangles per clock, the same binning
                                     window as Wide, against the target of 0.9
-   rate_bin_scattered_10240  Wide   0.735 triangles per clock (20,480 in 27,851
-                                    clocks), 0.715 over the last quarter, recorded
-   rate_bin_scattered_10240  Base   0.735 triangles per clock, the same binning
-                                    window as Wide, recorded
-   rate_eight_pixel          Base   0.119 triangles per clock (1,024 in 8,594 clocks)
-   rate_eight_pixel          Wide   0.125 triangles per clock (1,024 in 8,217 clocks)
-   rate_one_quad             Wide   0.126 triangles per clock (4,096 in 32,605 clocks)
+   rate_bin_scattered_10240  Wide   0.715 triangles per clock over the last
+                                    quarter, 0.735 over the whole pass (20,480 in
+                                    27,851 clocks), against the target of 0.9
+   rate_bin_scattered_10240  Base   0.715 triangles per clock, the same binning
+                                    window as Wide, against the target of 0.9
+   rate_bin_random_10240     Wide   0.718 triangles per clock over the last
+                                    quarter, 0.828 over the whole pass (20,480 in
+                                    24,727 clocks), against the target of 0.9
+   rate_bin_random_10240     Base   0.718 triangles per clock, the same binning
+                                    window as Wide, against the target of 0.9
+   rate_bin_one_bank         Wide   0.505 triangles per clock over the last
+                                    quarter, 0.786 over the whole pass (1,024 in
+                                    1,302 clocks), against the target of 0.9
+   rate_bin_one_bank         Base   0.505 triangles per clock, the same binning
+                                    window as Wide, against the target of 0.9
+   rate_eight_pixel          Base   0.119 triangles per clock (1,024 in 8,571 clocks)
+   rate_eight_pixel          Wide   0.183 triangles per clock (1,024 in 5,592 clocks)
+   rate_one_quad             Base   0.248 triangles per clock (4,096 in 16,547 clocks)
+   rate_one_quad             Wide   0.298 triangles per clock (4,096 in 13,742 clocks)
    ========================  =====  =================================================
 
 The binning scenes over 8,160 and 10,240 tiles clear their target and store
@@ -641,8 +653,8 @@ writes. Their images are therefore not compared, and they check only the
 tile count and that no render-target byte moves. The lists of a pass above
 the store are checked against the model by flush_tiles_10240 (image and
 bytes, ``make test-long``) and flush_tiles_above_store (bytes, ``make
-test``). Triangles of 8 pixels render at the rate of one-quad triangles,
-which the list bounds (render section 6.10).
+test``). The causes of the one-quad and 8-pixel rates are given in
+render section 6.10.
 
 Clock-timed scenes
 ------------------
