@@ -109,35 +109,33 @@ The RTL column says which RTL a figure is of: this release's; this
 release's before its defect mends (the list writer's page request after a
 resume, the page port's retry, the page-log ring and the heap size taken at
 initialization, the epoch and the flush count, and the response of the first
-failing read beat); the same before its last timing changes as well (the
-heap's stack counts, the resolve units' row indices and the list writer's
-victim counts, which change no clock of the design); or the previous
-release's where the row was not measured again.
+failing read beat); or the previous release's where the row was not measured
+again.
 
 | Measure | Target | Base | Wide | Make target | RTL |
 |---|---|---|---|---|---|
-| Back end, full-screen opaque pass, 32x32 tiles, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 91.9% | `make rates` | this release before its defect mends and last timing changes |
-| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.3% | `make rates` | this release before its defect mends and last timing changes |
+| Back end, full-screen opaque pass, 32x32 tiles, 1x, one RGBA8 target, clear load, shader latency 50 | 90% of peak | 95.6% | 91.9% | `make rates` | this release |
+| Back end, the same at shader latency 100 (recorded only) | none | 95.6% | 88.3% | `make rates` | this release |
 | Back end, short full-screen pass of 512x256 | 90% of peak | 95.2% | 90.2% | `make test` | this release |
-| Back end in tiles below 32x32, share of the blend bound (recorded only) | none | 32x16 72.2%, 16x16 75.3%, 16x8 77.6% | 32x16 77.8%, 16x16 74.0%, 16x8 87.9%, 8x8 88.2% | `make rates` | this release before its defect mends and last timing changes |
-| Back end, 4,096 one-quad triangles (recorded only) | none | 0.248 tri/clk | 0.298 tri/clk | `make rates` | this release before its defect mends and last timing changes |
-| Back end, 1,024 triangles of 8 pixels (recorded only) | none | 0.119 tri/clk | 0.183 tri/clk | `make rates` | this release before its defect mends and last timing changes |
-| Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its defect mends and last timing changes |
+| Back end in tiles below 32x32, share of the blend bound (recorded only) | none | 32x16 72.2%, 16x16 75.3%, 16x8 77.6% | 32x16 77.8%, 16x16 74.0%, 16x8 87.9%, 8x8 88.2% | `make rates` | this release |
+| Back end, 4,096 one-quad triangles (recorded only) | none | 0.248 tri/clk | 0.298 tri/clk | `make rates` | this release |
+| Back end, 1,024 triangles of 8 pixels (recorded only) | none | 0.119 tri/clk | 0.183 tri/clk | `make rates` | this release |
+| Binning, one mesh, a second mesh over it, A B A B, A B C A B C | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release |
 | Binning, one mesh and scattered single-tile triangles over 256 tiles, short scenes | 0.9 tri/clk | 1.000 each | 1.000 each | `make test` | this release |
-| Binning, scattered single-tile triangles over 256, 2,040, 4,080, 5,120 and 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release before its defect mends and last timing changes |
-| Binning, two rounds of single-tile triangles over 10,240 tiles in the stride-97 order, above the tail store | 0.9 tri/clk | 0.735 (miss) | 0.735 (miss) | `make rates` | this release before its defect mends and last timing changes |
-| Binning, two rounds of single-tile triangles over 10,240 tiles, each in a random order, above the tail store (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.718 (miss), 0.828 over the whole pass | 0.718 (miss), 0.828 over the whole pass | `make rates` | this release before its defect mends |
+| Binning, scattered single-tile triangles over 256, 2,040, 4,080, 5,120 and 8,160 tiles, within the tail store | 0.9 tri/clk | 1.000 each | 1.000 each | `make rates` | this release |
+| Binning, two rounds of single-tile triangles over 10,240 tiles in the stride-97 order, above the tail store (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.715 (miss), 0.735 over the whole pass | 0.715 (miss), 0.735 over the whole pass | `make rates` | this release |
+| Binning, two rounds of single-tile triangles over 10,240 tiles, each in a random order, above the tail store (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.718 (miss), 0.828 over the whole pass | 0.718 (miss), 0.828 over the whole pass | `make rates` | this release |
 | Binning in the list writer alone, a stream on distinct tiles of one of the 32 store banks, and diagonals of a frame 32 tiles wide | 0.9 tri/clk | 0.574 (miss), 0.996 entries/clk | 0.574 (miss), 0.996 entries/clk | list-writer unit test in `make test` | this release |
-| Binning, four rounds over the 256 tail-store tiles of one bank in a frame 32 tiles wide (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.505 (miss), 0.786 over the whole pass | 0.505 (miss), 0.786 over the whole pass | `make rates` | this release before its defect mends |
-| Binning, eight short passes back to back | 0.9 tri/clk | 0.014 (miss) | 0.026 (miss) | `make rates` | this release before its defect mends and last timing changes |
+| Binning, four rounds over the 256 tail-store tiles of one bank in a frame 32 tiles wide (lower of the whole pass and its last quarter) | 0.9 tri/clk | 0.505 (miss), 0.786 over the whole pass | 0.505 (miss), 0.786 over the whole pass | `make rates` | this release |
+| Binning, eight short passes back to back | 0.9 tri/clk | 0.014 (miss) | 0.026 (miss) | `make rates` | this release |
 | Flush start with the back end idle, cycles from the fence to the first clear write or reload read, short scenes, first and later flushes | 300 | 29 to 230 | 29 to 230 | `make test` | this release |
-| Flush start with the back end idle, the flush scenes of `make rates` (standby, oldest and resident tiles, above and within the tail store) | 300 | 18 to 230 | 18 to 230 | `make rates` | this release before its defect mends and last timing changes |
-| Flush start with the back end busy at the fence (recorded only) | none | 226 to 1,193 | 226 to 624 | `make rates` | this release before its defect mends and last timing changes |
-| Partial render, cycles from the fence to the second, tenth and last tile of 256, 4,096 and 8,160 store tiles and of a 1920x1080 frame with ten touched tiles (recorded only) | none | 256 tiles: 651, 7,394, 72,830; 4,096: 652, 8,304, 1,100,323; 8,160: 652, 8,649, 2,192,929; 1920x1080: 675, 10,285, 10,285 | 256 tiles: 651, 7,072, 54,398; 4,096: 652, 7,148, 788,821; 8,160: 652, 7,382, 1,565,763; 1920x1080: 675, 10,126, 10,126 | `make rates` | this release before its defect mends and last timing changes |
+| Flush start with the back end idle, the flush scenes of `make rates` (standby, oldest and resident tiles, above and within the tail store) | 300 | 18 to 231 | 18 to 230 | `make rates` | this release |
+| Flush start with the back end busy at the fence (recorded only) | none | 222 to 858 | 226 to 661 | `make rates` | this release |
+| Partial render, cycles from the fence to the second, tenth and last tile of 256, 4,096 and 8,160 store tiles and of a 1920x1080 frame with ten touched tiles (recorded only) | none | 256 tiles: 651, 7,394, 72,830; 4,096: 652, 8,322, 1,100,323; 8,160: 652, 8,754, 2,192,929; 1920x1080: 675, 10,285, 10,285 | 256 tiles: 651, 7,072, 54,398; 4,096: 652, 7,093, 787,905; 8,160: 652, 7,436, 1,565,927; 1920x1080: 675, 10,126, 10,126 | `make rates` | this release |
 | Render-target bytes across flushes equal to the model | exact | every scene of `make test` | every Wide scene of `make test` | `make test` | this release |
-| Passes of 8,160 and 10,240 tiles fenced after every touched tile: image and bytes equal to the model | exact | pass | pass | `make test-long` (135 of 135 passed) | this release before its defect mends |
+| Passes of 8,160 and 10,240 tiles fenced after every touched tile: image and bytes equal to the model | exact | pass | pass | `make test-long` (136 of 136 passed) | this release |
 | Rejected quads on the per-tile depth bounds equal to the model | exact | every bounds scene of `make test` | every bounds scene of `make test` | `make test` | this release |
-| Parameter-range scenes: every tile shape, sample count, format and target count of each build, 1x1 and frames that are not a multiple of the tile, images and bytes against the model | exact | pass | pass | `make test-range` without range_frame_16384_stored, 55 of 55 passed | this release before its defect mends |
+| Parameter-range scenes: every tile shape, sample count, format and target count of each build, 1x1 and frames that are not a multiple of the tile, images and bytes against the model | exact | pass | pass | `make test-range` without range_frame_16384_stored, 55 of 55 passed | this release |
 | 16384x16384 frame, RGBA8 cleared and stored (1 GB compared), D16 cleared and tested, fenced inside full-width triangles: image and bytes equal to the model | exact | pass, 136,407,223 clocks | pass, 69,024,842 clocks | `make test-range` | previous |
 | Synthesis at the slow corner, 3.0 ns, slack by the layout estimate | +100 ps | +24 ps (miss) | +6.6 ps (miss) | `make synth` | Base this release; Wide before its defect mends, because the Wide run on the final RTL reached the one-hour limit of the synthesis step on a loaded machine |
 | Synthesis, netlist worst slack without layout buffering | no path within 100 ps of failing but unbuffered nets | -274.5 ps (miss) | -1,181.3 ps (miss) | `make synth` | Base this release; Wide before its defect mends |
@@ -198,11 +196,11 @@ the message model was not rerun.
 
 Failing tests, missed targets and features not built, one line each:
 
-- Binning above the tail store: two rounds of single-tile triangles over 10,240 tiles bin at 0.718 triangles per clock in a random order (0.828 over the whole pass) and at 0.735 in the stride-97 order, against the 0.9 target (`make rates`), close to the 0.7 that section 3.6 derives, because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
+- Binning above the tail store: two rounds of single-tile triangles over 10,240 tiles bin at 0.718 triangles per clock in a random order (0.828 over the whole pass) and at 0.715 in the stride-97 order (0.735 over the whole pass), against the 0.9 target (`make rates`), close to the 0.7 that section 3.6 derives, because tiles above 8,192 share the 128-line tail cache and each miss puts a table write, a partial beat and often a table read on the 128-bit heap port (sections 3.4 and 3.6).
 - A stream of single-tile triangles on distinct tail-store tiles that all map to one of the 32 banks bins at 0.505 triangles per clock at the top level (four rounds over the 256 tiles of one bank, 0.786 over the whole pass, `make rates`) and at 0.574 in the list-writer unit stream (`make test`), near the one entry in two clocks that section 3.4 derives, because each entry's write-back waits for the bank that the next entry reads (review finding T-1). Diagonals of a frame 32 tiles wide bin at 0.996 in the unit stream.
 - Back-to-back short passes bin at 0.014 (Base) and 0.026 (Wide) triangles per clock over eight passes against the 0.9 target (`make rates`), because each pass waits for the render of the pass two ahead before its context is free (section 3.6).
 - Review finding L-5 (medium, partly fixed): the partial render takes each tail-store tile when the list writer's flush progress passes it, but a filled tile still costs a table read after that, and tiles above the store wait for the end of the tail flush (passes chapter, section 5.11).
-- A flush with the back end busy starts its first tile about 215 cycles after the previous render completes, because the stored-bit word is read only then, so busy flushes start 226 to 1,193 (Base) and 226 to 624 (Wide) cycles after the fence (`make rates`, outside the target's condition of an idle back end).
+- A flush with the back end busy starts its first tile about 215 cycles after the previous render completes, because the stored-bit word is read only then, so busy flushes start 222 to 858 (Base) and 226 to 661 (Wide) cycles after the fence (`make rates`, outside the target's condition of an idle back end).
 - Full-screen passes in tiles below 32x32 reach 72.2% to 88.2% of their blend bound (`make rates`), below the 90% design goal of that work. The Base 32x16 pass is bound by its slot round trip, in which the clear writes one row per clock; a clear of every slice at once is not built. The loss of the other shapes beyond their trip account was not located, and the Wide 8x8 pass fell from 92.6% to 88.2% with the four resolve units.
 - Small triangles: one-quad triangles render at 0.248 (Base) and 0.298 (Wide) triangles per clock and 8-pixel triangles at 0.119 and 0.183 (`make rates`). Every tile after the first is bounded by the rasterizer's walk (3.16 and 2.49 clocks per one-quad entry), and the first tile by its own list chain, one chunk per memory round trip, which cannot be shortened without a change of the chunk format (render chapter, sections 6.9 and 6.10).
 - Timing: `make synth` at 3.0 ns gives +24 ps (Base, this release) and +6.6 ps (Wide, before this release's defect mends; the Wide run on the final RTL reached the one-hour limit of the synthesis step on a loaded machine) by the layout estimate, a miss of the +100 ps margin that the timing work aims at, after two attempts. The worst paths are the list reader scan's split of the next tile index into x and y (Base, also the latest path of this release's run), the walker's coarse busy flag to `tri_ready_o` through setup (Wide, +6.6 ps), the resolve unit's sample select (Wide, +31.4 ps), the list writer's read request into the fabric's read slice and its victim-slot valid bits (Wide, +51.3 and +53.8 ps) and the fabric's read slice into the list reader's list queue (Wide, +64.3 ps); per-unit figures and the paths cut this release are in `tools/README.rst`.
@@ -230,6 +228,8 @@ Failing tests, missed targets and features not built, one line each:
 - Page-port retry: no top-level scene puts a request for an unbound pass ahead of the binning pass's request (the heap unit test does), no scene holds a binning pass's request that is then answered `PAGE_ABORTED` (`abort_page_wait` now reaches `PAGE_ABORTED` after retries), and no test-plan cover point counts a retry.
 - `make model`: the copy `overflow_watermark_on_first` (review finding M1-4) no longer shows its liveness failure since the message model was extended to the page port's retry, so `make model` fails that copy, and its five- and six-page runs took up to 510 s on a heavily loaded host against the five-minute limit (section 5.10).
 - The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
-- `make test-range` and `make test-long` were last run before this release's defect mends (55 of 55 passed without the scene range_frame_16384_stored, which compares 1 GB, and 135 of 135), and `make gatesim` and `make rates` likewise; none of them was run on the final RTL.
-- Failing tests of `make test-known` (`dv/tests/known.list`), each in both builds: `flush_count_no_tile`, whose page requests after the fourth triangle are answered `PAGE_RETRY` (29 retries, 5 pages granted) while its pass bins, so the pass never fences and FLUSHES is not shown at 0 for a fence with no tile below N (not yet explained; the pass sequencer unit test checks that count); `reset_mid_heap_init`, in which no page request is open at the reset since the page port answers with retries, so the reset with page traffic open is no longer reached; and `fence_marker_after_wait`, whose fence no longer falls after the last triangle with the retry's timing. All three passed before the page port's retry.
+- `make gatesim` was last run before this release's defect mends and was not run on the final RTL. The scene range_frame_16384_stored of `make test-range`, which compares 1 GB, was last run in the previous release.
+- `flush_count_no_tile` fails in both builds (`make test-known`). Its end-of-pass marker is taken in the clock the first of its 13 page requests is taken. That request is granted, the context then enters ENDING, and the other twelve are answered `PAGE_RETRY` as section 5.2 says. HEAP_FREE stays at 21, above the low watermark of 12, so the scene's stimulus never reaches its fence at N = 4 and does not show FLUSHES at 0 for it (the pass sequencer unit test checks that count). It passed before the page port's retry.
+- `reset_mid_heap_init` fails in both builds (`make test-known`). No page request is open at the reset since the page port answers with retries, so the reset with page traffic open is no longer reached. It passed before the page port's retry.
+- `fence_marker_after_wait` fails in both builds (`make test-known`). Its fence no longer falls after the last triangle with the retry's timing. It passed before the page port's retry.
 - Release 1.0 is not stated, because the timing margin of +100 ps is missed in both builds, the Wide build is not fully proved and its units were not timed together, the joined Base timing misses hold at BC by 1.3 ps, the list writer is laid out only at a reduced store, and the proofs of exactly once and no heap wait stay bounded below a final render after a flush.
