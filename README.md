@@ -184,7 +184,7 @@ Coverage, proofs and mutants:
 | The same in the short environment | proof | bounded, 32 steps, pass; holds a whole partial render while the second copy sees overflow and no resume, free or heap ready (step 30) | `make formal` |
 | The same properties as assertions in the unit testbenches, each reaching the cases it counts | pass | pass in both builds; the heap twin reaches one free of an aborted context holding pages, the order twin 5,439 (Base) and 5,205 (Wide) retires after an early result, the sequencer twin 24 tiles started ahead, 42 final render ends after a flush and 21 second flushes of a pass | `make formal` |
 | Mutants (deliberate test bugs on copies), 40 rows | 30, at most 2 waived | 36 killed, M12 waived, M41 proved equivalent at a reduced tail store; M21 and M26 gone, their lines rewritten by this release's timing changes | `make mutants` |
-| Time of `bash .ci/run` on a clean clone, 8 cores | about half an hour | 3,183 s (lint 187 s, elab 19 s, test 1,873 s, mutants 1,839 s, coverage 3,083 s and formal 3,180 s side by side) on a machine also running layout, synthesis and the joined timing; the earlier figure on a quieter machine was 1,110 s. That run failed `make test` on the three scenes now in `dv/tests/known.list`, and was not repeated after they moved | `.ci/run` |
+| Time of `bash .ci/run` on a clean clone, 8 cores | about half an hour | 1,539 s (lint 83 s, elab 7 s, test 810 s, mutants 809 s, coverage 1,445 s and formal 1,536 s side by side), every target passing, on a machine running nothing else | `.ci/run` |
 
 The Murphi protocol models (`make model`) are described with their results
 in section 5.10 of the specification. The pipeline model was rerun this
@@ -228,6 +228,7 @@ Failing tests, missed targets and features not built, one line each:
 - Page-port retry: no top-level scene puts a request for an unbound pass ahead of the binning pass's request (the heap unit test does), no scene holds a binning pass's request that is then answered `PAGE_ABORTED` (`abort_page_wait` now reaches `PAGE_ABORTED` after retries), and no test-plan cover point counts a retry.
 - `make model`: the copy `overflow_watermark_on_first` (review finding M1-4) no longer shows its liveness failure since the message model was extended to the page port's retry, so `make model` fails that copy, and its five- and six-page runs took up to 510 s on a heavily loaded host against the five-minute limit (section 5.10).
 - The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
+- Lint, test and elab aim at about ten minutes, but `make test` took 810 s in `.ci/run`, where it shares the cores with mutants, coverage and formal.
 - `make gatesim` was last run before this release's defect mends and was not run on the final RTL. The scene range_frame_16384_stored of `make test-range`, which compares 1 GB, was last run in the previous release.
 - `flush_count_no_tile` fails in both builds (`make test-known`). Its end-of-pass marker is taken in the clock the first of its 13 page requests is taken. That request is granted, the context then enters ENDING, and the other twelve are answered `PAGE_RETRY` as section 5.2 says. HEAP_FREE stays at 21, above the low watermark of 12, so the scene's stimulus never reaches its fence at N = 4 and does not show FLUSHES at 0 for it (the pass sequencer unit test checks that count). It passed before the page port's retry.
 - `reset_mid_heap_init` fails in both builds (`make test-known`). No page request is open at the reset since the page port answers with retries, so the reset with page traffic open is no longer reached. It passed before the page port's retry.
