@@ -478,8 +478,11 @@ The feature scenes are listed in the table below.
    bounds_*                per-tile depth bounds: a near occluder, every depth
                            function, D16, D24S8 and D32F cleared, reloaded after
                            a fence and loaded, a stencil test that must not
-                           reject, fences in an occluded pass, and layers in
-                           which a rejected half must not tighten the bounds
+                           reject, fences in an occluded pass, layers in
+                           which a rejected half must not tighten the bounds,
+                           and D32F NaN from a clear, a sample ``z`` and a
+                           load, each of which must leave the bounds of its
+                           tiles unknown
    reset_every_port        a reset inside an APB read while one pass renders and
                            the next bins, then the reset values and the program
                            again
