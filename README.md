@@ -182,9 +182,9 @@ Coverage, proofs and mutants:
 | Retire order follows sequence at each sample (ordering buffer, 4 tags, 2 positions) | proof | unbounded (k-induction, depth 4), pass | `make formal` |
 | A partial render never waits on the heap (two sequencers) | proof | bounded, 31 steps, pass | `make formal` |
 | The same in the short environment | proof | bounded, 32 steps, pass; holds a whole partial render while the second copy sees overflow and no resume, free or heap ready (step 30) | `make formal` |
-| The same properties as assertions in the unit testbenches, each reaching the cases it counts | pass | pass in both builds; the heap twin reaches one free of an aborted context holding pages, the order twin 5,439 (Base) and 5,205 (Wide) retires after an early result, the sequencer twin 24 tiles started ahead, 42 final render ends after a flush and 21 second flushes of a pass | `make formal` |
-| Mutants (deliberate test bugs on copies), 40 rows | 30, at most 2 waived | 36 killed, M12 waived, M41 proved equivalent at a reduced tail store; M21 and M26 gone, their lines rewritten by this release's timing changes | `make mutants` |
-| Time of `bash .ci/run` on a clean clone, 8 cores | about half an hour | 1,539 s (lint 83 s, elab 7 s, test 810 s, mutants 809 s, coverage 1,445 s and formal 1,536 s side by side), every target passing, on a machine running nothing else | `.ci/run` |
+| The same properties as assertions in the unit testbenches, each reaching the cases it counts | pass | pass in both builds; the heap twin reaches one free of an aborted context holding pages, the order twin 5,439 (Base) and 5,205 (Wide) retires after an early result, the sequencer twin 24 tiles started ahead, 52 final render ends after a flush and 21 second flushes of a pass | `make formal` |
+| Mutants (deliberate test bugs on copies), 41 rows | 30, at most 2 waived | 37 killed, M12 waived, M41 proved equivalent at a reduced tail store; M21 and M26 gone, their lines rewritten by this release's timing changes | `make mutants` |
+| Time of `bash .ci/run` on a clean clone, 8 cores | about half an hour | 2,588 s (lint 117 s, elab 13 s, test 1,502 s, mutants 1,413 s, coverage 2,400 s and formal 2,588 s side by side), every target passing, with nothing else running on the machine (miss) | `.ci/run` |
 
 The Murphi protocol models (`make model`) are described with their results
 in section 5.10 of the specification. The pipeline model was rerun this
@@ -228,7 +228,7 @@ Failing tests, missed targets and features not built, one line each:
 - Page-port retry: no top-level scene puts a request for an unbound pass ahead of the binning pass's request (the heap unit test does), no scene holds a binning pass's request that is then answered `PAGE_ABORTED` (`abort_page_wait` now reaches `PAGE_ABORTED` after retries), and no test-plan cover point counts a retry.
 - `make model`: the copy `overflow_watermark_on_first` (review finding M1-4) no longer shows its liveness failure since the message model was extended to the page port's retry, so `make model` fails that copy, and its five- and six-page runs took up to 510 s on a heavily loaded host against the five-minute limit (section 5.10).
 - The mutant gate reruns the M41 proof under a 900 s wall-clock limit; on a heavily loaded host a standalone run reached that limit, and a timeout fails the gate.
-- Lint, test and elab aim at about ten minutes, but `make test` took 810 s in `.ci/run`, where it shares the cores with mutants, coverage and formal.
+- `.ci/run` aims at about half an hour, but took 2,588 s on a clean clone of this release, and lint, test and elab aim at about ten minutes, but `make test` took 1,502 s there, where it shares the cores with mutants, coverage and formal. A run on this machine before the D32F NaN bounds scene and mutant M44 were added took 1,539 s (test 810 s, lint 83 s against 117 s here, with no RTL change between them), so the host's speed varies between runs.
 - `make gatesim` was last run before this release's defect mends and was not run on the final RTL. The scene range_frame_16384_stored of `make test-range`, which compares 1 GB, was last run in the previous release.
 - `flush_count_no_tile` fails in both builds (`make test-known`). Its end-of-pass marker is taken in the clock the first of its 13 page requests is taken. That request is granted, the context then enters ENDING, and the other twelve are answered `PAGE_RETRY` as section 5.2 says. HEAP_FREE stays at 21, above the low watermark of 12, so the scene's stimulus never reaches its fence at N = 4 and does not show FLUSHES at 0 for it (the pass sequencer unit test checks that count). It passed before the page port's retry.
 - `reset_mid_heap_init` fails in both builds (`make test-known`). No page request is open at the reset since the page port answers with retries, so the reset with page traffic open is no longer reached. It passed before the page port's retry.
